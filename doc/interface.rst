@@ -1,0 +1,904 @@
+Ophiuroid-BDT interface specification
+=====================================
+
+Ophiuroid-BDT takes candidate events of 64 signed 16-bit features on a 128-bit
+AXI4-Stream, runs a boosted decision-tree ensemble over every accepted event
+and issues one decision on the trigger port exactly ``L`` cycles after the
+event's last beat. A record with all eight class scores leaves on a second
+128-bit AXI4-Stream. Model images are read from DRAM through a 128-bit AXI4
+read master, and you control the block through a 32-bit AXI4-Lite slave with
+one interrupt.
+
+This document specifies everything you can observe at the ports and
+registers of ``oph_top``. Where it and any other document disagree, this one
+decides. The reference model (``model/oph_model.py``) implements the
+arithmetic and the image format given here. The file formats of the model
+are in *Ophiuroid-BDT file formats*.
+
+Clock and reset
+---------------
+
+The block has one clock, ``i_clk``, at 575 MHz, and one synchronous
+active-low reset, ``i_rst_n``. Every port is sampled at the rising edge. In
+this document "cycle n" is the cycle that ends at rising edge n, and a
+transfer "happens in cycle n" when its valid and ready are both high at edge
+n.
+
+Ports
+-----
+
+The sizes below are for every build. ``NUM_LANES`` (32 at full size) changes
+only the model size and the image length.
+
+.. list-table:: Parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``NUM_LANES``
+     - 32
+     - Lanes per engine, 1 to 32. Each lane holds 16 trees.
+
+.. list-table:: Ports of ``oph_top``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``i_feat_tvalid``
+     - in
+     - 1
+     - Feature stream valid
+   * - ``o_feat_tready``
+     - out
+     - 1
+     - High in every cycle outside reset
+   * - ``i_feat_tdata``
+     - in
+     - 128
+     - Eight features per beat
+   * - ``i_feat_tuser``
+     - in
+     - 58
+     - Invalid flags, region, coordinate
+   * - ``i_feat_tlast``
+     - in
+     - 1
+     - Last beat of an event
+   * - ``o_trig_valid``
+     - out
+     - 1
+     - One cycle per accepted event, no ready
+   * - ``o_trig_seq``
+     - out
+     - 32
+     - Sequence number
+   * - ``o_trig_coord``
+     - out
+     - 48
+     - Stage coordinate
+   * - ``o_trig_region``
+     - out
+     - 2
+     - Region
+   * - ``o_trig_class``
+     - out
+     - 3
+     - Winning class
+   * - ``o_trig_score``
+     - out
+     - 25
+     - Winning class score, two's complement
+   * - ``o_trig_code``
+     - out
+     - 4
+     - Trigger code, 0 when the decision does not pass
+   * - ``o_trig_pass``
+     - out
+     - 1
+     - Decision passes its threshold
+   * - ``o_trig_parity_err``
+     - out
+     - 1
+     - A model read for this event had a parity error
+   * - ``o_rec_tvalid``
+     - out
+     - 1
+     - Record stream valid
+   * - ``i_rec_tready``
+     - in
+     - 1
+     - Record stream ready
+   * - ``o_rec_tdata``
+     - out
+     - 128
+     - Record beat
+   * - ``o_rec_tlast``
+     - out
+     - 1
+     - Last beat of a record
+   * - ``o_dram_arvalid``
+     - out
+     - 1
+     - Read address valid
+   * - ``i_dram_arready``
+     - in
+     - 1
+     - Read address ready
+   * - ``o_dram_arid``
+     - out
+     - 4
+     - Always 0
+   * - ``o_dram_araddr``
+     - out
+     - 40
+     - Byte address, 256-byte aligned
+   * - ``o_dram_arlen``
+     - out
+     - 8
+     - Always 15 (16 beats)
+   * - ``o_dram_arsize``
+     - out
+     - 3
+     - Always 4 (16 bytes)
+   * - ``o_dram_arburst``
+     - out
+     - 2
+     - Always 1 (INCR)
+   * - ``i_dram_rvalid``
+     - in
+     - 1
+     - Read data valid
+   * - ``o_dram_rready``
+     - out
+     - 1
+     - Read data ready
+   * - ``i_dram_rid``
+     - in
+     - 4
+     - Read ID, ignored
+   * - ``i_dram_rdata``
+     - in
+     - 128
+     - Read data
+   * - ``i_dram_rresp``
+     - in
+     - 2
+     - Read response
+   * - ``i_dram_rlast``
+     - in
+     - 1
+     - Last beat of a burst
+   * - ``i_csr_awvalid``
+     - in
+     - 1
+     - Write address valid
+   * - ``o_csr_awready``
+     - out
+     - 1
+     - Write address ready
+   * - ``i_csr_awaddr``
+     - in
+     - 12
+     - Write byte address
+   * - ``i_csr_wvalid``
+     - in
+     - 1
+     - Write data valid
+   * - ``o_csr_wready``
+     - out
+     - 1
+     - Write data ready
+   * - ``i_csr_wdata``
+     - in
+     - 32
+     - Write data
+   * - ``i_csr_wstrb``
+     - in
+     - 4
+     - Byte strobes
+   * - ``o_csr_bvalid``
+     - out
+     - 1
+     - Write response valid
+   * - ``i_csr_bready``
+     - in
+     - 1
+     - Write response ready
+   * - ``o_csr_bresp``
+     - out
+     - 2
+     - Write response
+   * - ``i_csr_arvalid``
+     - in
+     - 1
+     - Read address valid
+   * - ``o_csr_arready``
+     - out
+     - 1
+     - Read address ready
+   * - ``i_csr_araddr``
+     - in
+     - 12
+     - Read byte address
+   * - ``o_csr_rvalid``
+     - out
+     - 1
+     - Read data valid
+   * - ``i_csr_rready``
+     - in
+     - 1
+     - Read data ready
+   * - ``o_csr_rdata``
+     - out
+     - 32
+     - Read data
+   * - ``o_csr_rresp``
+     - out
+     - 2
+     - Read response
+   * - ``o_irq``
+     - out
+     - 1
+     - Interrupt, active high, level
+
+The AXI4-Lite protection signals and the AXI4 read attributes not listed
+(``ARLOCK``, ``ARCACHE``, ``ARPROT``, ``ARQOS``) are not present. Tie them to
+their defaults in your interconnect.
+
+Feature stream
+--------------
+
+An event is eight beats framed by ``TLAST``. Beat ``b`` (0 to 7) carries
+features ``8b`` to ``8b+7``.
+
+.. list-table:: Beat layout
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Beats
+   * - ``TDATA[16j+15:16j]``
+     - Feature ``8b+j``, signed
+     - every beat
+   * - ``TUSER[j]``, j = 0 to 7
+     - Feature ``8b+j`` is invalid
+     - every beat
+   * - ``TUSER[9:8]``
+     - Region (0 to 3)
+     - first beat, ignored on the others
+   * - ``TUSER[57:10]``
+     - Stage coordinate
+     - first beat, ignored on the others
+
+``o_feat_tready`` is high in every cycle that follows an edge at which
+``i_rst_n`` was sampled high. ``TVALID`` may drop within an event or between events for any
+number of cycles.
+
+Event outcomes
+--------------
+
+Every event that starts at the port ends in exactly one of four outcomes. The
+conditions are checked in the order of the table, and the first that holds
+decides. The four counters therefore add up to the events seen.
+
+.. list-table:: Event outcomes
+   :header-rows: 1
+
+   * - Outcome
+     - Condition
+     - Counter and interrupt cause
+   * - Overrun
+     - The first beat arrives fewer than 8 cycles after the first beat of the
+       previous event, whatever that event's outcome.
+     - ``OVERRUN``
+   * - Rejected
+     - At the first beat ``STATUS.MODEL_VALID`` is 0, or in any cycle from the
+       first beat to the eighth the ingest is closed.
+     - ``REJECTED``, ``REJECT``
+   * - Framing error
+     - ``TLAST`` on a beat before the eighth, or no ``TLAST`` on the eighth beat.
+     - ``FRAMING``, ``FRAMING``
+   * - Accepted
+     - Otherwise. The outcome is decided at the eighth beat.
+     - ``ACCEPTED``
+
+An event that is not accepted is discarded up to and including its ``TLAST``
+beat. An event without ``TLAST`` on its eighth beat therefore continues until
+a beat with ``TLAST``, and the next event starts after it. The counter of a
+short event is updated at its ``TLAST`` beat, and that of every other event at
+its eighth beat or, for an overrun, at its first.
+
+The ingest is closed while ``CTRL.HOLD`` is 1 and while a load is requested,
+pending or running. A ``CTRL`` write or a ``LOAD_CTRL.START`` write takes effect
+in the cycle in which its ``BVALID`` first rises. An event whose eighth beat
+arrives in that cycle or later is rejected. An event whose eighth beat arrived
+earlier completes normally. A misaligned start (see Model load) does not close
+the ingest.
+
+After reset the first event is never an overrun. Only accepted events advance
+the sequence number, which starts at 0 after reset, increments by one per
+accepted event and wraps at 2^32.
+
+Decision arithmetic
+-------------------
+
+Trees
+~~~~~
+
+The model holds ``16 x NUM_LANES`` trees of depth 7 (512 at full size), eight
+classes and four region models. Tree ``t`` has a tag of enable, model (0 to 3)
+and class (0 to 7). A tree of depth ``d`` below 7 is padded to depth 7 in the
+image so that every tree takes seven node decisions and ends at one of 128
+leaves.
+
+A node holds a signed 16-bit threshold, a 6-bit feature index and a
+default-left bit. At a node the walk goes:
+
+* to the default side (left when default-left is 1) when the feature is
+  invalid,
+* left when the feature is less than the threshold, as signed numbers,
+* right when the feature is equal to or greater than the threshold.
+
+The path starts at 0. At each level it becomes ``2 x path`` going left and
+``2 x path + 1`` going right, so after level 6 it is the leaf index 0 to 127.
+Level ``k`` (0 to 6) of a tree holds ``2^k`` nodes, indexed by the path taken
+so far.
+
+Scores
+~~~~~~
+
+For an event of region ``r`` a tree contributes its leaf value to its class
+when its enable bit is 1 and its model equals ``r``, and contributes nothing
+otherwise. Leaf values are signed 16-bit.
+
+The score of class ``c`` is the sum of all contributions to ``c`` plus the
+bias ``BIAS[r][c]`` (signed 25-bit, from the image), computed exactly and then
+saturated to the 25-bit range -2^24 to 2^24-1. Because 512 leaves stay within
+2^24 in magnitude, only the bias can push a sum past the rails.
+
+Decision
+~~~~~~~~
+
+The candidates of an event of region ``r`` are the classes whose bit is set in
+``CLASS_EN[r]``. The winner is the candidate with the highest score, and the
+lowest class index wins a tie. The decision passes when the winner's score is
+equal to or greater than ``THRESH[r][winner]``. The trigger code is
+``CODE[r][winner]`` when the decision passes and 0 otherwise. When no class is
+enabled the decision reports class 0, score 0, no pass and code 0.
+
+The registers used by one decision are sampled together in one cycle, so a
+register write lands either wholly before or wholly after any decision. A
+trigger that leaves before the write's ``BVALID`` rises uses the old value, and
+one that leaves 8 or more cycles after it uses the new value.
+
+Trigger port
+------------
+
+For every accepted event, ``o_trig_valid`` is high for exactly one cycle,
+``L = 64`` cycles after the event's eighth beat: when the eighth beat happens
+in cycle n, ``o_trig_valid`` is high in cycle n + 64. The other trigger outputs
+are valid in that cycle and hold no meaning in others. ``L`` is the same for
+every event, region, model, tree depth, register setting and record
+backpressure. Triggers leave in event order. The trigger port has no ready, and
+nothing at any other port can delay or suppress a trigger.
+
+``o_trig_score`` is the winner's score, also when the decision does not pass.
+``o_trig_parity_err`` is 1 when any node or leaf read of any tree for this
+event had a parity error, whether or not the tree contributed.
+
+Record stream
+-------------
+
+Every decision also produces a record of three beats, with ``TLAST`` on the
+third. A record is queued only when the record FIFO has room for all three of
+its beats. Otherwise the whole record is dropped, ``REC_DROPPED`` increments
+and the ``REC_DROP`` cause is set. The stream therefore never carries part of a
+record, and records that leave are in event order. The FIFO holds 128 beats,
+or 42 records. With the sink stalled from an empty FIFO, the first 42 records
+are kept and every later one is dropped until the sink takes beats again.
+``REC_SENT`` increments on the ``TLAST`` beat of each record that leaves.
+
+.. list-table:: Record beat 0
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31:0
+     - Sequence number
+   * - 79:32
+     - Stage coordinate
+   * - 81:80
+     - Region
+   * - 83:82
+     - 0
+   * - 86:84
+     - Class
+   * - 87
+     - 0
+   * - 91:88
+     - Trigger code
+   * - 92
+     - Pass
+   * - 93
+     - Parity error
+   * - 95:94
+     - 0
+   * - 127:96
+     - Winning score, sign-extended to 32 bits
+
+Beat 1 carries the scores of classes 0 to 3 and beat 2 those of classes 4 to
+7, class ``c`` of the beat in bits ``32(c mod 4)+31`` to ``32(c mod 4)``, each
+sign-extended to 32 bits. Every field of a record equals the same field of the
+event's trigger.
+
+Model image
+-----------
+
+A model image is a sequence of 128-bit beats in DRAM, beat ``i`` at byte
+address ``base + 16i`` in little-endian byte order, so byte 0 of a beat is bits
+7:0. Fields inside a beat are numbered from bit 0. The image length in beats
+is fixed by ``NUM_LANES``.
+
+.. list-table:: Image sections, in order
+   :header-rows: 1
+
+   * - Section
+     - Beats
+     - At 32 lanes
+   * - Header
+     - 1
+     - 1
+   * - Bias table
+     - 8
+     - 8
+   * - Slot tags
+     - ``NUM_LANES``
+     - 32
+   * - Node vectors
+     - ``2032 x NV``, ``NV = ceil(24 x NUM_LANES / 128)``
+     - 12,192
+   * - Leaf vectors
+     - ``2048 x LV``, ``LV = ceil(16 x NUM_LANES / 128)``
+     - 8,192
+   * - CRC trailer
+     - 1
+     - 1
+   * - Padding to a multiple of 16 beats
+     - 0 to 15
+     - 6
+
+At 32 lanes the image is 20,426 beats, or 20,432 with padding (1,277 bursts).
+At 2 lanes it is 6,163 beats, or 6,176 with padding.
+
+.. list-table:: Header beat
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Value
+   * - 31:0
+     - Magic
+     - ``0x4F504842``
+   * - 39:32
+     - Format version
+     - 1
+   * - 47:40
+     - Lanes
+     - ``NUM_LANES``
+   * - 55:48
+     - Slots per lane
+     - 16
+   * - 63:56
+     - Depth
+     - 7
+   * - 71:64
+     - Classes
+     - 8
+   * - 79:72
+     - Regions
+     - 4
+   * - 111:80
+     - Image beats, trailer included, padding excluded
+     - 20,426 at 32 lanes
+   * - 127:112
+     - Reserved, ignored
+     - 0
+
+The bias table holds 32 fields of 32 bits, field ``8r + c`` for region ``r``
+and class ``c``, four fields per beat with field ``4i + j`` in bits
+``32j+31:32j`` of bias beat ``i``. Bits 24:0 of a field are the signed bias and
+bits 31:25 are ignored.
+
+Slot tag beat ``l`` belongs to lane ``l``. Byte ``s`` of it is the tag of slot
+``s``: bit 0 enable, bits 2:1 model, bits 5:3 class, bits 7:6 ignored.
+
+Tree ``t`` sits in lane ``t div 16``, slot ``t mod 16``.
+
+A node vector holds one node of every lane at the same level and address. The
+vectors run level 0 to level 6, and within level ``k`` through addresses 0 to
+``16 x 2^k - 1``, where the address of a node is ``slot x 2^k + path``. The
+vector is ``NV`` beats. Lane ``l``'s 24-bit field is at bits ``24l+23:24l`` of
+the vector, counted across its beats from bit 0 of its first beat. Field bits
+15:0 are the threshold, bits 21:16 the feature index, bit 22 default-left, and
+bit 23 is ignored. Bits beyond the last lane are ignored.
+
+A leaf vector holds one leaf of every lane at the same address ``slot x 128 +
+leaf index``, for addresses 0 to 2047 in order. Lane ``l``'s signed 16-bit
+value is at bits ``16l+15:16l`` of the ``LV``-beat vector.
+
+The CRC trailer carries in bits 31:0 the CRC-32 of every byte of every beat
+before it, as zlib's ``crc32`` computes it (reflected polynomial
+``0xEDB88320``, initial value and final XOR ``0xFFFFFFFF``). Its bits 127:32
+and the padding beats are read but ignored.
+
+Model load
+----------
+
+You load a model as follows:
+
+1. Write the image's byte address to ``LOAD_ADDR_LO`` and ``LOAD_ADDR_HI``. It
+   must be 256-byte aligned.
+2. Optionally set ``CTRL.HOLD`` and write the decision registers once
+   ``STATUS.MODEL_VALID`` has dropped (see Recipe change).
+3. Write 1 to ``LOAD_CTRL.START``.
+4. Wait for the ``LOAD_DONE`` or ``LOAD_ERR`` cause, or poll
+   ``STATUS.LOAD_BUSY``.
+
+A start closes the ingest in the cycle its ``BVALID`` rises. The loader then
+waits until every accepted event has left the trigger port, which takes at most
+``L + 8`` cycles, and drops ``STATUS.MODEL_VALID``. It reads the image with
+16-beat INCR bursts of ID 0, at most 32 outstanding, and accepts read data in
+every cycle (``RREADY`` is high whenever a read is outstanding). It checks the
+header, computes the CRC over every beat before the trailer, writes the model
+into both engines as it arrives, and compares the CRC. It then reads back
+every model memory and table of both engines and checks parity and a
+signature of the data. On success ``STATUS.MODEL_VALID`` rises, ``LOAD_DONE``
+is set and the ingest opens again for the next event that starts. A full
+image at 32 lanes is loaded and verified within 24,000 cycles of the start
+write's ``BVALID`` at a DRAM read latency of 300 cycles.
+
+A load that fails stops writing, takes every read beat still outstanding, and
+ends with ``STATUS.MODEL_VALID`` at 0, the error code in
+``LOAD_STATUS.ERR_CODE`` and ``LOAD_ERR`` set. The model memories then hold a
+partial image, and every event is rejected until a later load succeeds. When
+the block reports the end of a load, ``o_dram_arvalid`` is low and no read is
+outstanding.
+
+.. list-table:: Load error codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Cause
+   * - 0
+     - ``OK``
+     - No error
+   * - 1
+     - ``HEADER``
+     - Wrong magic or format version
+   * - 2
+     - ``GEOMETRY``
+     - Lanes, slots, depth, classes, regions or image beats differ from the
+       hardware
+   * - 3
+     - ``READ``
+     - A read beat came back with ``RRESP`` other than OKAY
+   * - 4
+     - ``CRC``
+     - The trailer's CRC differs from the CRC computed
+   * - 5
+     - ``READBACK``
+     - A memory or table read back differs from what was written
+   * - 6
+     - ``PARITY``
+     - A word read back has a parity error
+   * - 7
+     - ``MISALIGNED``
+     - The start address has one of bits 7:0 set
+
+The header is checked first and an image with a bad header is not written.
+A misaligned start issues no read, does not close the ingest and leaves
+``STATUS.MODEL_VALID`` as it was. It sets ``ERR_CODE`` and ``LOAD_ERR`` at once.
+A start while a load is pending or running is ignored and sets
+``LOAD_STATUS.START_IGNORED``. When several errors occur in one load, the
+first in image order is reported, and the readback errors come last.
+
+Recipe change
+-------------
+
+``THRESH``, ``CLASS_EN`` and ``CODE`` are live registers outside the image. To
+change the model and its recipe together without any event decided by a mix
+of the two, set ``CTRL.HOLD`` before the start, write the decision registers
+after the start, and clear ``CTRL.HOLD`` after ``LOAD_DONE``. While
+``CTRL.HOLD`` is 1 every event is rejected. Events already accepted before
+the hold are decided with the registers as they were when each decision was
+made (see Decision).
+
+Registers
+---------
+
+The register window is 4 KB. Every register is 32 bits wide and byte strobes
+are honoured on writable fields. Reserved bits read 0. A read of an address
+that is not in the table returns 0 with ``SLVERR``, and a write to it is
+ignored and answered with ``SLVERR``. Writes to read-only registers are ignored
+and answered with ``OKAY``. The C header ``sw/oph_regs.h`` holds the same map.
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4F504842
+     - Block identifier
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - [31:16] major, [15:0] minor
+   * - 0x008
+     - ``GEOMETRY``
+     - RO
+     - see fields
+     - [7:0] lanes per engine, [15:8] slots (16), [23:16] depth (7),
+       [27:24] classes (8), [31:28] regions (4)
+   * - 0x00C
+     - ``LATENCY``
+     - RO
+     - 64
+     - [7:0] ``L`` in cycles
+   * - 0x010
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ``HOLD``: reject every event
+   * - 0x014
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] ``MODEL_VALID``, [1] ``LOAD_BUSY``, [2] ``INGEST_CLOSED``
+   * - 0x020
+     - ``LOAD_ADDR_LO``
+     - RW
+     - 0
+     - Image byte address bits 31:0
+   * - 0x024
+     - ``LOAD_ADDR_HI``
+     - RW
+     - 0
+     - [7:0] image byte address bits 39:32
+   * - 0x028
+     - ``LOAD_CTRL``
+     - WO
+     - 0
+     - [0] ``START``: write 1 to start a load, reads 0
+   * - 0x02C
+     - ``LOAD_STATUS``
+     - RO, W1C
+     - 0
+     - [3:0] ``ERR_CODE`` of the last load, [8] ``DONE`` (last load ended
+       without error), [9] ``ERROR`` (last load ended with an error),
+       [16] ``START_IGNORED`` (W1C)
+   * - 0x030
+     - ``LOAD_CRC``
+     - RO
+     - 0
+     - CRC-32 computed over the last image
+   * - 0x034
+     - ``LOAD_CYCLES``
+     - RO
+     - 0
+     - Cycles from the start to the end of the last load
+   * - 0x040
+     - ``IRQ_STATUS``
+     - RW1C
+     - 0
+     - Pending causes, one bit each (see Interrupt)
+   * - 0x044
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Enable, one bit per cause
+   * - 0x050
+     - ``PERR_STATUS``
+     - RO, W1C
+     - 0
+     - [0] ``VALID``, [1] ``OVERFLOW``. Writing 1 to bit 0 clears both.
+   * - 0x054
+     - ``PERR_WHERE``
+     - RO
+     - 0
+     - [0] engine, [12:8] lane, [18:16] memory (0 to 6 node level, 7 leaf),
+       [30:20] address within the memory
+   * - 0x058
+     - ``PERR_SEQ``
+     - RO
+     - 0
+     - Sequence number of the event
+   * - 0x060
+     - ``COUNT_CLEAR``
+     - WO
+     - 0
+     - Write 1 to bit ``i`` to clear counter ``i`` of the counter table
+   * - 0x080 + 4i
+     - Counters
+     - RO
+     - 0
+     - See the counter table
+   * - 0x100 + 4r
+     - ``CLASS_EN[r]``
+     - RW
+     - 0xFF
+     - [7:0] class enables of region ``r``
+   * - 0x140 + 4r
+     - ``CODE[r]``
+     - RW
+     - 0
+     - Trigger code of class ``c`` of region ``r`` in [4c+3:4c]
+   * - 0x200 + 32r + 4c
+     - ``THRESH[r][c]``
+     - RW
+     - 0
+     - [24:0] signed threshold, read back sign-extended to 32 bits
+
+.. list-table:: Counters
+   :header-rows: 1
+
+   * - i
+     - Offset
+     - Name
+     - Counts
+     - At the limit
+   * - 0
+     - 0x080
+     - ``ACCEPTED``
+     - Accepted events
+     - wraps
+   * - 1
+     - 0x084
+     - ``OVERRUN``
+     - Overrun events
+     - saturates
+   * - 2
+     - 0x088
+     - ``REJECTED``
+     - Rejected events
+     - saturates
+   * - 3
+     - 0x08C
+     - ``FRAMING``
+     - Events with a framing error
+     - saturates
+   * - 4
+     - 0x090
+     - ``REC_SENT``
+     - Records that left the record stream
+     - wraps
+   * - 5
+     - 0x094
+     - ``REC_DROPPED``
+     - Records dropped
+     - saturates
+   * - 6
+     - 0x098
+     - ``PARITY``
+     - Decisions with the parity error flag
+     - saturates
+
+A counter that increments in the cycle in which software clears it reads 1
+afterwards, so no count is lost.
+
+Parity log
+~~~~~~~~~~
+
+Every node and leaf read for an event is parity checked. An error sets that
+event's parity flag on its trigger and record, increments ``PARITY`` and sets
+the ``PARITY`` cause. The first error reported while ``PERR_STATUS.VALID`` is 0
+is captured in ``PERR_WHERE`` and ``PERR_SEQ`` and sets ``VALID``. Any other
+error reported while ``VALID`` is 1, or in the same cycle as the one captured,
+sets ``OVERFLOW``. Errors are reported per tree slot: within one slot the
+lowest memory of the lowest lane is captured, and engine 0 is captured before
+engine 1.
+
+Interrupt
+~~~~~~~~~
+
+.. list-table:: Interrupt causes
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+     - Set when
+   * - 0
+     - ``LOAD_DONE``
+     - A load ends without error
+   * - 1
+     - ``LOAD_ERR``
+     - A load ends with an error, including a misaligned start
+   * - 2
+     - ``PARITY``
+     - A parity error is reported on a model read for an event
+   * - 3
+     - ``REC_DROP``
+     - A record is dropped
+   * - 4
+     - ``OVERRUN``
+     - An event is an overrun
+   * - 5
+     - ``FRAMING``
+     - An event has a framing error
+   * - 6
+     - ``REJECT``
+     - An event is rejected
+
+``o_irq`` is the registered OR of the causes that are both pending and
+enabled, so it follows a change of either by one cycle. When hardware sets a
+cause in the cycle in which software writes 1 to clear it, the cause stays
+set.
+
+AXI4-Lite behaviour
+~~~~~~~~~~~~~~~~~~~
+
+Write address and write data may arrive in either order or together. One write
+and one read are handled at a time each, and a write and a read may be in
+progress together. When a read and a write to the same register complete in
+the same cycle, the read returns the value before the write. The write takes
+effect in the cycle in which ``BVALID`` rises.
+
+Requests that meet
+------------------
+
+.. list-table:: Outcome when requests meet
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Hardware sets an interrupt cause, software clears it in the same cycle
+     - The cause stays set
+   * - A counter increments, software clears it in the same cycle
+     - The counter reads 1
+   * - ``LOAD_CTRL.START`` while a load is pending or running
+     - Ignored, ``START_IGNORED`` set
+   * - A register write and a decision
+     - The decision uses all old or all new values (see Decision)
+   * - A load start and an event in progress
+     - The event is rejected unless its eighth beat came before the start's
+       ``BVALID``
+   * - A load start and an event whose first beat is in the same cycle
+     - The event is rejected
+   * - A parity error and ``PERR_STATUS`` clear in the same cycle
+     - The error is captured, ``VALID`` reads 1
+   * - Errors from both engines in one cycle
+     - Engine 0 is captured, ``OVERFLOW`` is set
+
+Reset
+-----
+
+In every cycle that follows an edge at which ``i_rst_n`` was sampled low, the
+block holds ``o_feat_tready``, ``o_csr_awready``,
+``o_csr_wready``, ``o_csr_arready`` and ``o_dram_rready`` low, and
+``o_trig_valid``, ``o_rec_tvalid``, ``o_dram_arvalid``, ``o_csr_bvalid``,
+``o_csr_rvalid`` and ``o_irq`` low. Reset clears every register to its reset
+value, every counter, the sequence number, the engine alternation, the
+metadata queue and the record FIFO, and it drops ``STATUS.MODEL_VALID``. The
+model memories keep their contents but every event is rejected until the next
+successful load. Events, triggers and records in flight at reset are lost and
+not counted. Reads outstanding on the DRAM port are abandoned, so the DRAM
+side must be reset together with the block. A transfer on any port in the
+first cycle after reset is handled normally.
