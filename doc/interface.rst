@@ -340,7 +340,9 @@ The model holds ``16 x NUM_LANES`` trees of depth 7 (512 at full size), eight
 classes and four region models. Tree ``t`` has a tag of enable, model (0 to 3)
 and class (0 to 7). A tree of depth ``d`` below 7 is padded to depth 7 in the
 image so that every tree takes seven node decisions and ends at one of 128
-leaves.
+leaves. The packer fills the nodes below the last level of a tree of depth
+``d`` with feature 0, threshold -32768 and default-left 0, and repeats leaf
+``j`` at the depth-7 leaves ``j x 2^(7-d)`` to ``(j+1) x 2^(7-d) - 1``.
 
 A node holds a signed 16-bit threshold, a 6-bit feature index and a
 default-left bit. At a node the walk goes:
@@ -479,7 +481,7 @@ is fixed by ``NUM_LANES``.
      - 6
 
 At 32 lanes the image is 20,426 beats, or 20,432 with padding (1,277 bursts).
-At 2 lanes it is 6,163 beats, or 6,176 with padding.
+At 2 lanes it is 4,092 beats, or 4,096 with padding (256 bursts).
 
 .. list-table:: Header beat
    :header-rows: 1

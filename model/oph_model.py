@@ -1,0 +1,989 @@
+#!/usr/bin/env python3
+# Ophiuroid-BDT reference model
+
+import argparse
+import json
+import struct
+import sys
+import time
+import zlib
+
+import numpy as np
+
+# Geometry
+NUM_FEATURES = 64
+NUM_SLOTS = 16
+DEPTH = 7
+NUM_NODES = (1 << DEPTH) - 1
+NUM_LEAVES = 1 << DEPTH
+NUM_CLASSES = 8
+NUM_REGIONS = 4
+MAX_LANES = 32
+BEAT_BYTES = 16
+BURST_BEATS = 16
+
+# Arithmetic limits
+FEATURE_MIN = -(1 << 15)
+FEATURE_MAX = (1 << 15) - 1
+SCORE_W = 25
+SCORE_MIN = -(1 << (SCORE_W - 1))
+SCORE_MAX = (1 << (SCORE_W - 1)) - 1
+SCORE_MASK = (1 << SCORE_W) - 1
+SEQ_MASK = (1 << 32) - 1
+COORD_MASK = (1 << 48) - 1
+
+# Model image
+IMAGE_MAGIC = 0x4F504842
+IMAGE_VERSION = 1
+NODE_FIELD_BYTES = 3
+LEAF_FIELD_BYTES = 2
+BIAS_BEATS = 8
+NODE_VECTORS = NUM_SLOTS * NUM_NODES
+LEAF_VECTORS = NUM_SLOTS * NUM_LEAVES
+
+# Padding node of a shallow tree
+PAD_FEATURE = 0
+PAD_THRESHOLD = FEATURE_MIN
+PAD_DEFAULT_LEFT = 0
+
+# File formats
+ENSEMBLE_FORMAT = "ophiuroid-ensemble"
+CONFIG_FORMAT = "ophiuroid-config"
+FORMAT_VERSION = 1
+
+EVENT_DTYPE = np.dtype([
+    ("feature", "<i2", (NUM_FEATURES,)),
+    ("invalid", "<u8"),
+    ("coord", "<u8"),
+    ("region", "u1"),
+    ("pad", "u1", (7,)),
+])
+
+DECISION_DTYPE = np.dtype([
+    ("seq", "<u4"),
+    ("coord", "<u8"),
+    ("region", "u1"),
+    ("class", "u1"),
+    ("score", "<i4"),
+    ("code", "u1"),
+    ("pass", "u1"),
+    ("parity_err", "u1"),
+    ("scores", "<i4", (NUM_CLASSES,)),
+])
+
+
+def _progress(message):
+    print(f"oph_model: {message}", file=sys.stderr, flush=True)
+
+
+def _signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+# ---------------------------------------------------------------------------
+# Image geometry
+
+
+def node_vector_beats(num_lanes):
+    return -(-(NODE_FIELD_BYTES * 8 * num_lanes) // 128)
+
+
+def leaf_vector_beats(num_lanes):
+    return -(-(LEAF_FIELD_BYTES * 8 * num_lanes) // 128)
+
+
+def image_beats(num_lanes):
+    """Image length in beats, trailer included, padding excluded."""
+    return (1 + BIAS_BEATS + num_lanes + NODE_VECTORS * node_vector_beats(num_lanes)
+            + LEAF_VECTORS * leaf_vector_beats(num_lanes) + 1)
+
+
+def padded_image_beats(num_lanes):
+    return -(-image_beats(num_lanes) // BURST_BEATS) * BURST_BEATS
+
+
+def _check_lanes(num_lanes):
+    if not 1 <= num_lanes <= MAX_LANES:
+        raise ValueError(f"lanes must be 1 to {MAX_LANES}, got {num_lanes}")
+
+
+# ---------------------------------------------------------------------------
+# Ensemble JSON
+
+
+def _check_int(name, value, low, high):
+    if isinstance(value, bool) or not isinstance(value, (int, np.integer)):
+        raise ValueError(f"{name} must be an integer, got {value!r}")
+    if not low <= value <= high:
+        raise ValueError(f"{name} = {value} is outside {low} to {high}")
+    return int(value)
+
+
+def _check_flag(name, value):
+    if isinstance(value, bool):
+        return int(value)
+    return _check_int(name, value, 0, 1)
+
+
+def _check_bias(bias):
+    if len(bias) != NUM_REGIONS or any(len(row) != NUM_CLASSES for row in bias):
+        raise ValueError("bias must be 4 rows of 8 values")
+    return [[_check_int(f"bias[{r}][{c}]", bias[r][c], SCORE_MIN, SCORE_MAX)
+             for c in range(NUM_CLASSES)] for r in range(NUM_REGIONS)]
+
+
+def _check_tree(index, tree):
+    if tree is None:
+        return None
+    name = f"tree {index}"
+    depth = _check_int(f"{name} depth", tree["depth"], 1, DEPTH)
+    nodes = (1 << depth) - 1
+    checked = {
+        "model": _check_int(f"{name} model", tree["model"], 0, NUM_REGIONS - 1),
+        "class": _check_int(f"{name} class", tree["class"], 0, NUM_CLASSES - 1),
+        "enabled": bool(_check_flag(f"{name} enabled", tree["enabled"])),
+        "depth": depth,
+    }
+    for key, length in (("feature", nodes), ("threshold", nodes), ("default_left", nodes),
+                        ("leaf", 1 << depth)):
+        if len(tree[key]) != length:
+            raise ValueError(f"{name} {key} has {len(tree[key])} entries, needs {length}")
+    checked["feature"] = [_check_int(f"{name} feature", v, 0, NUM_FEATURES - 1)
+                          for v in tree["feature"]]
+    checked["threshold"] = [_check_int(f"{name} threshold", v, FEATURE_MIN, FEATURE_MAX)
+                            for v in tree["threshold"]]
+    checked["default_left"] = [_check_flag(f"{name} default_left", v)
+                               for v in tree["default_left"]]
+    checked["leaf"] = [_check_int(f"{name} leaf", v, FEATURE_MIN, FEATURE_MAX)
+                       for v in tree["leaf"]]
+    return checked
+
+
+def check_ensemble(ens):
+    """Validate an ensemble dict and return a normalised copy."""
+    if ens.get("format") != ENSEMBLE_FORMAT:
+        raise ValueError(f"format must be {ENSEMBLE_FORMAT!r}")
+    if ens.get("version") != FORMAT_VERSION:
+        raise ValueError(f"unsupported ensemble version {ens.get('version')!r}")
+    trees = ens["trees"]
+    if len(trees) > NUM_SLOTS * MAX_LANES:
+        raise ValueError(f"{len(trees)} trees exceed {NUM_SLOTS * MAX_LANES}")
+    return {
+        "format": ENSEMBLE_FORMAT,
+        "version": FORMAT_VERSION,
+        "bias": _check_bias(ens["bias"]),
+        "trees": [_check_tree(t, tree) for t, tree in enumerate(trees)],
+    }
+
+
+def load_ensemble(path):
+    with open(path) as handle:
+        return check_ensemble(json.load(handle))
+
+
+def save_ensemble(ens, path):
+    ens = check_ensemble(ens)
+
+    # Write one tree per line to keep diffs readable
+    lines = ["{",
+             f'  "format": {json.dumps(ENSEMBLE_FORMAT)},',
+             f'  "version": {FORMAT_VERSION},',
+             f'  "bias": {json.dumps(ens["bias"])},',
+             '  "trees": [']
+    trees = [json.dumps(tree) for tree in ens["trees"]]
+    lines += [f"    {text}," for text in trees[:-1]]
+    lines += [f"    {text}" for text in trees[-1:]]
+    lines += ["  ]", "}"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
+def random_ensemble(seed, num_lanes=32, depth_min=1, depth_max=7, disabled_fraction=0.1,
+                    full_scale=None, bias=None, num_trees=None, regions=(0, 1, 2, 3),
+                    classes=tuple(range(NUM_CLASSES)), extreme_fraction=0.02):
+    """Random integer-coded ensemble. full_scale and bias take None, 'max' or 'min'."""
+    _check_lanes(num_lanes)
+    if not 1 <= depth_min <= depth_max <= DEPTH:
+        raise ValueError("depths must satisfy 1 <= depth_min <= depth_max <= 7")
+    rng = np.random.default_rng(seed)
+    if num_trees is None:
+        num_trees = NUM_SLOTS * num_lanes
+    if num_trees > NUM_SLOTS * num_lanes:
+        raise ValueError(f"{num_trees} trees do not fit {num_lanes} lanes")
+
+    # Draw the bias table
+    if bias == "max":
+        bias_table = [[SCORE_MAX] * NUM_CLASSES for _ in range(NUM_REGIONS)]
+    elif bias == "min":
+        bias_table = [[SCORE_MIN] * NUM_CLASSES for _ in range(NUM_REGIONS)]
+    elif bias is None:
+        bias_table = rng.integers(-(1 << 15), 1 << 15, (NUM_REGIONS, NUM_CLASSES)).tolist()
+    else:
+        bias_table = [list(row) for row in bias]
+
+    trees = []
+    for _ in range(num_trees):
+        depth = int(rng.integers(depth_min, depth_max + 1))
+        nodes = (1 << depth) - 1
+
+        # Draw thresholds with some at the rails
+        threshold = rng.integers(FEATURE_MIN, FEATURE_MAX + 1, nodes)
+        extreme = rng.random(nodes)
+        threshold[extreme < extreme_fraction] = FEATURE_MIN
+        threshold[extreme > 1 - extreme_fraction] = FEATURE_MAX
+
+        # Draw leaves
+        if full_scale == "max":
+            leaf = np.full(1 << depth, FEATURE_MAX)
+        elif full_scale == "min":
+            leaf = np.full(1 << depth, FEATURE_MIN)
+        elif full_scale is None:
+            leaf = rng.integers(FEATURE_MIN, FEATURE_MAX + 1, 1 << depth)
+        else:
+            raise ValueError(f"full_scale must be None, 'max' or 'min', got {full_scale!r}")
+
+        trees.append({
+            "model": int(rng.choice(regions)),
+            "class": int(rng.choice(classes)),
+            "enabled": bool(rng.random() >= disabled_fraction),
+            "depth": depth,
+            "feature": rng.integers(0, NUM_FEATURES, nodes).tolist(),
+            "threshold": threshold.tolist(),
+            "default_left": rng.integers(0, 2, nodes).tolist(),
+            "leaf": leaf.tolist(),
+        })
+    return check_ensemble({"format": ENSEMBLE_FORMAT, "version": FORMAT_VERSION,
+                           "bias": bias_table, "trees": trees})
+
+
+# ---------------------------------------------------------------------------
+# Depth-7 model arrays
+
+
+def model_arrays(ens, num_lanes=32):
+    """Padded depth-7 tables per lane and slot, as the image holds them."""
+    _check_lanes(num_lanes)
+    ens = check_ensemble(ens)
+    trees = ens["trees"]
+    if len(trees) > NUM_SLOTS * num_lanes:
+        raise ValueError(f"{len(trees)} trees do not fit {num_lanes} lanes")
+    shape = (num_lanes, NUM_SLOTS)
+    arrays = {
+        "bias": np.array(ens["bias"], dtype=np.int64),
+        "enable": np.zeros(shape, dtype=bool),
+        "model": np.zeros(shape, dtype=np.uint8),
+        "class": np.zeros(shape, dtype=np.uint8),
+        "feature": np.zeros(shape + (NUM_NODES,), dtype=np.uint8),
+        "threshold": np.zeros(shape + (NUM_NODES,), dtype=np.int16),
+        "default_left": np.zeros(shape + (NUM_NODES,), dtype=bool),
+        "leaf": np.zeros(shape + (NUM_LEAVES,), dtype=np.int16),
+    }
+    for t, tree in enumerate(trees):
+        if tree is None:
+            continue
+        lane, slot = divmod(t, NUM_SLOTS)
+        depth = tree["depth"]
+        nodes = (1 << depth) - 1
+        arrays["enable"][lane, slot] = tree["enabled"]
+        arrays["model"][lane, slot] = tree["model"]
+        arrays["class"][lane, slot] = tree["class"]
+
+        # Fill the levels below the tree with always-right nodes
+        feature = np.full(NUM_NODES, PAD_FEATURE)
+        threshold = np.full(NUM_NODES, PAD_THRESHOLD)
+        default_left = np.full(NUM_NODES, PAD_DEFAULT_LEFT)
+        feature[:nodes] = tree["feature"]
+        threshold[:nodes] = tree["threshold"]
+        default_left[:nodes] = tree["default_left"]
+        arrays["feature"][lane, slot] = feature
+        arrays["threshold"][lane, slot] = threshold
+        arrays["default_left"][lane, slot] = default_left.astype(bool)
+
+        # Repeat each leaf over its padded subtree, so every path below it gives the same value
+        arrays["leaf"][lane, slot] = np.repeat(tree["leaf"], 1 << (DEPTH - depth))
+    return arrays
+
+
+# ---------------------------------------------------------------------------
+# Model image
+
+
+def pack(ens, num_lanes=32):
+    arrays = model_arrays(ens, num_lanes)
+    nv = node_vector_beats(num_lanes)
+    lv = leaf_vector_beats(num_lanes)
+    beats = image_beats(num_lanes)
+
+    # Header
+    header = struct.pack("<IBBBBBBIH", IMAGE_MAGIC, IMAGE_VERSION, num_lanes, NUM_SLOTS,
+                         DEPTH, NUM_CLASSES, NUM_REGIONS, beats, 0)
+
+    # Bias table, sign-extended to 32 bits
+    bias = arrays["bias"].reshape(-1).astype("<i4").tobytes()
+
+    # Slot tags
+    tags = (arrays["enable"].astype(np.uint8) | (arrays["model"] << 1)
+            | (arrays["class"] << 3)).astype(np.uint8).tobytes()
+
+    # Node vectors, level by level, address slot x 2^k + path
+    fields = ((arrays["threshold"].astype(np.int64) & 0xFFFF)
+              | (arrays["feature"].astype(np.int64) << 16)
+              | (arrays["default_left"].astype(np.int64) << 22))
+    levels = []
+    for k in range(DEPTH):
+        level = fields[:, :, (1 << k) - 1:(1 << (k + 1)) - 1]
+        levels.append(level.reshape(num_lanes, NUM_SLOTS << k).T)
+    vectors = np.concatenate(levels)
+    node_bytes = np.zeros((NODE_VECTORS, nv * BEAT_BYTES), dtype=np.uint8)
+    for b in range(NODE_FIELD_BYTES):
+        node_bytes[:, b:NODE_FIELD_BYTES * num_lanes:NODE_FIELD_BYTES] = (vectors >> (8 * b)) & 0xFF
+
+    # Leaf vectors, address slot x 128 + leaf
+    leaves = np.ascontiguousarray(arrays["leaf"].reshape(num_lanes, LEAF_VECTORS).T, dtype="<i2")
+    leaf_bytes = np.zeros((LEAF_VECTORS, lv * BEAT_BYTES), dtype=np.uint8)
+    leaf_bytes[:, :LEAF_FIELD_BYTES * num_lanes] = leaves.view(np.uint8).reshape(LEAF_VECTORS, -1)
+
+    # CRC trailer and burst padding
+    body = header + bias + tags + node_bytes.tobytes() + leaf_bytes.tobytes()
+    assert len(body) == (beats - 1) * BEAT_BYTES
+    trailer = struct.pack("<I", zlib.crc32(body)) + bytes(12)
+    padding = bytes((padded_image_beats(num_lanes) - beats) * BEAT_BYTES)
+    return body + trailer + padding
+
+
+def unpack(image, num_lanes=32, check_crc=True):
+    """Parse an image back into the depth-7 arrays of model_arrays, plus header and CRC."""
+    _check_lanes(num_lanes)
+    beats = image_beats(num_lanes)
+    if len(image) < beats * BEAT_BYTES:
+        raise ValueError(f"image has {len(image)} bytes, needs {beats * BEAT_BYTES}")
+    data = np.frombuffer(bytes(image), dtype=np.uint8)
+    nv = node_vector_beats(num_lanes)
+    lv = leaf_vector_beats(num_lanes)
+
+    # Header
+    magic, version, lanes, slots, depth, classes, regions, length, _ = struct.unpack(
+        "<IBBBBBBIH", bytes(data[:BEAT_BYTES]))
+    header = {"magic": magic, "version": version, "lanes": lanes, "slots": slots,
+              "depth": depth, "classes": classes, "regions": regions, "beats": length}
+    if magic != IMAGE_MAGIC or version != IMAGE_VERSION:
+        raise ValueError(f"bad header magic 0x{magic:08x} version {version}")
+    expected = (num_lanes, NUM_SLOTS, DEPTH, NUM_CLASSES, NUM_REGIONS, beats)
+    if (lanes, slots, depth, classes, regions, length) != expected:
+        raise ValueError(f"image geometry {header} does not match {num_lanes} lanes")
+
+    # CRC trailer
+    crc_offset = (beats - 1) * BEAT_BYTES
+    crc = struct.unpack("<I", bytes(data[crc_offset:crc_offset + 4]))[0]
+    computed = zlib.crc32(bytes(data[:crc_offset]))
+    if check_crc and crc != computed:
+        raise ValueError(f"CRC trailer 0x{crc:08x} differs from computed 0x{computed:08x}")
+    offset = BEAT_BYTES
+
+    # Bias table, bits 24:0 of each field
+    fields = data[offset:offset + BIAS_BEATS * BEAT_BYTES].view("<u4").astype(np.int64)
+    bias = ((fields & SCORE_MASK) ^ (1 << (SCORE_W - 1))) - (1 << (SCORE_W - 1))
+    offset += BIAS_BEATS * BEAT_BYTES
+
+    # Slot tags
+    tags = data[offset:offset + num_lanes * BEAT_BYTES].reshape(num_lanes, BEAT_BYTES)
+    offset += num_lanes * BEAT_BYTES
+
+    # Node vectors
+    size = NODE_VECTORS * nv * BEAT_BYTES
+    node_bytes = data[offset:offset + size].reshape(NODE_VECTORS, nv * BEAT_BYTES)
+    offset += size
+    vectors = np.zeros((NODE_VECTORS, num_lanes), dtype=np.int64)
+    for b in range(NODE_FIELD_BYTES):
+        vectors |= node_bytes[:, b:NODE_FIELD_BYTES * num_lanes:NODE_FIELD_BYTES].astype(
+            np.int64) << (8 * b)
+    node_fields = np.zeros((num_lanes, NUM_SLOTS, NUM_NODES), dtype=np.int64)
+    start = 0
+    for k in range(DEPTH):
+        count = NUM_SLOTS << k
+        level = vectors[start:start + count].T.reshape(num_lanes, NUM_SLOTS, 1 << k)
+        node_fields[:, :, (1 << k) - 1:(1 << (k + 1)) - 1] = level
+        start += count
+
+    # Leaf vectors
+    size = LEAF_VECTORS * lv * BEAT_BYTES
+    leaf_bytes = data[offset:offset + size].reshape(LEAF_VECTORS, lv * BEAT_BYTES)
+    leaves = np.ascontiguousarray(leaf_bytes[:, :LEAF_FIELD_BYTES * num_lanes]).view("<i2")
+
+    return {
+        "header": header,
+        "crc": crc,
+        "bias": bias.reshape(NUM_REGIONS, NUM_CLASSES),
+        "enable": (tags & 1).astype(bool),
+        "model": ((tags >> 1) & 3).astype(np.uint8),
+        "class": ((tags >> 3) & 7).astype(np.uint8),
+        "feature": ((node_fields >> 16) & 0x3F).astype(np.uint8),
+        "threshold": (node_fields & 0xFFFF).astype(np.uint16).view(np.int16),
+        "default_left": ((node_fields >> 22) & 1).astype(bool),
+        "leaf": leaves.T.reshape(num_lanes, NUM_SLOTS, NUM_LEAVES).copy(),
+    }
+
+
+def image_beat_values(image):
+    """The image as a list of 128-bit integers, beat 0 first."""
+    return [int.from_bytes(image[i:i + BEAT_BYTES], "little")
+            for i in range(0, len(image), BEAT_BYTES)]
+
+
+def write_image_hex(path, image):
+    with open(path, "w") as handle:
+        for value in image_beat_values(image):
+            handle.write(f"{value:032x}\n")
+
+
+# ---------------------------------------------------------------------------
+# Event file
+
+
+def read_events(path):
+    data = np.fromfile(path, dtype=np.uint8)
+    if data.size % EVENT_DTYPE.itemsize:
+        raise ValueError(f"{path}: {data.size} bytes is not a whole number of events")
+    events = data.view(EVENT_DTYPE).copy()
+    if np.any(events["region"] >= NUM_REGIONS):
+        raise ValueError(f"{path}: region above {NUM_REGIONS - 1}")
+    events["coord"] &= np.uint64(COORD_MASK)
+    return events
+
+
+def write_events(path, events):
+    events = np.asarray(events, dtype=EVENT_DTYPE).copy()
+    events["coord"] &= np.uint64(COORD_MASK)
+    events["pad"] = 0
+    events.tofile(path)
+
+
+def make_events(count):
+    return np.zeros(count, dtype=EVENT_DTYPE)
+
+
+def _ensemble_thresholds(ens):
+    """Thresholds of the real nodes of enabled trees, per feature."""
+    found = [[] for _ in range(NUM_FEATURES)]
+    for tree in ens["trees"]:
+        if tree is None or not tree["enabled"]:
+            continue
+        for feature, threshold in zip(tree["feature"], tree["threshold"]):
+            found[feature].append(threshold)
+    return [np.unique(np.array(values, dtype=np.int64)) for values in found]
+
+
+def random_events(seed, count, ens=None, invalid_fraction=0.02, threshold_hit_fraction=0.2,
+                  all_invalid_fraction=0.01, regions=(0, 1, 2, 3), extreme_fraction=0.02):
+    rng = np.random.default_rng(seed)
+    events = make_events(count)
+    if count == 0:
+        return events
+
+    # Draw features with some at the rails
+    feature = rng.integers(FEATURE_MIN, FEATURE_MAX + 1, (count, NUM_FEATURES))
+    extreme = rng.random((count, NUM_FEATURES))
+    feature[extreme < extreme_fraction] = FEATURE_MIN
+    feature[extreme > 1 - extreme_fraction] = FEATURE_MAX
+
+    # Put some features exactly on a threshold of the ensemble
+    if ens is not None:
+        thresholds = _ensemble_thresholds(check_ensemble(ens))
+        hit = rng.random((count, NUM_FEATURES)) < threshold_hit_fraction
+        for f in range(NUM_FEATURES):
+            rows = np.nonzero(hit[:, f])[0]
+            if thresholds[f].size and rows.size:
+                feature[rows, f] = rng.choice(thresholds[f], rows.size)
+
+    # Draw invalid flags, and whole events with every feature invalid
+    flags = rng.random((count, NUM_FEATURES)) < invalid_fraction
+    all_invalid = rng.random(count) < all_invalid_fraction
+    if all_invalid_fraction > 0 and not all_invalid.any():
+        all_invalid[rng.integers(count)] = True
+    flags[all_invalid] = True
+    weights = np.uint64(1) << np.arange(NUM_FEATURES, dtype=np.uint64)
+    events["invalid"] = (flags.astype(np.uint64) * weights).sum(axis=1, dtype=np.uint64)
+
+    events["feature"] = feature
+    events["coord"] = rng.integers(0, 1 << 48, count, dtype=np.uint64)
+    events["region"] = rng.choice(np.array(regions, dtype=np.uint8), count)
+    return events
+
+
+def invalid_matrix(events):
+    """Invalid flags as an (n, 64) boolean array."""
+    shifts = np.arange(NUM_FEATURES, dtype=np.uint64)
+    return ((events["invalid"][:, None] >> shifts) & np.uint64(1)).astype(bool)
+
+
+# ---------------------------------------------------------------------------
+# Scores
+
+
+def _walk(node_words, words, leaf):
+    """Leaf values of every tree for every event, as an (events, trees) array.
+
+    A feature word holds value + 2^15 in bits 15:0 and the invalid flag in bit 16. A node
+    word holds threshold + 2^15 in bits 15:0, the feature in bits 21:16 and default-left in
+    bit 22, so one gather fetches each.
+    """
+    count = words.shape[0]
+    trees = np.arange(leaf.size // NUM_LEAVES, dtype=np.int32)[None, :]
+    node_base = trees * NUM_NODES
+    row_base = (np.arange(count, dtype=np.int32) * NUM_FEATURES)[:, None]
+    words = words.reshape(-1)
+    node = np.repeat(node_base, count, axis=0)
+    for _ in range(DEPTH):
+        node_word = node_words[node]
+        feature_word = words[row_base + ((node_word >> 16) & 0x3F)]
+        right = feature_word >= (node_word & 0xFFFF)
+
+        # Invalid features take the default side
+        right &= ((feature_word >> 16) & (node_word >> 22)) == 0
+
+        # Step to child 2i+1 or 2i+2 of heap node i
+        node = 2 * node - node_base + 1 + right
+
+    # Heap nodes 127 to 254 of a tree are its leaves
+    return leaf[node - NUM_NODES + trees]
+
+
+def array_scores(arrays, events, chunk_elements=1 << 17):
+    """Saturated class scores from depth-7 arrays (model_arrays or unpack)."""
+    events = np.asarray(events, dtype=EVENT_DTYPE)
+    count = len(events)
+    words = ((events["feature"].astype(np.int32) - FEATURE_MIN)
+             | (invalid_matrix(events).astype(np.int32) << 16))
+    regions = events["region"].astype(np.int64)
+    sums = np.zeros((count, NUM_CLASSES), dtype=np.int64)
+
+    enable = arrays["enable"].reshape(-1)
+    model = arrays["model"].reshape(-1)
+    tree_class = arrays["class"].reshape(-1)
+    all_words = ((arrays["threshold"].astype(np.int32) - FEATURE_MIN)
+                 | (arrays["feature"].astype(np.int32) << 16)
+                 | (arrays["default_left"].astype(np.int32) << 22)).reshape(-1, NUM_NODES)
+    for r in range(NUM_REGIONS):
+        rows = np.nonzero(regions == r)[0]
+        selected = np.nonzero(enable & (model == r))[0]
+        if rows.size == 0 or selected.size == 0:
+            continue
+
+        # Group the region's trees by class for one reduction per chunk
+        selected = selected[np.argsort(tree_class[selected], kind="stable")]
+        classes = tree_class[selected]
+        starts = np.nonzero(np.r_[True, classes[1:] != classes[:-1]])[0]
+        group_classes = classes[starts]
+        node_words = all_words[selected].reshape(-1)
+        leaf = arrays["leaf"].reshape(-1, NUM_LEAVES)[selected].reshape(-1).astype(np.int64)
+
+        # Walk in chunks to bound memory
+        step = max(1, chunk_elements // selected.size)
+        for begin in range(0, rows.size, step):
+            chunk = rows[begin:begin + step]
+            leaves = _walk(node_words, words[chunk], leaf)
+            sums[chunk[:, None], group_classes[None, :]] += np.add.reduceat(leaves, starts, axis=1)
+
+    sums += arrays["bias"][regions]
+    return np.clip(sums, SCORE_MIN, SCORE_MAX)
+
+
+def scores(ens, events, num_lanes=32):
+    return array_scores(model_arrays(ens, num_lanes), events)
+
+
+def image_scores(image, events, num_lanes=32):
+    return array_scores(unpack(image, num_lanes), events)
+
+
+# ---------------------------------------------------------------------------
+# Decision configuration
+
+
+def default_config():
+    return {"class_en": [0xFF] * NUM_REGIONS,
+            "thresh": [[0] * NUM_CLASSES for _ in range(NUM_REGIONS)],
+            "code": [[0] * NUM_CLASSES for _ in range(NUM_REGIONS)]}
+
+
+def check_config(config):
+    if "format" in config and config["format"] != CONFIG_FORMAT:
+        raise ValueError(f"format must be {CONFIG_FORMAT!r}")
+    if "version" in config and config["version"] != FORMAT_VERSION:
+        raise ValueError(f"unsupported config version {config['version']!r}")
+    class_en = config["class_en"]
+    thresh = config["thresh"]
+    code = config["code"]
+    if len(class_en) != NUM_REGIONS or len(thresh) != NUM_REGIONS or len(code) != NUM_REGIONS:
+        raise ValueError("class_en, thresh and code need one entry per region")
+    if any(len(row) != NUM_CLASSES for row in list(thresh) + list(code)):
+        raise ValueError("thresh and code rows need one entry per class")
+    return {
+        "class_en": [_check_int(f"class_en[{r}]", class_en[r], 0, 0xFF)
+                     for r in range(NUM_REGIONS)],
+        "thresh": [[_check_int(f"thresh[{r}][{c}]", thresh[r][c], SCORE_MIN, SCORE_MAX)
+                    for c in range(NUM_CLASSES)] for r in range(NUM_REGIONS)],
+        "code": [[_check_int(f"code[{r}][{c}]", code[r][c], 0, 15)
+                  for c in range(NUM_CLASSES)] for r in range(NUM_REGIONS)],
+    }
+
+
+def load_config(path):
+    with open(path) as handle:
+        return check_config(json.load(handle))
+
+
+def save_config(config, path):
+    config = check_config(config)
+    with open(path, "w") as handle:
+        handle.write("{\n")
+        handle.write(f'  "format": {json.dumps(CONFIG_FORMAT)},\n')
+        handle.write(f'  "version": {FORMAT_VERSION},\n')
+        handle.write(f'  "class_en": {json.dumps(config["class_en"])},\n')
+        handle.write(f'  "thresh": {json.dumps(config["thresh"])},\n')
+        handle.write(f'  "code": {json.dumps(config["code"])}\n')
+        handle.write("}\n")
+
+
+def config_registers(config):
+    """(offset, value) pairs of the decision registers for a configuration."""
+    config = check_config(config)
+    writes = []
+    for r in range(NUM_REGIONS):
+        writes.append((0x100 + 4 * r, config["class_en"][r]))
+    for r in range(NUM_REGIONS):
+        writes.append((0x140 + 4 * r, sum(v << (4 * c) for c, v in enumerate(config["code"][r]))))
+    for r in range(NUM_REGIONS):
+        for c in range(NUM_CLASSES):
+            writes.append((0x200 + 32 * r + 4 * c, config["thresh"][r][c] & SCORE_MASK))
+    return writes
+
+
+# ---------------------------------------------------------------------------
+# Decision
+
+
+def decide(scores, regions, config):
+    config = check_config(config)
+    scores = np.asarray(scores, dtype=np.int64).reshape(-1, NUM_CLASSES)
+    regions = np.asarray(regions, dtype=np.int64).reshape(-1)
+    class_en = np.array(config["class_en"], dtype=np.int64)[regions]
+    enabled = ((class_en[:, None] >> np.arange(NUM_CLASSES)) & 1).astype(bool)
+
+    # Pick the highest enabled score, argmax keeps the lowest index on a tie
+    masked = np.where(enabled, scores, np.int64(SCORE_MIN) - 1)
+    winner = np.argmax(masked, axis=1)
+    any_enabled = enabled.any(axis=1)
+    winner = np.where(any_enabled, winner, 0)
+    score = np.where(any_enabled, scores[np.arange(len(scores)), winner], 0)
+
+    threshold = np.array(config["thresh"], dtype=np.int64)[regions, winner]
+    passed = any_enabled & (score >= threshold)
+    code = np.where(passed, np.array(config["code"], dtype=np.int64)[regions, winner], 0)
+    return {"class": winner.astype(np.int64), "score": score.astype(np.int64),
+            "pass": passed, "code": code.astype(np.int64)}
+
+
+def expect(ens, events, config=None, num_lanes=32, first_seq=0):
+    """Expected decisions of the accepted events, in order."""
+    events = np.asarray(events, dtype=EVENT_DTYPE)
+    class_scores = scores(ens, events, num_lanes)
+    return decisions_from_scores(class_scores, events, config, first_seq)
+
+
+def decisions_from_scores(class_scores, events, config=None, first_seq=0):
+    config = default_config() if config is None else config
+    outcome = decide(class_scores, events["region"], config)
+    decisions = np.zeros(len(events), dtype=DECISION_DTYPE)
+    decisions["seq"] = (first_seq + np.arange(len(events), dtype=np.int64)) & SEQ_MASK
+    decisions["coord"] = events["coord"] & np.uint64(COORD_MASK)
+    decisions["region"] = events["region"]
+    decisions["class"] = outcome["class"]
+    decisions["score"] = outcome["score"]
+    decisions["code"] = outcome["code"]
+    decisions["pass"] = outcome["pass"]
+    decisions["parity_err"] = 0
+    decisions["scores"] = class_scores
+    return decisions
+
+
+def _decision_line(d):
+    fields = [f"{int(d['seq']):08x}", f"{int(d['coord']):012x}", f"{int(d['region']):x}",
+              f"{int(d['class']):x}", f"{int(d['score']) & SCORE_MASK:07x}",
+              f"{int(d['code']):x}", f"{int(d['pass']):x}", f"{int(d['parity_err']):x}"]
+    fields += [f"{int(s) & SCORE_MASK:07x}" for s in d["scores"]]
+    return " ".join(fields)
+
+
+def write_expected(path, decisions):
+    with open(path, "w") as handle:
+        for d in decisions:
+            handle.write(_decision_line(d) + "\n")
+
+
+def read_expected(path):
+    rows = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split()
+            if not fields:
+                continue
+            if len(fields) != 16:
+                raise ValueError(f"{path}:{number}: expected 16 fields, got {len(fields)}")
+            values = [int(v, 16) for v in fields]
+            rows.append((values[0], values[1], values[2], values[3],
+                         _signed(values[4], SCORE_W), values[5], values[6], values[7],
+                         [_signed(v, SCORE_W) for v in values[8:]]))
+    return np.array(rows, dtype=DECISION_DTYPE)
+
+
+def record_beats(decision):
+    """The three 128-bit record beats of one decision."""
+    beat0 = ((int(decision["seq"]) & SEQ_MASK)
+             | (int(decision["coord"]) & COORD_MASK) << 32
+             | (int(decision["region"]) & 0x3) << 80
+             | (int(decision["class"]) & 0x7) << 84
+             | (int(decision["code"]) & 0xF) << 88
+             | (int(bool(decision["pass"]))) << 92
+             | (int(bool(decision["parity_err"]))) << 93
+             | (int(decision["score"]) & 0xFFFFFFFF) << 96)
+    words = [int(s) & 0xFFFFFFFF for s in decision["scores"]]
+    beat1 = sum(w << (32 * i) for i, w in enumerate(words[:4]))
+    beat2 = sum(w << (32 * i) for i, w in enumerate(words[4:]))
+    return beat0, beat1, beat2
+
+
+# ---------------------------------------------------------------------------
+# onnxruntime cross-check
+
+
+def onnx_region_model(ens, region):
+    """TreeEnsembleRegressor graph of one region model, with the region's bias."""
+    import onnx
+    from onnx import TensorProto, helper
+
+    ens = check_ensemble(ens)
+    attrs = {key: [] for key in (
+        "nodes_treeids", "nodes_nodeids", "nodes_featureids", "nodes_values", "nodes_modes",
+        "nodes_truenodeids", "nodes_falsenodeids", "nodes_missing_value_tracks_true",
+        "target_treeids", "target_nodeids", "target_ids", "target_weights")}
+
+    def add_node(tree_id, node_id, feature, value, mode, true_id, false_id, missing_true):
+        attrs["nodes_treeids"].append(tree_id)
+        attrs["nodes_nodeids"].append(node_id)
+        attrs["nodes_featureids"].append(feature)
+        attrs["nodes_values"].append(float(value))
+        attrs["nodes_modes"].append(mode)
+        attrs["nodes_truenodeids"].append(true_id)
+        attrs["nodes_falsenodeids"].append(false_id)
+        attrs["nodes_missing_value_tracks_true"].append(missing_true)
+
+    def add_target(tree_id, node_id, target, weight):
+        attrs["target_treeids"].append(tree_id)
+        attrs["target_nodeids"].append(node_id)
+        attrs["target_ids"].append(target)
+        attrs["target_weights"].append(float(weight))
+
+    # Add every enabled tree of the model at its own depth, left as the true branch
+    tree_id = 0
+    for tree in ens["trees"]:
+        if tree is None or not tree["enabled"] or tree["model"] != region:
+            continue
+        nodes = (1 << tree["depth"]) - 1
+        for i in range(nodes):
+            add_node(tree_id, i, tree["feature"][i], tree["threshold"][i], "BRANCH_LT",
+                     2 * i + 1, 2 * i + 2, tree["default_left"][i])
+        for j, weight in enumerate(tree["leaf"]):
+            add_node(tree_id, nodes + j, 0, 0.0, "LEAF", 0, 0, 0)
+            add_target(tree_id, nodes + j, tree["class"], weight)
+        tree_id += 1
+
+    # Add a one-leaf tree of zero weight on every class. onnxruntime outputs 0 instead of
+    # the base value for a target that no reached leaf names, and this tree also keeps a
+    # model without trees valid.
+    add_node(tree_id, 0, 0, 0.0, "LEAF", 0, 0, 0)
+    for c in range(NUM_CLASSES):
+        add_target(tree_id, 0, c, 0.0)
+
+    node = helper.make_node(
+        "TreeEnsembleRegressor", ["X"], ["Y"], domain="ai.onnx.ml",
+        n_targets=NUM_CLASSES, aggregate_function="SUM", post_transform="NONE",
+        base_values=[float(b) for b in ens["bias"][region]], **attrs)
+    graph = helper.make_graph(
+        [node], f"ophiuroid_region{region}",
+        [helper.make_tensor_value_info("X", TensorProto.FLOAT, [None, NUM_FEATURES])],
+        [helper.make_tensor_value_info("Y", TensorProto.FLOAT, [None, NUM_CLASSES])])
+    model = helper.make_model(graph, opset_imports=[
+        helper.make_opsetid("", 17), helper.make_opsetid("ai.onnx.ml", 3)])
+    model.ir_version = 8
+    onnx.checker.check_model(model)
+    return model
+
+
+def onnx_scores(ens, events, threads=2):
+    import onnxruntime
+
+    events = np.asarray(events, dtype=EVENT_DTYPE)
+    features = events["feature"].astype(np.float32)
+    features[invalid_matrix(events)] = np.nan
+    result = np.zeros((len(events), NUM_CLASSES), dtype=np.float64)
+    options = onnxruntime.SessionOptions()
+    options.intra_op_num_threads = threads
+    options.inter_op_num_threads = 1
+    for r in range(NUM_REGIONS):
+        rows = np.nonzero(events["region"] == r)[0]
+        if rows.size == 0:
+            continue
+        model = onnx_region_model(ens, r)
+        session = onnxruntime.InferenceSession(model.SerializeToString(), options,
+                                               providers=["CPUExecutionProvider"])
+        result[rows] = session.run(["Y"], {"X": features[rows]})[0]
+    return result
+
+
+def xcheck(ens, events, num_lanes=32, out=None, limit=None):
+    """Compare the model with onnxruntime, returning the indices of events that differ."""
+    out = sys.stdout if out is None else out
+    model = scores(ens, events, num_lanes)
+
+    # Saturate onnxruntime's float sums to the score range before comparing
+    reference = np.clip(onnx_scores(ens, events), SCORE_MIN, SCORE_MAX)
+    differ = np.nonzero((model != reference).any(axis=1))[0]
+    for shown, i in enumerate(differ):
+        if limit is not None and shown >= limit:
+            print(f"... {differ.size - shown} more", file=out)
+            break
+        listed = [int(v) if float(v).is_integer() else float(v) for v in reference[i]]
+        print(f"event {i} region {int(events['region'][i])}: model {model[i].tolist()} "
+              f"onnxruntime {listed}", file=out)
+    return differ
+
+
+# ---------------------------------------------------------------------------
+# Command line
+
+
+def _command_pack(args):
+    ens = load_ensemble(args.ensemble)
+    _progress(f"packing {args.ensemble} for {args.lanes} lanes")
+    image = pack(ens, args.lanes)
+    with open(args.out, "wb") as handle:
+        handle.write(image)
+    if args.hex:
+        write_image_hex(args.hex, image)
+    crc = struct.unpack("<I", image[(image_beats(args.lanes) - 1) * BEAT_BYTES:][:4])[0]
+    _progress(f"wrote {args.out}: {len(image) // BEAT_BYTES} beats, CRC-32 0x{crc:08x}")
+    return 0
+
+
+def _command_xcheck(args):
+    ens = load_ensemble(args.ensemble)
+    events = read_events(args.events)
+    _progress(f"checking {len(events)} events of {args.events} against onnxruntime")
+    start = time.monotonic()
+    differ = xcheck(ens, events, args.lanes, limit=args.limit)
+    _progress(f"done in {time.monotonic() - start:.1f} s")
+    print(f"compared {len(events)} events, {differ.size} differ")
+    return 1 if differ.size else 0
+
+
+def _command_random_ensemble(args):
+    _progress(f"drawing ensemble seed {args.seed} for {args.lanes} lanes")
+    ens = random_ensemble(args.seed, num_lanes=args.lanes, depth_min=args.depth_min,
+                          depth_max=args.depth_max, disabled_fraction=args.disabled_fraction,
+                          full_scale=args.full_scale, bias=args.bias, num_trees=args.trees,
+                          regions=tuple(args.regions))
+    save_ensemble(ens, args.out)
+    _progress(f"wrote {args.out}: {len(ens['trees'])} trees")
+    return 0
+
+
+def _command_events(args):
+    ens = load_ensemble(args.ensemble) if args.ensemble else None
+    _progress(f"drawing {args.count} events seed {args.seed}")
+    events = random_events(args.seed, args.count, ens, invalid_fraction=args.invalid_fraction,
+                           threshold_hit_fraction=args.threshold_hit_fraction,
+                           all_invalid_fraction=args.all_invalid_fraction,
+                           regions=tuple(args.regions))
+    write_events(args.out, events)
+    _progress(f"wrote {args.out}")
+    return 0
+
+
+def _command_expect(args):
+    ens = load_ensemble(args.ensemble)
+    events = read_events(args.events)
+    config = load_config(args.config) if args.config else default_config()
+    _progress(f"computing {len(events)} decisions for {args.lanes} lanes")
+    start = time.monotonic()
+    decisions = expect(ens, events, config, args.lanes, args.first_seq)
+    write_expected(args.out, decisions)
+    _progress(f"wrote {args.out} in {time.monotonic() - start:.1f} s, "
+              f"{int(decisions['pass'].sum())} pass")
+    return 0
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="oph_model.py",
+                                     description="Ophiuroid-BDT reference model")
+    commands = parser.add_subparsers(dest="command", required=True)
+
+    command = commands.add_parser("pack", help="pack an ensemble into a model image")
+    command.add_argument("--ensemble", required=True)
+    command.add_argument("--out", required=True)
+    command.add_argument("--lanes", type=int, default=32)
+    command.add_argument("--hex", help="also write the image as one hex beat per line")
+    command.set_defaults(run=_command_pack)
+
+    command = commands.add_parser("xcheck", help="compare the model with onnxruntime")
+    command.add_argument("--ensemble", required=True)
+    command.add_argument("--events", required=True)
+    command.add_argument("--lanes", type=int, default=32)
+    command.add_argument("--limit", type=int, default=None,
+                         help="list at most this many differing events")
+    command.set_defaults(run=_command_xcheck)
+
+    command = commands.add_parser("random-ensemble", help="draw a random ensemble")
+    command.add_argument("--seed", type=int, required=True)
+    command.add_argument("--lanes", type=int, default=32)
+    command.add_argument("--out", required=True)
+    command.add_argument("--depth-min", type=int, default=1)
+    command.add_argument("--depth-max", type=int, default=DEPTH)
+    command.add_argument("--disabled-fraction", type=float, default=0.1)
+    command.add_argument("--full-scale", choices=("max", "min"))
+    command.add_argument("--bias", choices=("max", "min"))
+    command.add_argument("--trees", type=int)
+    command.add_argument("--regions", type=int, nargs="+", default=[0, 1, 2, 3])
+    command.set_defaults(run=_command_random_ensemble)
+
+    command = commands.add_parser("events", help="draw a random event file")
+    command.add_argument("--seed", type=int, required=True)
+    command.add_argument("--count", type=int, required=True)
+    command.add_argument("--ensemble")
+    command.add_argument("--out", required=True)
+    command.add_argument("--invalid-fraction", type=float, default=0.02)
+    command.add_argument("--threshold-hit-fraction", type=float, default=0.2)
+    command.add_argument("--all-invalid-fraction", type=float, default=0.01)
+    command.add_argument("--regions", type=int, nargs="+", default=[0, 1, 2, 3])
+    command.set_defaults(run=_command_events)
+
+    command = commands.add_parser("expect", help="write the expected decisions")
+    command.add_argument("--ensemble", required=True)
+    command.add_argument("--events", required=True)
+    command.add_argument("--config")
+    command.add_argument("--out", required=True)
+    command.add_argument("--lanes", type=int, default=32)
+    command.add_argument("--first-seq", type=int, default=0)
+    command.set_defaults(run=_command_expect)
+
+    args = parser.parse_args(argv)
+    try:
+        return args.run(args)
+    except (ValueError, OSError, KeyError) as error:
+        _progress(f"error: {error}")
+        return 2
+
+
+if __name__ == "__main__":
+    sys.exit(main())
