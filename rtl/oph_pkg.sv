@@ -5,7 +5,10 @@ package oph_pkg;
   // Block sizes
   localparam int NUM_ENGINES = 2;
   localparam int NUM_LANES_FULL = 32;
+  // The reduced count sizes the layout run and the short tests, not the RTL
+  /* verilator lint_off UNUSEDPARAM */
   localparam int NUM_LANES_REDUCED = 2;
+  /* verilator lint_on UNUSEDPARAM */
   localparam int MAX_LANES = 32;
   localparam int LANE_W = 5;
   localparam int NUM_FEATURES = 64;
@@ -69,7 +72,10 @@ package oph_pkg;
   // Record stream and FIFO
   localparam int RECORD_BEATS = 3;
   localparam int RECORD_FIFO_BEATS = 128;
+  // Record capacity is stated for software and the testbench
+  /* verilator lint_off UNUSEDPARAM */
   localparam int RECORD_FIFO_RECORDS = RECORD_FIFO_BEATS / RECORD_BEATS;
+  /* verilator lint_on UNUSEDPARAM */
 
   // Metadata queue
   localparam int META_QUEUE_DEPTH = 16;

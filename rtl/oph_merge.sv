@@ -1,0 +1,131 @@
+// Engine result merge
+
+module oph_merge
+  import oph_pkg::*;
+(
+  input  logic                             i_clk,
+  input  logic                             i_rst_n,
+  input  logic                             i_meta_valid,
+  input  event_meta_t                      i_meta,
+  input  logic           [NUM_ENGINES-1:0] i_result_valid,
+  input  engine_result_t                   i_result      [NUM_ENGINES],
+  output logic                             o_event_valid,
+  output merged_event_t                    o_event,
+  output logic                             o_idle
+);
+
+  localparam int META_W = $bits(event_meta_t);
+
+  // Metadata queue
+  logic queue_empty;
+  logic queue_full;
+  logic [META_W-1:0] head_bits;
+  event_meta_t head;
+
+  // Result select
+  logic result_any;
+  logic result_engine;
+  engine_result_t result;
+
+  // Merge stage
+  logic event_valid_r;
+  merged_event_t event_r;
+
+  // Stage counts that this unit implements
+  if (MERGE_STAGES != 1) begin : gen_stage_check
+    $error("oph_merge implements MERGE_STAGES = 1");
+  end
+
+  if (NUM_ENGINES != 2) begin : gen_engine_check
+    $error("oph_merge joins exactly two engines");
+  end
+
+  // Results are at least an event slot apart, so at most one engine reports at a time
+  assign result_any = |i_result_valid;
+  assign result_engine = i_result_valid[1];
+  assign result = result_engine ? i_result[1] : i_result[0];
+
+  oph_fifo #(
+    .DEPTH(META_QUEUE_DEPTH),
+    .WIDTH(META_W)
+  ) u_meta_queue (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push (i_meta_valid),
+    .i_data (i_meta),
+    .i_pop  (result_any),
+    .o_data (head_bits),
+    .o_empty(queue_empty),
+    .o_full (queue_full)
+  );
+
+  assign head = event_meta_t'(head_bits);
+
+  // Join the result with the head of the queue
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      event_valid_r <= 1'b0;
+    end else begin
+      event_valid_r <= result_any;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (result_any) begin
+      event_r.parity_error <= result.parity_error;
+      event_r.meta <= head;
+      event_r.scores <= result.scores;
+    end
+  end
+
+  assign o_event_valid = event_valid_r;
+  assign o_event = event_r;
+  assign o_idle = queue_empty && !event_valid_r;
+
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
+  // Queue never overflows
+  queue_overflow_a :
+  assert property (i_meta_valid |-> !queue_full)
+  else $error("oph_merge: metadata queue overflow");
+
+  // Results arrive one at a time, an event slot apart
+  result_onehot_a :
+  assert property ($onehot0(i_result_valid))
+  else $error("oph_merge: results from both engines in one cycle");
+
+  result_spacing_a :
+  assert property (result_any |=> !result_any [* (EVENT_SLOT_CYCLES - 1)])
+  else $error("oph_merge: two results within an event slot");
+
+  // Every result matches the oldest queued event
+  result_queued_a :
+  assert property (result_any |-> !queue_empty)
+  else $error("oph_merge: result with an empty metadata queue");
+
+  result_engine_a :
+  assert property (result_any && !queue_empty |-> head.engine == result_engine)
+  else $error("oph_merge: result from engine %0d, head expects %0d", result_engine, head.engine);
+
+  result_seq_a :
+  assert property (result_any && !queue_empty |-> head.seq == result.seq)
+  else $error("oph_merge: result sequence %0d, head sequence %0d", result.seq, head.seq);
+
+  result_region_a :
+  assert property (result_any && !queue_empty |-> head.region == result.region)
+  else $error("oph_merge: result region %0d, head region %0d", result.region, head.region);
+
+  // One merged event per result
+  merged_a :
+  assert property (result_any |-> ##MERGE_STAGES o_event_valid)
+  else $error("oph_merge: result not merged");
+
+  idle_a :
+  assert property (o_idle |-> !o_event_valid)
+  else $error("oph_merge: idle with an event in the merge stage");
+`endif
+
+endmodule
