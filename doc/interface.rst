@@ -613,8 +613,16 @@ The header is checked first and an image with a bad header is not written.
 A misaligned start issues no read, does not close the ingest and leaves
 ``STATUS.MODEL_VALID`` as it was. It sets ``ERR_CODE`` and ``LOAD_ERR`` at once.
 A start while a load is pending or running is ignored and sets
-``LOAD_STATUS.START_IGNORED``. When several errors occur in one load, the
-first in image order is reported, and the readback errors come last.
+``LOAD_STATUS.START_IGNORED``. A start in the cycle in which a load reports its
+end is accepted. When several errors occur in one load, the first in image
+order is reported, and the readback errors come last. A readback with both a
+parity error and a mismatch reports ``PARITY``. A read error on a padding beat
+still reports ``READ``, because readback starts only after every beat of the
+image has arrived.
+
+``LOAD_CRC`` holds the CRC computed over the beats that arrived before the
+trailer, or before the error that ended the load. A misaligned start reports
+``LOAD_CYCLES`` 1 and ``LOAD_CRC`` 0.
 
 Recipe change
 -------------

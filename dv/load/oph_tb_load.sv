@@ -1,0 +1,746 @@
+// Loader unit testbench
+
+module oph_tb_load
+  import oph_pkg::*;
+#(
+    parameter int NUM_LANES = NUM_LANES_FULL
+);
+
+  localparam int DATA_W = load_data_width(NUM_LANES);
+  localparam int NODE_PARTS = node_vector_beats(NUM_LANES);
+  localparam int LEAF_PARTS = leaf_vector_beats(NUM_LANES);
+  localparam int BURSTS = image_bursts(NUM_LANES);
+  localparam int PADDED_BEATS = BURSTS * AXI_BURST_BEATS;
+  localparam int DRAM_LATENCY = 300;
+  localparam int LOAD_CYCLES_LIMIT = 24000;
+  localparam int END_WAIT_CYCLES = 60000;
+  localparam int WATCHDOG_CYCLES = 200000;
+  localparam int DRAIN_CYCLES = LATENCY + EVENT_SLOT_CYCLES;
+  localparam int MAX_PRINTS = 10;
+
+  // Beats ahead of the node vectors
+  localparam int TAG_FIRST_BEAT = 1 + BIAS_BEATS;
+  localparam int NODE_FIRST_BEAT = TAG_FIRST_BEAT + NUM_LANES;
+  localparam int LEAF_FIRST_BEAT = NODE_FIRST_BEAT + NODE_WORDS_TOTAL * NODE_PARTS;
+
+  // Entries of params.hex
+  localparam int PARAM_CRC = 0;
+  localparam int PARAM_BEATS = 1;
+  localparam int PARAM_BASE_LO = 2;
+  localparam int PARAM_BASE_HI = 3;
+  localparam int PARAM_ERROR_BURST = 4;
+  localparam int PARAM_READBACK_DELAY = 5;
+  localparam int PARAM_MISMATCH = 6;
+  localparam int PARAM_PARITY = 7;
+  localparam int PARAM_CORRUPT_BEAT = 8;
+  localparam int PARAM_COUNT = 9;
+
+  // Clock and reset
+  logic clk;
+  logic rst_n;
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // Loader ports
+  logic                            start;
+  logic          [ AXI_ADDR_W-1:0] start_addr;
+  logic                            load_request;
+  logic                            ingest_closed;
+  logic                            pipe_idle;
+  logic                            model_valid;
+  logic                            busy;
+  logic                            done;
+  logic                            error;
+  load_error_e                     error_code;
+  logic          [           31:0] crc;
+  logic          [           31:0] cycles;
+  logic                            start_ignored;
+  logic                            arvalid;
+  logic                            arready;
+  logic          [   AXI_ID_W-1:0] arid;
+  logic          [ AXI_ADDR_W-1:0] araddr;
+  logic          [            7:0] arlen;
+  logic          [            2:0] arsize;
+  logic          [            1:0] arburst;
+  logic                            rvalid;
+  logic                            rready;
+  logic          [   AXI_ID_W-1:0] rid;
+  logic          [ AXI_DATA_W-1:0] rdata;
+  logic          [            1:0] rresp;
+  logic                            rlast;
+  logic                            load_clear;
+  logic                            load_we;
+  load_section_e                   load_section;
+  logic          [    LEVEL_W-1:0] load_level;
+  model_addr_t                     load_addr;
+  logic          [     DATA_W-1:0] load_data;
+  logic                            readback_start;
+  logic          [NUM_ENGINES-1:0] readback_done;
+  logic          [NUM_ENGINES-1:0] readback_mismatch;
+  logic          [NUM_ENGINES-1:0] readback_parity_err;
+
+  // Testbench controls
+  logic          [ AXI_ADDR_W-1:0] base;
+  int                              error_burst;
+  int                              ar_stall_percent;
+  int                              r_gap_percent;
+  int                              readback_delay;
+  logic          [NUM_ENGINES-1:0] mismatch_flags;
+  logic          [NUM_ENGINES-1:0] parity_flags;
+  int                              closed_delay;
+  int                              idle_hold;
+  bit                              idle_force_low;
+  int                              outstanding;
+  int                              max_outstanding;
+  int                              bursts_issued;
+
+  // Expected values
+  logic          [           31:0] params              [     PARAM_COUNT];
+  logic          [ AXI_DATA_W-1:0] exp_bias            [      BIAS_BEATS];
+  logic          [ AXI_DATA_W-1:0] exp_tag             [       NUM_LANES];
+  logic          [     DATA_W-1:0] exp_node            [NODE_WORDS_TOTAL];
+  logic          [     DATA_W-1:0] exp_leaf            [      LEAF_WORDS];
+
+  string                           test;
+  string                           dir;
+  int                              seed;
+  int                              failures;
+
+  oph_load #(
+      .NUM_LANES(NUM_LANES)
+  ) u_dut (
+      .i_clk                (clk),
+      .i_rst_n              (rst_n),
+      .i_start              (start),
+      .i_start_addr         (start_addr),
+      .o_load_request       (load_request),
+      .i_ingest_closed      (ingest_closed),
+      .i_pipe_idle          (pipe_idle),
+      .o_model_valid        (model_valid),
+      .o_busy               (busy),
+      .o_done               (done),
+      .o_error              (error),
+      .o_error_code         (error_code),
+      .o_crc                (crc),
+      .o_cycles             (cycles),
+      .o_start_ignored      (start_ignored),
+      .o_dram_arvalid       (arvalid),
+      .i_dram_arready       (arready),
+      .o_dram_arid          (arid),
+      .o_dram_araddr        (araddr),
+      .o_dram_arlen         (arlen),
+      .o_dram_arsize        (arsize),
+      .o_dram_arburst       (arburst),
+      .i_dram_rvalid        (rvalid),
+      .o_dram_rready        (rready),
+      .i_dram_rid           (rid),
+      .i_dram_rdata         (rdata),
+      .i_dram_rresp         (rresp),
+      .i_dram_rlast         (rlast),
+      .o_load_clear         (load_clear),
+      .o_load_we            (load_we),
+      .o_load_section       (load_section),
+      .o_load_level         (load_level),
+      .o_load_addr          (load_addr),
+      .o_load_data          (load_data),
+      .o_readback_start     (readback_start),
+      .i_readback_done      (readback_done),
+      .i_readback_mismatch  (readback_mismatch),
+      .i_readback_parity_err(readback_parity_err)
+  );
+
+  oph_tb_load_dram #(
+      .READ_LATENCY(DRAM_LATENCY),
+      .MEMORY_BEATS(PADDED_BEATS)
+  ) u_dram (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_base            (base),
+      .i_error_burst     (error_burst),
+      .i_ar_stall_percent(ar_stall_percent),
+      .i_r_gap_percent   (r_gap_percent),
+      .i_arvalid         (arvalid),
+      .o_arready         (arready),
+      .i_arid            (arid),
+      .i_araddr          (araddr),
+      .i_arlen           (arlen),
+      .i_arsize          (arsize),
+      .i_arburst         (arburst),
+      .o_rvalid          (rvalid),
+      .i_rready          (rready),
+      .o_rid             (rid),
+      .o_rdata           (rdata),
+      .o_rresp           (rresp),
+      .o_rlast           (rlast),
+      .o_outstanding     (outstanding),
+      .o_max_outstanding (max_outstanding),
+      .o_bursts          (bursts_issued)
+  );
+
+  oph_tb_load_engine #(
+      .NUM_LANES(NUM_LANES),
+      .ENGINE_ID(0)
+  ) u_engine0 (
+      .i_clk                (clk),
+      .i_rst_n              (rst_n),
+      .i_load_clear         (load_clear),
+      .i_load_we            (load_we),
+      .i_load_section       (load_section),
+      .i_load_level         (load_level),
+      .i_load_addr          (load_addr),
+      .i_load_data          (load_data),
+      .i_readback_start     (readback_start),
+      .i_readback_delay     (readback_delay),
+      .i_mismatch           (mismatch_flags[0]),
+      .i_parity             (parity_flags[0]),
+      .o_readback_done      (readback_done[0]),
+      .o_readback_mismatch  (readback_mismatch[0]),
+      .o_readback_parity_err(readback_parity_err[0])
+  );
+
+  oph_tb_load_engine #(
+      .NUM_LANES(NUM_LANES),
+      .ENGINE_ID(1)
+  ) u_engine1 (
+      .i_clk                (clk),
+      .i_rst_n              (rst_n),
+      .i_load_clear         (load_clear),
+      .i_load_we            (load_we),
+      .i_load_section       (load_section),
+      .i_load_level         (load_level),
+      .i_load_addr          (load_addr),
+      .i_load_data          (load_data),
+      .i_readback_start     (readback_start),
+      .i_readback_delay     (readback_delay),
+      .i_mismatch           (mismatch_flags[1]),
+      .i_parity             (parity_flags[1]),
+      .o_readback_done      (readback_done[1]),
+      .o_readback_mismatch  (readback_mismatch[1]),
+      .o_readback_parity_err(readback_parity_err[1])
+  );
+
+  // Report a failed check
+  function automatic void fail(input string message);
+    failures++;
+    $error("%s", message);
+  endfunction
+
+  // Close the ingest a chosen number of cycles after the request
+  int closed_run;
+
+  always @(posedge clk) begin
+    if (!rst_n || !load_request) begin
+      closed_run <= 0;
+    end else if (closed_run < closed_delay) begin
+      closed_run <= closed_run + 1;
+    end
+  end
+
+  assign ingest_closed = load_request && (closed_run >= closed_delay);
+
+  // Hold the pipeline busy for a while after the ingest closes
+  int idle_count;
+  bit closed_before;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      idle_count <= 0;
+      closed_before <= 1'b0;
+    end else begin
+      closed_before <= ingest_closed;
+      if (ingest_closed && !closed_before) begin
+        idle_count <= idle_hold;
+      end else if (idle_count > 0) begin
+        idle_count <= idle_count - 1;
+      end
+    end
+  end
+
+  assign pipe_idle = (idle_count == 0) && !idle_force_low && !(ingest_closed && !closed_before
+      && idle_hold > 0);
+
+  // Monitor state, sampled at every rising edge
+  int                 cycle;
+  bit                 in_load;
+  bit                 expect_ignored;
+  bit                 expect_refused;
+  int                 start_cycle;
+  int                 end_cycle;
+  int                 ends;
+  int                 ignored_starts;
+  bit                 last_done;
+  load_error_e        last_code;
+  logic        [31:0] last_crc;
+  logic        [31:0] last_cycles;
+  bit                 model_expected;
+  bit                 clear_seen;
+  int                 clear_cycle;
+  int                 closed_cycle;
+  int                 idle_cycle;
+  int                 readback_starts;
+  bit                 read_error_seen;
+  int                 read_error_cycle;
+  bit                 arvalid_before;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle = 0;
+      in_load = 0;
+      expect_ignored = 0;
+      expect_refused = 0;
+      ends = 0;
+      ignored_starts = 0;
+      model_expected = 0;
+      arvalid_before = 0;
+    end else begin
+      cycle++;
+      if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
+
+      // Check the pulses owed by the previous cycle
+      if (start_ignored != expect_ignored) begin
+        fail($sformatf(
+             "cycle %0d: o_start_ignored %0b, expected %0b", cycle, start_ignored, expect_ignored));
+      end
+      if (start_ignored) ignored_starts++;
+      expect_ignored = 0;
+
+      // Check the end of a load
+      if (done || error) begin
+        if (done && error) fail($sformatf("cycle %0d: o_done and o_error together", cycle));
+        if (!in_load && !expect_refused) fail($sformatf("cycle %0d: end without a load", cycle));
+        if (expect_refused) begin
+          if (!error || error_code != LOAD_ERR_MISALIGNED) begin
+            fail($sformatf("cycle %0d: misaligned start ended with code %0d", cycle, error_code));
+          end
+          if (cycles != 32'd1) fail($sformatf("misaligned start took %0d cycles", cycles));
+        end else if (cycles != 32'(cycle - start_cycle)) begin
+          fail($sformatf("cycle %0d: o_cycles %0d, started at %0d", cycle, cycles, start_cycle));
+        end
+        if (arvalid || outstanding != 0) begin
+          fail($sformatf("cycle %0d: load ended with %0d bursts outstanding", cycle, outstanding));
+        end
+        if (done) model_expected = 1;
+        ends++;
+        end_cycle = cycle;
+        last_done = done;
+        last_code = error_code;
+        last_crc = crc;
+        last_cycles = cycles;
+        in_load = 0;
+      end else if (expect_refused) begin
+        fail($sformatf("cycle %0d: no error after a misaligned start", cycle));
+      end
+      expect_refused = 0;
+
+      // Classify a start
+      if (start) begin
+        if (in_load) begin
+          expect_ignored = 1;
+          if (!load_request) fail($sformatf("cycle %0d: load request low while busy", cycle));
+        end else if (start_addr[LOAD_ALIGN_BITS-1:0] != '0) begin
+          expect_refused = 1;
+          if (load_request) fail($sformatf("cycle %0d: misaligned start closed the ingest", cycle));
+        end else begin
+          if (!load_request) fail($sformatf("cycle %0d: start did not request the load", cycle));
+          in_load = 1;
+          start_cycle = cycle;
+          clear_seen = 0;
+          closed_cycle = -1;
+          idle_cycle = -1;
+          readback_starts = 0;
+          read_error_seen = 0;
+        end
+      end
+
+      // Check busy and the ingest request
+      if (busy != load_request)
+        fail($sformatf("cycle %0d: o_busy differs from the request", cycle));
+      if (busy != in_load)
+        fail($sformatf("cycle %0d: o_busy %0b, expected %0b", cycle, busy, in_load));
+
+      // Track the drain
+      if (in_load && ingest_closed && closed_cycle < 0) closed_cycle = cycle;
+      if (in_load && pipe_idle && closed_cycle >= 0 && cycle > closed_cycle && idle_cycle < 0) begin
+        idle_cycle = cycle;
+      end
+      if (load_clear) begin
+        if (!in_load) fail($sformatf("cycle %0d: load clear outside a load", cycle));
+        if (clear_seen) fail($sformatf("cycle %0d: second load clear", cycle));
+        if (idle_cycle < 0 || cycle != idle_cycle + 1) begin
+          fail($sformatf(
+               "cycle %0d: load clear, closed at %0d, idle at %0d", cycle, closed_cycle, idle_cycle
+               ));
+        end
+        clear_seen = 1;
+        clear_cycle = cycle;
+        model_expected = 0;
+      end
+      if (model_valid != model_expected) begin
+        fail($sformatf(
+             "cycle %0d: o_model_valid %0b, expected %0b", cycle, model_valid, model_expected));
+      end
+
+      // Check the read address channel
+      if (arvalid && !clear_seen) fail($sformatf("cycle %0d: read before the drain", cycle));
+      if (arvalid && !arvalid_before && read_error_seen && cycle > read_error_cycle + 1) begin
+        fail($sformatf(
+             "cycle %0d: read request after the read error at %0d", cycle, read_error_cycle));
+      end
+      arvalid_before = arvalid && !arready;
+      if (rvalid && rready && rresp != 2'b00 && !read_error_seen) begin
+        read_error_seen  = 1;
+        read_error_cycle = cycle;
+      end
+
+      // Check the readback handshake
+      if (readback_start) begin
+        if (!in_load || !clear_seen) fail($sformatf("cycle %0d: stray readback start", cycle));
+        readback_starts++;
+      end
+      if (readback_done != '0 && readback_starts == 0) begin
+        fail($sformatf("cycle %0d: readback done without a start", cycle));
+      end
+    end
+  end
+
+  // Drive a start pulse
+  task automatic pulse_start(input logic [AXI_ADDR_W-1:0] address);
+    @(posedge clk);
+    start <= 1'b1;
+    start_addr <= address;
+    @(posedge clk);
+    start <= 1'b0;
+  endtask
+
+  // Wait for the end of the current load
+  task automatic wait_end(input int ends_before);
+    int waited;
+    waited = 0;
+    while (ends == ends_before) begin
+      @(posedge clk);
+      waited++;
+      if (waited > END_WAIT_CYCLES) $fatal(1, "no end of load after %0d cycles", waited);
+    end
+  endtask
+
+  // Run one load and check how it ended
+  task automatic run_load(input logic [AXI_ADDR_W-1:0] address, input load_error_e expected,
+                          input bit check_crc);
+    int ends_before;
+    ends_before = ends;
+    u_dram.clear_stats();
+    pulse_start(address);
+    wait_end(ends_before);
+    $display("[%0d] load at 0x%010h ended: %s code %0d, CRC 0x%08h, %0d cycles", cycle, address,
+             last_done ? "done" : "error", last_code, last_crc, last_cycles);
+    if (last_code != expected) fail($sformatf("error code %0d, expected %0d", last_code, expected));
+    if (last_done != (expected == LOAD_OK)) fail("wrong end pulse");
+    if (check_crc && last_crc != params[PARAM_CRC]) begin
+      fail($sformatf("CRC 0x%08h, expected 0x%08h", last_crc, params[PARAM_CRC]));
+    end
+    if (ends != ends_before + 1) fail($sformatf("%0d ends for one load", ends - ends_before));
+  endtask
+
+  // Last image beat of each load bus write
+  function automatic int bias_beat(input int index);
+    return 1 + index;
+  endfunction
+
+  function automatic int tag_beat(input int lane);
+    return TAG_FIRST_BEAT + lane;
+  endfunction
+
+  function automatic int node_beat(input int vector);
+    return NODE_FIRST_BEAT + vector * NODE_PARTS + NODE_PARTS - 1;
+  endfunction
+
+  function automatic int leaf_beat(input int vector);
+    return LEAF_FIRST_BEAT + vector * LEAF_PARTS + LEAF_PARTS - 1;
+  endfunction
+
+  // Check one entry of both engines: written once with the expected data when
+  // its last beat came before the first bad beat, not written otherwise
+  function automatic void check_entry(
+      input string name, input int index, input int last_beat, input int first_bad_beat,
+      input int count0, input int count1, input logic [DATA_W-1:0] data0,
+      input logic [DATA_W-1:0] data1, input logic [DATA_W-1:0] expected, inout int prints);
+    bit owed;
+    owed = last_beat < first_bad_beat;
+    if (count0 != (owed ? 1 : 0) || count1 != count0) begin
+      if (prints++ < MAX_PRINTS) begin
+        fail($sformatf(
+             "%s %0d: written %0d and %0d times, expected %0d",
+             name,
+             index,
+             count0,
+             count1,
+             owed ? 1 : 0
+             ));
+      end else failures++;
+    end else if (owed && (data0 !== expected || data1 !== expected)) begin
+      if (prints++ < MAX_PRINTS) begin
+        fail($sformatf("%s %0d: wrote 0x%0h, expected 0x%0h", name, index, data0, expected));
+      end else failures++;
+    end
+  endfunction
+
+  // Check every load bus write against the image
+  task automatic check_writes(input int first_bad_beat);
+    int prints;
+    prints = 0;
+    for (int i = 0; i < BIAS_BEATS; i++) begin
+      check_entry("bias", i, bias_beat(i), first_bad_beat, u_engine0.bias_count[i],
+                  u_engine1.bias_count[i], DATA_W'(u_engine0.bias_data[i]),
+                  DATA_W'(u_engine1.bias_data[i]), DATA_W'(exp_bias[i]), prints);
+    end
+    for (int i = 0; i < NUM_LANES; i++) begin
+      check_entry("tag", i, tag_beat(i), first_bad_beat, u_engine0.tag_count[i],
+                  u_engine1.tag_count[i], DATA_W'(u_engine0.tag_data[i]),
+                  DATA_W'(u_engine1.tag_data[i]), DATA_W'(exp_tag[i]), prints);
+    end
+    for (int i = 0; i < NODE_WORDS_TOTAL; i++) begin
+      check_entry("node vector", i, node_beat(i), first_bad_beat, u_engine0.node_count[i],
+                  u_engine1.node_count[i], u_engine0.node_data[i], u_engine1.node_data[i],
+                  exp_node[i], prints);
+    end
+    for (int i = 0; i < LEAF_WORDS; i++) begin
+      check_entry("leaf vector", i, leaf_beat(i), first_bad_beat, u_engine0.leaf_count[i],
+                  u_engine1.leaf_count[i], u_engine0.leaf_data[i], u_engine1.leaf_data[i],
+                  exp_leaf[i], prints);
+    end
+    $display("[%0d] checked %0d load bus writes, %0d mismatches", cycle, u_engine0.writes, prints);
+  endtask
+
+  // Wait a few cycles
+  task automatic idle_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // Tests
+  task automatic test_good();
+    int load_time;
+    ar_stall_percent = (NUM_LANES == NUM_LANES_FULL) ? 0 : 20;
+    r_gap_percent = (NUM_LANES == NUM_LANES_FULL) ? 0 : 20;
+    idle_hold = DRAIN_CYCLES;
+    run_load(base, LOAD_OK, 1);
+    check_writes(PADDED_BEATS);
+    load_time = end_cycle - start_cycle;
+    $display("[%0d] load time %0d cycles at DRAM latency %0d, %0d bursts, %0d outstanding at most",
+             cycle, load_time, DRAM_LATENCY, bursts_issued, max_outstanding);
+    if (bursts_issued != BURSTS) fail($sformatf("%0d bursts, expected %0d", bursts_issued, BURSTS));
+    if (NUM_LANES == NUM_LANES_FULL) begin
+      if (load_time > LOAD_CYCLES_LIMIT) begin
+        fail($sformatf("load time %0d cycles exceeds %0d", load_time, LOAD_CYCLES_LIMIT));
+      end
+      if (max_outstanding != AXI_MAX_OUTSTANDING) begin
+        fail($sformatf(
+             "%0d bursts outstanding at most, expected %0d", max_outstanding, AXI_MAX_OUTSTANDING));
+      end
+    end
+    if (u_engine0.readbacks != 1) fail("readback not started once");
+  endtask
+
+  task automatic test_bad_header(input load_error_e expected);
+    run_load(base, expected, 0);
+    if (u_engine0.writes != 0) fail($sformatf("%0d writes from a bad header", u_engine0.writes));
+    if (readback_starts != 0) fail("readback after a bad header");
+    $display("[%0d] %0d bursts read before the header error", cycle, bursts_issued);
+  endtask
+
+  task automatic test_read_error();
+    ar_stall_percent = 10;
+    r_gap_percent = 10;
+    run_load(base, LOAD_ERR_READ, 0);
+    check_writes(error_burst * AXI_BURST_BEATS);
+    if (readback_starts != 0) fail("readback after a read error");
+    if (bursts_issued >= BURSTS) fail("every burst was read despite the error");
+    $display("[%0d] read error on burst %0d, %0d bursts read", cycle, error_burst, bursts_issued);
+  endtask
+
+  task automatic test_crc_error();
+    $display("[%0d] image changed in beat %0d", cycle, params[PARAM_CORRUPT_BEAT]);
+    run_load(base, LOAD_ERR_CRC, 1);
+    check_writes(PADDED_BEATS);
+    if (readback_starts != 0) fail("readback after a CRC error");
+  endtask
+
+  task automatic test_readback(input load_error_e expected);
+    run_load(base, expected, 1);
+    check_writes(PADDED_BEATS);
+    if (readback_starts != 1) fail("readback not started once");
+  endtask
+
+  task automatic test_misaligned();
+    logic [AXI_ADDR_W-1:0] address;
+
+    // Refuse with no model loaded
+    address = base | AXI_ADDR_W'($urandom_range(255, 1));
+    run_load(address, LOAD_ERR_MISALIGNED, 0);
+    if (bursts_issued != 0) fail("read after a misaligned start");
+    if (model_valid) fail("model valid after a misaligned start");
+
+    // Load, then refuse with the model kept
+    run_load(base, LOAD_OK, 1);
+    check_writes(PADDED_BEATS);
+    idle_cycles(5);
+    address = base | AXI_ADDR_W'($urandom_range(255, 1));
+    run_load(address, LOAD_ERR_MISALIGNED, 0);
+    idle_cycles(20);
+    if (bursts_issued != 0) fail("read after a misaligned start");
+    if (!model_valid) fail("misaligned start dropped the model");
+    if (load_request) fail("misaligned start left the ingest closed");
+    if (last_crc != 32'h0) fail("misaligned start reported a CRC");
+  endtask
+
+  task automatic test_start_busy();
+    int ends_before;
+    int ignored_before;
+    ends_before = ends;
+    ignored_before = ignored_starts;
+    idle_hold = 30;
+    u_dram.clear_stats();
+
+    // Start during the drain, the fetch and the readback
+    pulse_start(base);
+    pulse_start(base);
+    while (!clear_seen) @(posedge clk);
+    idle_cycles(DRAM_LATENCY + 100);
+    pulse_start(base | AXI_ADDR_W'(8'h40));
+    while (readback_starts == 0) @(posedge clk);
+    idle_cycles(10);
+    pulse_start(base);
+    wait_end(ends_before);
+    idle_cycles(2);
+    $display("[%0d] load ended: code %0d, %0d starts ignored", cycle, last_code,
+             ignored_starts - ignored_before);
+    if (ignored_starts - ignored_before != 3) fail("expected 3 starts ignored");
+    if (!last_done) fail("load did not complete");
+    if (last_crc != params[PARAM_CRC]) fail("wrong CRC");
+    check_writes(PADDED_BEATS);
+    if (ends != ends_before + 1) fail("ignored start ended a load");
+  endtask
+
+  task automatic test_drain();
+    int ends_before;
+
+    // Load a model first
+    idle_hold = 0;
+    run_load(base, LOAD_OK, 1);
+
+    // Idle pipeline, late close, then busy for a while after it
+    closed_delay = 40;
+    idle_hold = 60;
+    run_load(base, LOAD_OK, 1);
+    $display("[%0d] closed at +%0d, idle at +%0d, cleared at +%0d", cycle,
+             closed_cycle - start_cycle, idle_cycle - start_cycle, clear_cycle - start_cycle);
+    if (idle_cycle - start_cycle < 40 + 60) fail("drain ended before the pipeline was idle");
+    check_writes(PADDED_BEATS);
+
+    // Busy pipeline before the start, close at once
+    closed_delay = 1;
+    idle_hold = 0;
+    idle_force_low = 1;
+    ends_before = ends;
+    pulse_start(base);
+    idle_cycles(100);
+    if (clear_seen) fail("load cleared while the pipeline was busy");
+    if (!model_valid) fail("model dropped before the drain ended");
+    idle_force_low = 0;
+    wait_end(ends_before);
+    $display("[%0d] closed at +%0d, idle at +%0d, cleared at +%0d", cycle,
+             closed_cycle - start_cycle, idle_cycle - start_cycle, clear_cycle - start_cycle);
+    if (!last_done) fail("load after a busy drain did not complete");
+    check_writes(PADDED_BEATS);
+  endtask
+
+  // Drop the bench prefix and a lane count suffix from a test name
+  function automatic string base_name(input string full);
+    string name;
+    int last;
+    name = full;
+    if (name.len() > 5 && name.substr(0, 4) == "load_") name = name.substr(5, name.len() - 1);
+    last = name.len() - 1;
+    while (last > 0 && name[last] >= "0" && name[last] <= "9") last--;
+    if (last > 0 && last < name.len() - 1 && name[last] == "_") name = name.substr(0, last - 1);
+    return name;
+  endfunction
+
+  // Main sequence
+  initial begin
+    string name;
+    if (!$value$plusargs("TEST=%s", test)) test = "good";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("DIR=%s", dir)) dir = ".";
+    name = base_name(test);
+    void'($urandom(seed));
+    $display("oph_tb_load: test %s, seed %0d, %0d lanes, inputs in %s", name, seed, NUM_LANES, dir);
+    failures = 0;
+
+    // Read the test inputs
+    $readmemh({dir, "/params.hex"}, params);
+    $readmemh({dir, "/exp_bias.hex"}, exp_bias);
+    $readmemh({dir, "/exp_tag.hex"}, exp_tag);
+    $readmemh({dir, "/exp_node.hex"}, exp_node);
+    $readmemh({dir, "/exp_leaf.hex"}, exp_leaf);
+    u_dram.load_image({dir, "/image.hex"});
+    if (params[PARAM_BEATS] != 32'(PADDED_BEATS)) begin
+      $fatal(1, "image has %0d beats, expected %0d", params[PARAM_BEATS], PADDED_BEATS);
+    end
+
+    // Set the defaults
+    base = {params[PARAM_BASE_HI][AXI_ADDR_W-33:0], params[PARAM_BASE_LO]};
+    error_burst = -1;
+    ar_stall_percent = 0;
+    r_gap_percent = 0;
+    readback_delay = int'(params[PARAM_READBACK_DELAY]);
+    mismatch_flags = '0;
+    parity_flags = '0;
+    closed_delay = 1;
+    idle_hold = int'($urandom_range(DRAIN_CYCLES));
+    idle_force_low = 0;
+    start = 1'b0;
+    start_addr = '0;
+
+    // Reset
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    idle_cycles(3);
+
+    case (name)
+      "good": test_good();
+      "bad_magic": test_bad_header(LOAD_ERR_HEADER);
+      "bad_geometry": test_bad_header(LOAD_ERR_GEOMETRY);
+      "read_error": begin
+        error_burst = int'(params[PARAM_ERROR_BURST]);
+        test_read_error();
+      end
+      "crc_error": test_crc_error();
+      "readback_mismatch": begin
+        mismatch_flags = params[PARAM_MISMATCH][NUM_ENGINES-1:0];
+        test_readback(LOAD_ERR_READBACK);
+      end
+      "readback_parity": begin
+        parity_flags = params[PARAM_PARITY][NUM_ENGINES-1:0];
+        test_readback(LOAD_ERR_PARITY);
+        mismatch_flags = '1;
+        test_readback(LOAD_ERR_PARITY);
+        parity_flags = '0;
+        test_readback(LOAD_ERR_READBACK);
+      end
+      "misaligned": test_misaligned();
+      "start_busy": test_start_busy();
+      "drain": test_drain();
+      default: $fatal(1, "unknown test %s", name);
+    endcase
+
+    idle_cycles(10);
+    if (failures == 0) begin
+      $display("[%0d] TEST PASSED", cycle);
+    end else begin
+      $display("[%0d] TEST FAILED, %0d checks failed", cycle, failures);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,6 @@
+rtl/oph_pkg.sv
+rtl/oph_crc32.sv
+rtl/oph_load.sv
+dv/load/oph_tb_load_dram.sv
+dv/load/oph_tb_load_engine.sv
+dv/load/oph_tb_load.sv

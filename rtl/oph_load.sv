@@ -1,0 +1,690 @@
+// Model loader
+
+module oph_load
+  import oph_pkg::*;
+#(
+    parameter int NUM_LANES = NUM_LANES_FULL
+) (
+    input  logic                                           i_clk,
+    input  logic                                           i_rst_n,
+    input  logic                                           i_start,
+    input  logic          [                AXI_ADDR_W-1:0] i_start_addr,
+    output logic                                           o_load_request,
+    input  logic                                           i_ingest_closed,
+    input  logic                                           i_pipe_idle,
+    output logic                                           o_model_valid,
+    output logic                                           o_busy,
+    output logic                                           o_done,
+    output logic                                           o_error,
+    output load_error_e                                    o_error_code,
+    output logic          [                          31:0] o_crc,
+    output logic          [                          31:0] o_cycles,
+    output logic                                           o_start_ignored,
+    output logic                                           o_dram_arvalid,
+    input  logic                                           i_dram_arready,
+    output logic          [                  AXI_ID_W-1:0] o_dram_arid,
+    output logic          [                AXI_ADDR_W-1:0] o_dram_araddr,
+    output logic          [                           7:0] o_dram_arlen,
+    output logic          [                           2:0] o_dram_arsize,
+    output logic          [                           1:0] o_dram_arburst,
+    input  logic                                           i_dram_rvalid,
+    output logic                                           o_dram_rready,
+    input  logic          [                  AXI_ID_W-1:0] i_dram_rid,
+    input  logic          [                AXI_DATA_W-1:0] i_dram_rdata,
+    input  logic          [                           1:0] i_dram_rresp,
+    input  logic                                           i_dram_rlast,
+    output logic                                           o_load_clear,
+    output logic                                           o_load_we,
+    output load_section_e                                  o_load_section,
+    output logic          [                   LEVEL_W-1:0] o_load_level,
+    output model_addr_t                                    o_load_addr,
+    output logic          [load_data_width(NUM_LANES)-1:0] o_load_data,
+    output logic                                           o_readback_start,
+    input  logic          [               NUM_ENGINES-1:0] i_readback_done,
+    input  logic          [               NUM_ENGINES-1:0] i_readback_mismatch,
+    input  logic          [               NUM_ENGINES-1:0] i_readback_parity_err
+);
+
+  // Image geometry
+  localparam int NODE_PARTS = node_vector_beats(NUM_LANES);
+  localparam int LEAF_PARTS = leaf_vector_beats(NUM_LANES);
+  localparam int IMAGE_BEATS = image_beats(NUM_LANES);
+  localparam int IMAGE_BURSTS = image_bursts(NUM_LANES);
+  localparam int LOAD_DATA_W = load_data_width(NUM_LANES);
+  localparam int VECTOR_W = NODE_PARTS * AXI_DATA_W;
+  localparam int PART_W = 3;
+
+  // Read master
+  localparam int BURST_COUNT_W = $clog2(IMAGE_BURSTS + 1);
+  localparam int OUTSTANDING_W = $clog2(AXI_MAX_OUTSTANDING + 1);
+  localparam int BURST_BEAT_W = $clog2(AXI_BURST_BEATS);
+  localparam int BURST_ADDR_W = AXI_ADDR_W - LOAD_ALIGN_BITS;
+  localparam logic [7:0] BURST_LEN = 8'(AXI_BURST_BEATS - 1);
+  localparam logic [2:0] BURST_SIZE = 3'($clog2(AXI_DATA_W / 8));
+  localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam int CYCLE_W = 32;
+  localparam int CRC_W = 32;
+
+  typedef enum logic [2:0] {
+    STATE_IDLE,
+    STATE_WAIT_CLOSED,
+    STATE_WAIT_IDLE,
+    STATE_FETCH,
+    STATE_READBACK
+  } state_e;
+
+  typedef enum logic [2:0] {
+    PARSE_HEADER,
+    PARSE_BIAS,
+    PARSE_TAG,
+    PARSE_NODE,
+    PARSE_LEAF,
+    PARSE_TRAILER,
+    PARSE_PAD
+  } parse_e;
+
+  // Last node address of a level
+  function automatic model_addr_t node_last_addr(input logic [LEVEL_W-1:0] level);
+    return model_addr_t'((NUM_SLOTS << level) - 1);
+  endfunction
+
+  // Control
+  state_e                                            state_r;
+  state_e                                            state_nxt;
+  logic                                              busy_r;
+  logic                                              fetch_r;
+  logic                                              start_accept;
+  logic                                              start_refuse;
+  logic                                              start_ignore;
+  logic                                              drain_done;
+  logic                                              fetch_end;
+  logic                                              readback_end;
+  logic                                              load_end;
+  load_error_e                                       readback_code;
+  load_error_e                                       end_code;
+  logic                                              model_valid_r;
+  logic                                              load_clear_r;
+  logic                                              readback_start_r;
+  logic                                              done_r;
+  logic                                              error_r;
+  load_error_e                                       error_code_r;
+  logic          [        CRC_W-1:0]                 crc_out_r;
+  logic          [      CYCLE_W-1:0]                 cycles_out_r;
+  logic          [      CYCLE_W-1:0]                 cycles_r;
+  logic                                              start_ignored_r;
+
+  // Read address
+  logic                                              ar_valid_r;
+  logic          [ BURST_ADDR_W-1:0]                 ar_burst_r;
+  logic          [ BURST_ADDR_W-1:0]                 next_burst_r;
+  logic          [BURST_COUNT_W-1:0]                 requests_r;
+  logic          [OUTSTANDING_W-1:0]                 outstanding_r;
+  logic          [OUTSTANDING_W-1:0]                 outstanding_nxt;
+  logic                                              requests_done;
+  logic                                              present_new;
+  logic                                              burst_done;
+
+  // Read data intake
+  logic                                              beat_valid_r;
+  logic          [   AXI_DATA_W-1:0]                 beat_data_r;
+  logic          [              1:0]                 beat_resp_r;
+  logic                                              beat_last_r;
+  logic          [ BURST_BEAT_W-1:0]                 burst_beat_r;
+
+  // Parser
+  parse_e                                            parse_r;
+  parse_e                                            parse_nxt;
+  logic          [       PART_W-1:0]                 part_r;
+  logic          [       PART_W-1:0]                 part_nxt;
+  model_addr_t                                       index_r;
+  model_addr_t                                       index_nxt;
+  logic          [      LEVEL_W-1:0]                 level_r;
+  logic          [      LEVEL_W-1:0]                 level_nxt;
+  logic                                              part_last;
+  logic                                              index_last;
+  // The reserved header field is ignored by definition
+  /* verilator lint_off UNUSEDSIGNAL */
+  image_header_t                                     header;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                              header_bad;
+  logic                                              geometry_bad;
+  load_error_e                                       beat_code;
+  logic                                              beat_error;
+  logic                                              crc_bad;
+  logic                                              error_seen_r;
+  load_error_e                                       fetch_code_r;
+  logic                                              write_now;
+  load_section_e                                     write_section;
+
+  // Trailer and CRC
+  logic                                              crc_valid;
+  logic          [        CRC_W-1:0]                 crc_value;
+  logic                                              trailer_seen_r;
+  logic          [        CRC_W-1:0]                 trailer_crc_r;
+  logic                                              crc_done_r;
+
+  // Vector assembly
+  logic          [   NODE_PARTS-1:0][AXI_DATA_W-1:0] vector_r;
+  logic          [     VECTOR_W-1:0]                 vector_flat;
+  logic                                              write_valid_r;
+  load_section_e                                     write_section_r;
+  logic          [      LEVEL_W-1:0]                 write_level_r;
+  model_addr_t                                       write_addr_r;
+
+  // Load bus
+  logic          [  LOAD_DATA_W-1:0]                 load_data_nxt;
+  logic                                              load_we_r;
+  load_section_e                                     load_section_r;
+  logic          [      LEVEL_W-1:0]                 load_level_r;
+  model_addr_t                                       load_addr_r;
+  logic          [  LOAD_DATA_W-1:0]                 load_data_r;
+
+  // Classify the start
+  assign start_accept = i_start && !busy_r && (i_start_addr[LOAD_ALIGN_BITS-1:0] == '0);
+  assign start_refuse = i_start && !busy_r && (i_start_addr[LOAD_ALIGN_BITS-1:0] != '0);
+  assign start_ignore = i_start && busy_r;
+
+  assign o_load_request = start_accept || busy_r;
+  assign o_busy = o_load_request;
+
+  // Sequence the load
+  assign drain_done = (state_r == STATE_WAIT_IDLE) && i_pipe_idle;
+  assign fetch_end = (state_r == STATE_FETCH) && (outstanding_r == '0)
+      && (error_seen_r || (requests_done && crc_done_r));
+  assign readback_end = (state_r == STATE_READBACK) && (|i_readback_done);
+  assign load_end = (fetch_end && error_seen_r) || readback_end;
+
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      STATE_IDLE: begin
+        if (start_accept) begin
+          state_nxt = STATE_WAIT_CLOSED;
+        end
+      end
+      STATE_WAIT_CLOSED: begin
+        if (i_ingest_closed) begin
+          state_nxt = STATE_WAIT_IDLE;
+        end
+      end
+      STATE_WAIT_IDLE: begin
+        if (i_pipe_idle) begin
+          state_nxt = STATE_FETCH;
+        end
+      end
+      STATE_FETCH: begin
+        if (fetch_end) begin
+          state_nxt = error_seen_r ? STATE_IDLE : STATE_READBACK;
+        end
+      end
+      STATE_READBACK: begin
+        if (readback_end) begin
+          state_nxt = STATE_IDLE;
+        end
+      end
+      default: state_nxt = STATE_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= STATE_IDLE;
+      busy_r  <= 1'b0;
+      fetch_r <= 1'b0;
+    end else begin
+      state_r <= state_nxt;
+      busy_r  <= state_nxt != STATE_IDLE;
+      fetch_r <= state_nxt == STATE_FETCH;
+    end
+  end
+
+  // A parity error is seen at its word, while a mismatch is only known once
+  // the whole signature is in, so parity is reported first.
+  always_comb begin
+    if (|i_readback_parity_err) begin
+      readback_code = LOAD_ERR_PARITY;
+    end else if (|i_readback_mismatch) begin
+      readback_code = LOAD_ERR_READBACK;
+    end else begin
+      readback_code = LOAD_OK;
+    end
+  end
+
+  assign end_code = (state_r == STATE_FETCH) ? fetch_code_r : readback_code;
+
+  // Drive the status pulses
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      model_valid_r    <= 1'b0;
+      load_clear_r     <= 1'b0;
+      readback_start_r <= 1'b0;
+      done_r           <= 1'b0;
+      error_r          <= 1'b0;
+      start_ignored_r  <= 1'b0;
+    end else begin
+      load_clear_r     <= drain_done;
+      readback_start_r <= fetch_end && !error_seen_r;
+      done_r           <= load_end && (end_code == LOAD_OK);
+      error_r          <= (load_end && (end_code != LOAD_OK)) || start_refuse;
+      start_ignored_r  <= start_ignore;
+      if (drain_done) begin
+        model_valid_r <= 1'b0;
+      end else if (load_end && (end_code == LOAD_OK)) begin
+        model_valid_r <= 1'b1;
+      end
+    end
+  end
+
+  // Hold the results of the last load
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      error_code_r <= LOAD_OK;
+      crc_out_r    <= '0;
+      cycles_out_r <= '0;
+    end else if (start_refuse) begin
+      error_code_r <= LOAD_ERR_MISALIGNED;
+      crc_out_r    <= '0;
+      cycles_out_r <= CYCLE_W'(1);
+    end else if (load_end) begin
+      error_code_r <= end_code;
+      crc_out_r    <= crc_value;
+      cycles_out_r <= cycles_r;
+    end
+  end
+
+  // Count load cycles. The count already includes the cycle in which the end
+  // pulse is driven, so it is taken as it stands at the end.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cycles_r <= '0;
+    end else if (start_accept) begin
+      cycles_r <= CYCLE_W'(2);
+    end else if (busy_r) begin
+      cycles_r <= cycles_r + CYCLE_W'(1);
+    end
+  end
+
+  // Issue read bursts
+  assign requests_done = requests_r == BURST_COUNT_W'(IMAGE_BURSTS);
+  assign present_new = fetch_r && !error_seen_r && !beat_error && !requests_done
+      && (outstanding_r < OUTSTANDING_W'(AXI_MAX_OUTSTANDING))
+      && (!ar_valid_r || i_dram_arready);
+  assign burst_done = beat_valid_r && (burst_beat_r == BURST_BEAT_W'(AXI_BURST_BEATS - 1));
+
+  always_comb begin
+    outstanding_nxt = outstanding_r;
+    if (present_new && !burst_done) begin
+      outstanding_nxt = outstanding_r + OUTSTANDING_W'(1);
+    end else if (!present_new && burst_done) begin
+      outstanding_nxt = outstanding_r - OUTSTANDING_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_valid_r    <= 1'b0;
+      requests_r    <= '0;
+      outstanding_r <= '0;
+    end else begin
+      outstanding_r <= outstanding_nxt;
+      if (present_new) begin
+        ar_valid_r <= 1'b1;
+        requests_r <= requests_r + BURST_COUNT_W'(1);
+      end else begin
+        if (i_dram_arready) begin
+          ar_valid_r <= 1'b0;
+        end
+        if (start_accept) begin
+          requests_r <= '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start_accept) begin
+      next_burst_r <= i_start_addr[AXI_ADDR_W-1:LOAD_ALIGN_BITS];
+    end else if (present_new) begin
+      next_burst_r <= next_burst_r + BURST_ADDR_W'(1);
+    end
+    if (present_new) begin
+      ar_burst_r <= next_burst_r;
+    end
+  end
+
+  assign o_dram_arvalid = ar_valid_r;
+  assign o_dram_arid = '0;
+  assign o_dram_araddr = {ar_burst_r, {LOAD_ALIGN_BITS{1'b0}}};
+  assign o_dram_arlen = BURST_LEN;
+  assign o_dram_arsize = BURST_SIZE;
+  assign o_dram_arburst = BURST_INCR;
+  assign o_dram_rready = fetch_r;
+
+  // Register the read data
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_valid_r <= 1'b0;
+    end else begin
+      beat_valid_r <= i_dram_rvalid && o_dram_rready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    beat_data_r <= i_dram_rdata;
+    beat_resp_r <= i_dram_rresp;
+    beat_last_r <= i_dram_rlast;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start_accept) begin
+      burst_beat_r <= '0;
+    end else if (beat_valid_r) begin
+      burst_beat_r <= burst_beat_r + BURST_BEAT_W'(1);
+    end
+  end
+
+  // Check the header
+  assign header = image_header_t'(beat_data_r);
+  assign header_bad = (header.magic != IMAGE_MAGIC) || (header.version != IMAGE_VERSION);
+  assign geometry_bad = (header.lanes != 8'(NUM_LANES)) || (header.slots != 8'(NUM_SLOTS))
+      || (header.depth != 8'(DEPTH)) || (header.classes != 8'(NUM_CLASSES))
+      || (header.regions != 8'(NUM_REGIONS)) || (header.beats != 32'(IMAGE_BEATS));
+
+  // Classify beat errors, a read error first
+  always_comb begin
+    beat_code = LOAD_OK;
+    if (beat_valid_r) begin
+      if (beat_resp_r != RESP_OKAY) begin
+        beat_code = LOAD_ERR_READ;
+      end else if ((parse_r == PARSE_HEADER) && header_bad) begin
+        beat_code = LOAD_ERR_HEADER;
+      end else if ((parse_r == PARSE_HEADER) && geometry_bad) begin
+        beat_code = LOAD_ERR_GEOMETRY;
+      end
+    end
+  end
+
+  assign beat_error = beat_code != LOAD_OK;
+
+  // The trailer is compared a cycle after it arrives, when the CRC pipeline
+  // holds every earlier beat. Any beat in the parser then comes after it.
+  assign crc_bad = trailer_seen_r && (crc_value != trailer_crc_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start_accept) begin
+      error_seen_r <= 1'b0;
+    end else if (crc_bad || beat_error) begin
+      error_seen_r <= 1'b1;
+    end
+  end
+
+  // Keep the first fetch error of the image
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_code_r <= LOAD_OK;
+    end else if (start_accept) begin
+      fetch_code_r <= LOAD_OK;
+    end else if (!error_seen_r && crc_bad) begin
+      fetch_code_r <= LOAD_ERR_CRC;
+    end else if (!error_seen_r && beat_error) begin
+      fetch_code_r <= beat_code;
+    end
+  end
+
+  // Walk the image sections
+  always_comb begin
+    part_last  = 1'b1;
+    index_last = 1'b1;
+    case (parse_r)
+      PARSE_BIAS: index_last = index_r == model_addr_t'(BIAS_BEATS - 1);
+      PARSE_TAG: index_last = index_r == model_addr_t'(NUM_LANES - 1);
+      PARSE_NODE: begin
+        part_last  = part_r == PART_W'(NODE_PARTS - 1);
+        index_last = index_r == node_last_addr(level_r);
+      end
+      PARSE_LEAF: begin
+        part_last  = part_r == PART_W'(LEAF_PARTS - 1);
+        index_last = index_r == model_addr_t'(LEAF_WORDS - 1);
+      end
+      default: ;
+    endcase
+  end
+
+  always_comb begin
+    parse_nxt = parse_r;
+    part_nxt  = part_r;
+    index_nxt = index_r;
+    level_nxt = level_r;
+    if (beat_valid_r) begin
+      if (!part_last) begin
+        part_nxt = part_r + PART_W'(1);
+      end else begin
+        part_nxt  = '0;
+        index_nxt = index_last ? '0 : index_r + model_addr_t'(1);
+        case (parse_r)
+          PARSE_HEADER: parse_nxt = PARSE_BIAS;
+          PARSE_BIAS: begin
+            if (index_last) begin
+              parse_nxt = PARSE_TAG;
+            end
+          end
+          PARSE_TAG: begin
+            if (index_last) begin
+              parse_nxt = PARSE_NODE;
+            end
+          end
+          PARSE_NODE: begin
+            if (index_last) begin
+              if (level_r == LEVEL_W'(DEPTH - 1)) begin
+                parse_nxt = PARSE_LEAF;
+                level_nxt = '0;
+              end else begin
+                level_nxt = level_r + LEVEL_W'(1);
+              end
+            end
+          end
+          PARSE_LEAF: begin
+            if (index_last) begin
+              parse_nxt = PARSE_TRAILER;
+            end
+          end
+          PARSE_TRAILER: parse_nxt = PARSE_PAD;
+          default: parse_nxt = PARSE_PAD;
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start_accept) begin
+      parse_r <= PARSE_HEADER;
+      part_r  <= '0;
+      index_r <= '0;
+      level_r <= '0;
+    end else begin
+      parse_r <= parse_nxt;
+      part_r  <= part_nxt;
+      index_r <= index_nxt;
+      level_r <= level_nxt;
+    end
+  end
+
+  // Write a section beat or a finished vector, never after an error
+  always_comb begin
+    case (parse_r)
+      PARSE_BIAS: write_section = SECTION_BIAS;
+      PARSE_TAG: write_section = SECTION_TAG;
+      PARSE_NODE: write_section = SECTION_NODE;
+      default: write_section = SECTION_LEAF;
+    endcase
+  end
+
+  assign write_now = beat_valid_r && part_last && !error_seen_r && !beat_error
+      && (parse_r inside {PARSE_BIAS, PARSE_TAG, PARSE_NODE, PARSE_LEAF});
+
+  // Compute the CRC over every beat before the trailer
+  assign crc_valid = beat_valid_r && (parse_r inside {PARSE_HEADER, PARSE_BIAS, PARSE_TAG,
+                                                      PARSE_NODE, PARSE_LEAF});
+
+  oph_crc32 u_crc (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(start_accept),
+      .i_valid(crc_valid),
+      .i_data (beat_data_r),
+      .o_crc  (crc_value)
+  );
+
+  // Capture the trailer
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start_accept) begin
+      trailer_seen_r <= 1'b0;
+      crc_done_r     <= 1'b0;
+    end else begin
+      trailer_seen_r <= beat_valid_r && (parse_r == PARSE_TRAILER);
+      if (trailer_seen_r) begin
+        crc_done_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat_valid_r && (parse_r == PARSE_TRAILER)) begin
+      trailer_crc_r <= beat_data_r[CRC_W-1:0];
+    end
+  end
+
+  // Assemble vectors
+  always_ff @(posedge i_clk) begin
+    for (int part = 0; part < NODE_PARTS; part++) begin
+      if (beat_valid_r && (part_r == PART_W'(part))) begin
+        vector_r[part] <= beat_data_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_valid_r <= 1'b0;
+    end else begin
+      write_valid_r <= write_now;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    write_section_r <= write_section;
+    write_level_r   <= level_r;
+    write_addr_r    <= index_r;
+  end
+
+  // Format lane fields with parity
+  assign vector_flat = vector_r;
+
+  always_comb begin
+    load_data_nxt = '0;
+    case (write_section_r)
+      SECTION_NODE: begin
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          load_data_nxt[lane*NODE_W+:NODE_W] =
+              node_with_parity(node_word_t'(vector_flat[lane*NODE_W+:NODE_W]));
+        end
+      end
+      SECTION_LEAF: begin
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          load_data_nxt[lane*NODE_W+:LEAF_WORD_W] =
+              leaf_with_parity(vector_flat[lane*LEAF_W+:LEAF_W]);
+        end
+      end
+      default: load_data_nxt[AXI_DATA_W-1:0] = vector_r[0];
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_we_r <= 1'b0;
+    end else begin
+      load_we_r <= write_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    load_section_r <= write_section_r;
+    load_level_r   <= write_level_r;
+    load_addr_r    <= write_addr_r;
+    load_data_r    <= load_data_nxt;
+  end
+
+  // Drive the outputs
+  assign o_model_valid = model_valid_r;
+  assign o_done = done_r;
+  assign o_error = error_r;
+  assign o_error_code = error_code_r;
+  assign o_crc = crc_out_r;
+  assign o_cycles = cycles_out_r;
+  assign o_start_ignored = start_ignored_r;
+  assign o_load_clear = load_clear_r;
+  assign o_load_we = load_we_r;
+  assign o_load_section = load_section_r;
+  assign o_load_level = load_level_r;
+  assign o_load_addr = load_addr_r;
+  assign o_load_data = load_data_r;
+  assign o_readback_start = readback_start_r;
+
+`ifndef SYNTHESIS
+  // Read master
+  outstanding_limit_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    outstanding_r <= OUTSTANDING_W'(AXI_MAX_OUTSTANDING));
+  outstanding_underflow_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) burst_done |-> outstanding_r != '0);
+  no_request_after_error_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) error_seen_r |-> !present_new);
+  request_count_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    requests_r <= BURST_COUNT_W'(IMAGE_BURSTS));
+  ar_stable_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_dram_arvalid && !i_dram_arready |=> o_dram_arvalid && $stable(
+      o_dram_araddr
+  ));
+  rready_outstanding_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (outstanding_r != '0) |-> o_dram_rready);
+  beat_expected_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_valid_r |-> outstanding_r != '0);
+  rlast_position_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beat_valid_r |-> beat_last_r == (burst_beat_r == BURST_BEAT_W'(AXI_BURST_BEATS - 1)));
+  rid_zero_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dram_rvalid && o_dram_rready |-> i_dram_rid == '0);
+
+  // Load bus
+  write_after_drain_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_load_we |-> fetch_r);
+  readback_after_writes_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_readback_start |-> !o_load_we && !write_valid_r);
+  no_write_in_readback_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == STATE_READBACK |-> !o_load_we);
+  readback_together_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == STATE_READBACK) && (|i_readback_done) |-> &i_readback_done);
+
+  // Load end
+  one_end_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_done && o_error));
+  end_of_load_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done || o_error |-> $past(
+      busy_r || start_refuse
+  ));
+  end_idle_bus_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_done || o_error |-> !o_dram_arvalid && (outstanding_r == '0));
+  busy_ends_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    busy_r && (state_nxt == STATE_IDLE) |=> o_done || o_error);
+`endif
+
+endmodule
