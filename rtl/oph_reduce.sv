@@ -1,0 +1,166 @@
+// Lane adder trees, bias and saturation
+
+module oph_reduce
+  import oph_pkg::*;
+#(
+  parameter int NUM_LANES = NUM_LANES_FULL,
+  localparam int BIAS_FIELDS_PER_BEAT = AXI_DATA_W / BIAS_FIELD_W,
+  localparam int BIAS_BEAT_W = $clog2(BIAS_BEATS),
+  localparam int BIAS_READ_W = BIAS_FIELDS_PER_BEAT * SCORE_W
+) (
+  input  logic                             i_clk,
+  input  logic                             i_rst_n,
+  input  logic                             i_valid,
+  input  region_t                          i_region,
+  input  seq_t                             i_seq,
+  input  lane_sums_t     [  NUM_LANES-1:0] i_sums,
+  input  logic           [  NUM_LANES-1:0] i_parity_error,
+  input  logic                             i_bias_write,
+  input  logic           [BIAS_BEAT_W-1:0] i_bias_beat,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Bits 31:25 of every bias field are ignored by the image format.
+  input  logic           [ AXI_DATA_W-1:0] i_bias_data,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic           [BIAS_BEAT_W-1:0] i_bias_read_beat,
+  output logic           [BIAS_READ_W-1:0] o_bias_read_data,
+  output logic                             o_valid,
+  output engine_result_t                   o_result
+);
+
+  // Trees always take five levels so that the latency does not depend on NUM_LANES
+  localparam int TREE_LEVELS = $clog2(MAX_LANES);
+  localparam int STAGES = TREE_LEVELS + 2;
+
+  if (STAGES != REDUCE_STAGES) begin : gen_stage_check
+    $error("oph_reduce: %0d stages built, REDUCE_STAGES is %0d", STAGES, REDUCE_STAGES);
+  end
+
+  // Bias table, entry 8r + c
+  score_t bias_r[NUM_REGIONS*NUM_CLASSES];
+
+  // Event beside the trees, stage s holds the event s cycles after the input
+  logic [STAGES:1] valid_r;
+  region_t region_r[1:STAGES];
+  seq_t seq_r[1:STAGES];
+  logic parity_r[1:STAGES];
+
+  // Bias, sum and score stages
+  score_t bias_select_r[NUM_CLASSES];
+  logic signed [SCORE_SUM_W-1:0] total_r[NUM_CLASSES];
+  scores_t score_r;
+
+  // Write four bias fields per beat
+  always_ff @(posedge i_clk) begin
+    if (i_bias_write) begin
+      for (int f = 0; f < BIAS_FIELDS_PER_BEAT; f++) begin
+        bias_r[BIAS_FIELDS_PER_BEAT*i_bias_beat+f] <= i_bias_data[f*BIAS_FIELD_W+:SCORE_W];
+      end
+    end
+  end
+
+  for (genvar f = 0; f < BIAS_FIELDS_PER_BEAT; f++) begin : gen_bias_read
+    assign o_bias_read_data[f*SCORE_W+:SCORE_W] = bias_r[BIAS_FIELDS_PER_BEAT*i_bias_read_beat+f];
+  end
+
+  // Carry the event down the stages
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r[1] <= i_valid;
+      for (int s = 2; s <= STAGES; s++) begin
+        valid_r[s] <= valid_r[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    region_r[1] <= i_region;
+    seq_r[1] <= i_seq;
+    parity_r[1] <= |i_parity_error;
+    for (int s = 2; s <= STAGES; s++) begin
+      region_r[s] <= region_r[s-1];
+      seq_r[s] <= seq_r[s-1];
+      parity_r[s] <= parity_r[s-1];
+    end
+  end
+
+  // One adder level per stage, every class
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : gen_class
+    for (genvar t = 1; t <= TREE_LEVELS; t++) begin : gen_tree
+      localparam int NODES = MAX_LANES >> t;
+      localparam int SUM_W = LANE_SUM_W + t;
+      logic signed [SUM_W-1:0] sum_r[NODES];
+
+      for (genvar n = 0; n < NODES; n++) begin : gen_node
+        if (t == 1) begin : gen_add
+          // Pad missing lanes with zero
+          lane_sum_t left;
+          lane_sum_t right;
+
+          assign left  = (2 * n < NUM_LANES) ? i_sums[(2*n<NUM_LANES)?2*n : 0][c] : '0;
+          assign right = (2 * n + 1 < NUM_LANES) ? i_sums[(2*n+1<NUM_LANES)?2*n+1 : 0][c] : '0;
+
+          always_ff @(posedge i_clk) begin
+            sum_r[n] <= SUM_W'(left) + SUM_W'(right);
+          end
+        end else begin : gen_add
+          always_ff @(posedge i_clk) begin
+            sum_r[n] <= SUM_W'(gen_tree[t-1].sum_r[2*n]) + SUM_W'(gen_tree[t-1].sum_r[2*n+1]);
+          end
+        end
+      end
+    end
+
+    // Pick the region's bias during the last tree level
+    always_ff @(posedge i_clk) begin
+      bias_select_r[c] <= bias_r[NUM_CLASSES*region_r[TREE_LEVELS-1]+c];
+    end
+
+    // Add the bias wide enough that it cannot wrap
+    always_ff @(posedge i_clk) begin
+      total_r[c] <= SCORE_SUM_W'(gen_tree[TREE_LEVELS].sum_r[0]) + SCORE_SUM_W'(bias_select_r[c]);
+    end
+
+    // Saturate to the score range
+    always_ff @(posedge i_clk) begin
+      if (total_r[c] > SCORE_SUM_W'(SCORE_MAX)) begin
+        score_r[c] <= score_t'(SCORE_MAX);
+      end else if (total_r[c] < SCORE_SUM_W'(SCORE_MIN)) begin
+        score_r[c] <= score_t'(SCORE_MIN);
+      end else begin
+        score_r[c] <= score_t'(total_r[c]);
+      end
+    end
+  end
+
+  // Result
+  assign o_valid = valid_r[STAGES];
+  assign o_result.parity_error = parity_r[STAGES];
+  assign o_result.region = region_r[STAGES];
+  assign o_result.seq = seq_r[STAGES];
+  assign o_result.scores = score_r;
+
+  // Checks
+`ifndef SYNTHESIS
+  a_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_valid |-> ##REDUCE_STAGES o_valid)
+  else $error("oph_reduce: result missing %0d cycles after its sums", REDUCE_STAGES);
+
+  a_no_bias_write_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && i_bias_write |-> !(i_valid || (|valid_r)))
+  else $error("oph_reduce: bias written while an event is in the trees");
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : gen_class_check
+    c_saturate_high :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        valid_r[STAGES-1] && total_r[c] > SCORE_SUM_W'(SCORE_MAX));
+
+    c_saturate_low :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        valid_r[STAGES-1] && total_r[c] < SCORE_SUM_W'(SCORE_MIN));
+  end
+`endif
+
+endmodule
