@@ -639,7 +639,7 @@ Registers
 ---------
 
 The register window is 4 KB. Every register is 32 bits wide and byte strobes
-are honoured on writable fields. Reserved bits read 0. A read of an address
+are honoured on writable fields. Address bits 1:0 are ignored. Reserved bits read 0. A read of an address
 that is not in the table returns 0 with ``SLVERR``, and a write to it is
 ignored and answered with ``SLVERR``. Writes to read-only registers are ignored
 and answered with ``OKAY``. The C header ``sw/oph_regs.h`` holds the same map.

@@ -1,0 +1,296 @@
+// Record FIFO and stream
+
+module oph_rec
+  import oph_pkg::*;
+(
+  input  logic                        i_clk,
+  input  logic                        i_rst_n,
+  input  logic                        i_decision_valid,
+  input  decision_t                   i_decision,
+  output logic                        o_rec_tvalid,
+  input  logic                        i_rec_tready,
+  output logic      [AXIS_DATA_W-1:0] o_rec_tdata,
+  output logic                        o_rec_tlast,
+  output logic                        o_count_sent,
+  output logic                        o_count_dropped
+);
+
+  localparam int FIFO_ADDR_W = $clog2(RECORD_FIFO_BEATS);
+  localparam int FILL_W = $clog2(RECORD_FIFO_BEATS + 1);
+  localparam int SCORE_FIELD_W = 32;
+  localparam int SCORES_PER_BEAT = AXIS_DATA_W / SCORE_FIELD_W;
+  localparam logic [FILL_W-1:0] FIFO_BEATS = FILL_W'(RECORD_FIFO_BEATS);
+  localparam logic [FILL_W-1:0] RECORD_SIZE = FILL_W'(RECORD_BEATS);
+  localparam logic [FILL_W-1:0] ACCEPT_LIMIT = FIFO_BEATS - RECORD_SIZE;
+
+  typedef logic [FIFO_ADDR_W-1:0] fifo_addr_t;
+  typedef logic [FILL_W-1:0] fill_t;
+
+  typedef enum logic [1:0] {
+    BEAT_HEAD = 2'd0,
+    BEAT_LOW  = 2'd1,
+    BEAT_HIGH = 2'd2
+  } record_beat_e;
+
+  // Beat 0 of a record
+  typedef struct packed {
+    logic [SCORE_FIELD_W-1:0] score;
+    logic [1:0] zero_95;
+    logic parity_error;
+    logic pass;
+    code_t code;
+    logic zero_87;
+    class_t class_index;
+    logic [1:0] zero_83;
+    region_t region;
+    coord_t coord;
+    seq_t seq;
+  } record_head_t;
+
+  // Write side
+  logic accept;
+  logic drop;
+  decision_t record_r;
+  logic write_active_r;
+  logic write_active_nxt;
+  record_beat_e write_beat_r;
+  record_beat_e write_beat_nxt;
+  fifo_addr_t write_pointer_r;
+  logic [AXIS_DATA_W-1:0] write_data;
+  record_head_t head;
+
+  // Read side
+  logic read;
+  logic take;
+  logic out_valid_r;
+  record_beat_e out_beat_r;
+  record_beat_e out_beat_nxt;
+  fifo_addr_t read_pointer_r;
+  logic [AXIS_DATA_W-1:0] read_data;
+
+  // Occupancy
+  fill_t reserved_r;
+  fill_t reserved_nxt;
+  fill_t unread_r;
+  fill_t unread_nxt;
+
+  logic count_sent_r;
+  logic count_dropped_r;
+
+  // Admit a record only when all three beats fit
+  // The reservation counts beats from acceptance until the sink takes them,
+  // the output beat included, so it never exceeds the RAM depth.
+  assign accept = i_decision_valid && !write_active_r && (reserved_r <= ACCEPT_LIMIT);
+  assign drop   = i_decision_valid && !accept;
+
+  // Sequence the three beat writes
+  always_comb begin
+    write_active_nxt = write_active_r;
+    write_beat_nxt   = write_beat_r;
+    if (accept) begin
+      write_active_nxt = 1'b1;
+      write_beat_nxt   = BEAT_HEAD;
+    end else if (write_active_r) begin
+      case (write_beat_r)
+        BEAT_HEAD: write_beat_nxt = BEAT_LOW;
+        BEAT_LOW:  write_beat_nxt = BEAT_HIGH;
+        default: begin
+          write_beat_nxt   = BEAT_HEAD;
+          write_active_nxt = 1'b0;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_active_r <= 1'b0;
+      write_beat_r <= BEAT_HEAD;
+      write_pointer_r <= '0;
+    end else begin
+      write_active_r <= write_active_nxt;
+      write_beat_r   <= write_beat_nxt;
+      if (write_active_r) begin
+        write_pointer_r <= write_pointer_r + 1'b1;
+      end
+    end
+  end
+
+  // Hold the decision while its beats are written
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      record_r <= i_decision;
+    end
+  end
+
+  // Lay out the head beat
+  always_comb begin
+    head = '0;
+    head.seq = record_r.seq;
+    head.coord = record_r.coord;
+    head.region = record_r.region;
+    head.class_index = record_r.class_index;
+    head.code = record_r.code;
+    head.pass = record_r.pass;
+    head.parity_error = record_r.parity_error;
+    head.score = SCORE_FIELD_W'(record_r.score);
+  end
+
+  // Select the beat being written
+  always_comb begin
+    write_data = head;
+    if (write_beat_r != BEAT_HEAD) begin
+      for (int slot = 0; slot < SCORES_PER_BEAT; slot++) begin
+        if (write_beat_r == BEAT_LOW) begin
+          write_data[slot*SCORE_FIELD_W+:SCORE_FIELD_W] = SCORE_FIELD_W'(record_r.scores[slot]);
+        end else begin
+          write_data[slot*SCORE_FIELD_W+:SCORE_FIELD_W] =
+              SCORE_FIELD_W'(record_r.scores[SCORES_PER_BEAT+slot]);
+        end
+      end
+    end
+  end
+
+  // Record RAM
+  // Its read port holds the output beat, so TDATA comes straight from the RAM
+  // and a read is issued only when that beat is absent or taken.
+  oph_ram_1r1w #(
+    .WORDS(RECORD_FIFO_BEATS),
+    .WIDTH(AXIS_DATA_W)
+  ) u_ram (
+    .i_clk          (i_clk),
+    .i_read_enable  (read),
+    .i_read_address (read_pointer_r),
+    .o_read_data    (read_data),
+    .i_write_enable (write_active_r),
+    .i_write_address(write_pointer_r),
+    .i_write_data   (write_data)
+  );
+
+  // Refill the output beat
+  assign take = out_valid_r && i_rec_tready;
+  assign read = (unread_r != '0) && (!out_valid_r || i_rec_tready);
+
+  always_comb begin
+    out_beat_nxt = out_beat_r;
+    if (take) begin
+      case (out_beat_r)
+        BEAT_HEAD: out_beat_nxt = BEAT_LOW;
+        BEAT_LOW:  out_beat_nxt = BEAT_HIGH;
+        default:   out_beat_nxt = BEAT_HEAD;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+      out_beat_r <= BEAT_HEAD;
+      read_pointer_r <= '0;
+    end else begin
+      out_valid_r <= read || (out_valid_r && !i_rec_tready);
+      out_beat_r  <= out_beat_nxt;
+      if (read) begin
+        read_pointer_r <= read_pointer_r + 1'b1;
+      end
+    end
+  end
+
+  // Track occupancy
+  always_comb begin
+    reserved_nxt = reserved_r;
+    if (accept) begin
+      reserved_nxt = reserved_nxt + RECORD_SIZE;
+    end
+    if (take) begin
+      reserved_nxt = reserved_nxt - 1'b1;
+    end
+
+    unread_nxt = unread_r;
+    if (write_active_r) begin
+      unread_nxt = unread_nxt + 1'b1;
+    end
+    if (read) begin
+      unread_nxt = unread_nxt - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reserved_r <= '0;
+      unread_r   <= '0;
+    end else begin
+      reserved_r <= reserved_nxt;
+      unread_r   <= unread_nxt;
+    end
+  end
+
+  // Register the counter pulses
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_sent_r <= 1'b0;
+      count_dropped_r <= 1'b0;
+    end else begin
+      count_sent_r <= take && o_rec_tlast;
+      count_dropped_r <= drop;
+    end
+  end
+
+  assign o_rec_tvalid = out_valid_r;
+  assign o_rec_tdata = read_data;
+  assign o_rec_tlast = out_beat_r == BEAT_HIGH;
+  assign o_count_sent = count_sent_r;
+  assign o_count_dropped = count_dropped_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  fill_t written;
+  fill_t pending;
+
+  assign written = unread_r + fill_t'(out_valid_r);
+  assign pending = !write_active_r ? '0 :
+      (write_beat_r == BEAT_HEAD) ? fill_t'(RECORD_BEATS) :
+      (write_beat_r == BEAT_LOW) ? fill_t'(RECORD_BEATS - 1) : fill_t'(1);
+
+  a_decision_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_decision_valid |-> !write_active_r)
+  else $error("oph_rec: decision while a record is still being written");
+
+  a_write_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_active_r |-> written < FIFO_BEATS)
+  else $error("oph_rec: write with no free beat");
+
+  a_no_lost_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reserved_r == written + pending)
+  else $error("oph_rec: beats reserved %0d, held %0d, pending %0d", reserved_r, written, pending);
+
+  a_occupancy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      reserved_r <= FIFO_BEATS && unread_r <= FIFO_BEATS)
+  else $error("oph_rec: occupancy %0d outside 0 to %0d", reserved_r, RECORD_FIFO_BEATS);
+
+  a_read_has_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read |-> unread_r != '0)
+  else $error("oph_rec: read of an empty RAM");
+
+  a_stable_while_stalled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rec_tvalid && !i_rec_tready |=>
+      o_rec_tvalid && $stable(
+    o_rec_tdata
+  ) && $stable(
+    o_rec_tlast
+  ))
+  else $error("oph_rec: record beat changed while stalled");
+
+  a_whole_records :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_beat_r != BEAT_HEAD |-> reserved_r != '0)
+  else $error("oph_rec: partial record at the output");
+
+  a_reset_quiet :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_rec_tvalid && !o_count_sent && !o_count_dropped)
+  else $error("oph_rec: output active after reset");
+`endif
+
+endmodule
