@@ -1,0 +1,472 @@
+#!/usr/bin/env python3
+"""Draw the one-line RTL faults of the mutation run into dv/mutants/mutants.tsv."""
+
+import argparse
+import hashlib
+import os
+import re
+import subprocess
+import sys
+
+ROOT = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
+TABLE = os.path.join("dv", "mutants", "mutants.tsv")
+COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "waiver"]
+
+# Files drawn from, each with the unit it belongs to
+FILES = [
+    ("rtl/oph_ingest.sv", "ingest"),
+    ("rtl/oph_fbuf.sv", "fbuf"),
+    ("rtl/oph_lane.sv", "lane"),
+    ("rtl/oph_leaf.sv", "leaf"),
+    ("rtl/oph_reduce.sv", "reduce"),
+    ("rtl/oph_engine.sv", "engine"),
+    ("rtl/oph_signature.sv", "engine"),
+    ("rtl/oph_merge.sv", "merge"),
+    ("rtl/oph_fifo.sv", "merge"),
+    ("rtl/oph_decide.sv", "decide"),
+    ("rtl/oph_rec.sv", "rec"),
+    ("rtl/oph_load.sv", "load"),
+    ("rtl/oph_crc32.sv", "load"),
+    ("rtl/oph_csr.sv", "csr"),
+    ("rtl/oph_csr_counter.sv", "csr"),
+]
+UNITS = []
+for _, unit_name in FILES:
+    if unit_name not in UNITS:
+        UNITS.append(unit_name)
+
+# Default test of each unit, then tests picked by a word on the line
+UNIT_TESTS = {
+    "ingest": "outcomes",
+    "fbuf": "smoke",
+    "lane": "smoke",
+    "leaf": "smoke",
+    "reduce": "smoke",
+    "engine": "smoke",
+    "merge": "smoke",
+    "decide": "smoke",
+    "rec": "rec_backpressure",
+    "load": "load_good_2",
+    "csr": "smoke",
+}
+KEYWORD_TESTS = [
+    ({"lane", "leaf", "engine"}, r"parity|perr|error|report", "parity"),
+    ({"csr"}, r"perr", "parity"),
+    ({"csr"}, r"start_ignored|load_error|load_code|load_done", "load_errors"),
+    ({"csr"}, r"hold", "hold"),
+    ({"csr"}, r"count|irq", "races"),
+    ({"load"}, r"crc|trailer", "load_crc_error"),
+    ({"load"}, r"resp|RESP", "load_read_error"),
+    ({"load"}, r"geometry", "load_bad_geometry"),
+    ({"load"}, r"header|magic|version", "load_bad_magic"),
+    ({"load"}, r"readback_parity|LOAD_ERR_PARITY", "load_readback_parity"),
+    ({"load"}, r"mismatch|LOAD_ERR_READBACK", "load_readback_mismatch"),
+    ({"load"}, r"refuse|LOAD_ALIGN|MISALIGNED", "load_misaligned"),
+    ({"load"}, r"ignore", "load_start_busy"),
+]
+
+# Last words of a name that mark control logic
+CONTROL_WORDS = {
+    "valid", "ready", "fire", "commit", "state", "parse", "busy", "active", "pending",
+    "sequencing", "enable", "en", "we", "start", "done", "first", "last", "accept",
+    "reject", "rejected", "drop", "take", "push", "pop", "full", "empty", "count", "pointer",
+    "reserved", "unread", "drain", "since", "outstanding", "requests", "rst", "clear",
+    "hold", "closed", "irq", "idle", "next", "select", "level", "beat", "part", "slot",
+    "load", "read", "write", "increment",
+}
+
+# Fault operators, in the order they are offered for a line
+OPERATORS = [
+    "== to !=", "!= to ==", "< to <=", "<= to <", "> to >=", ">= to >",
+    "&& to ||", "|| to &&", "+ to -", "- to +", "1'b1 to 1'b0", "1'b0 to 1'b1",
+    "drop !", "drop ~", "swap ?: arms", "bound - 1 to - 2",
+]
+
+SKIP_STARTS = ("input", "output", "inout", "localparam", "parameter", "typedef", "module",
+               "import", "function", "endfunction", "for ", "for(", "`", "$")
+
+
+def strip_comment(text, in_block):
+    """Remove // and /* */ comments; return the code and whether a block comment stays open."""
+    out = []
+    i = 0
+    while i < len(text):
+        if in_block:
+            end = text.find("*/", i)
+            if end < 0:
+                return "".join(out), True
+            i = end + 2
+            in_block = False
+        elif text.startswith("//", i):
+            break
+        elif text.startswith("/*", i):
+            in_block = True
+            i += 2
+        else:
+            out.append(text[i])
+            i += 1
+    return "".join(out), in_block
+
+
+def bracket_mask(body):
+    """For every character, True when it lies inside [] (a select)."""
+    mask = []
+    depth = 0
+    for char in body:
+        if char == "[":
+            depth += 1
+            mask.append(True)
+        elif char == "]":
+            mask.append(True)
+            depth = max(0, depth - 1)
+        else:
+            mask.append(depth > 0)
+    return mask
+
+
+def find_assignment(code):
+    """Index and length of the first top-level = or <= used as an assignment, or None."""
+    depth = 0
+    for i, char in enumerate(code):
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            depth -= 1
+        elif depth == 0 and char == "=":
+            before = code[i - 1] if i > 0 else ""
+            after = code[i + 1] if i + 1 < len(code) else ""
+            if after == "=":
+                return None
+            if before == "<":
+                return i - 1, 2
+            if before in "!>=":
+                return None
+            return i, 1
+    return None
+
+
+def split_line(code, continued):
+    """Split a code line into its target name and the expression that may be mutated."""
+    text = code.strip()
+    if continued:
+        return None, text, "continued"
+    if re.match(r"(end\s+)?(else\s+)?if\s*\(", text):
+        if re.search(r"begin\s*:\s*\w+\s*$", text):
+            return None, "", "generate"
+        return None, text, "condition"
+    if text.startswith("case") or text.startswith("return"):
+        return None, text, "condition"
+    port = re.match(r"\.(\w+)\s*\((.*)\)\s*,?\s*$", text)
+    if port:
+        return port.group(1), port.group(2), "port"
+    label = re.match(r"([\w, ]+|default)\s*:\s*(?!begin)(?=\S)", text)
+    if label and not text.startswith("assign"):
+        text = text[label.end():]
+    if text.startswith("assign"):
+        text = text[len("assign"):].strip()
+    found = find_assignment(text)
+    if found is None:
+        return None, "", "other"
+    index, length = found
+    return text[:index].strip(), text[index + length:], "assignment"
+
+
+def last_word(name):
+    """Last underscore word of a target name, without i_, o_, _r and _nxt."""
+    name = re.sub(r"\[[^\]]*\]", "", name).split(".")[-1]
+    words = [word for word in name.lower().split("_") if word]
+    while words and words[-1] in ("r", "nxt", "n"):
+        words.pop()
+    return words[-1] if words else ""
+
+
+def base_name(name):
+    return re.sub(r"\[.*", "", name).strip()
+
+
+def offer(body, mask):
+    """Every (operator, start, end, replacement) that applies to the expression."""
+    offers = []
+
+    def outside(start, end):
+        return not any(mask[start:end])
+
+    def add(operator, pattern, replacement):
+        for match in re.finditer(pattern, body):
+            if outside(match.start(), match.end()):
+                offers.append((operator, match.start(), match.end(), replacement))
+
+    add("== to !=", r"(?<![=!<>])==(?!=)", "!=")
+    add("!= to ==", r"!=(?!=)", "==")
+    add("< to <=", r"(?<![<])<(?![<=])", "<=")
+    add("<= to <", r"(?<![<])<=", "<")
+    add("> to >=", r"(?<![>\-=])>(?![>=])", ">=")
+    add(">= to >", r"(?<![>])>=", ">")
+    add("&& to ||", r"&&", "||")
+    add("|| to &&", r"\|\|", "&&")
+    add("+ to -", r"(?<=[\w)\]'] )\+(?=\s)", "-")
+    add("- to +", r"(?<=[\w)\]'] )-(?=\s)", "+")
+    add("1'b1 to 1'b0", r"(?<![\w'])1'b1(?!\w)", "1'b0")
+    add("1'b0 to 1'b1", r"(?<![\w'])1'b0(?!\w)", "1'b1")
+    add("drop !", r"!(?!=)", "")
+    add("drop ~", r"~(?![\^&|])", "")
+
+    # Swap the arms of a single top-level ?: that makes up the whole expression
+    depth = 0
+    marks = []
+    for i, char in enumerate(body):
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            depth -= 1
+        elif depth == 0 and char in "?:":
+            marks.append((char, i))
+    if [mark for mark, _ in marks] == ["?", ":"]:
+        question, colon = marks[0][1], marks[1][1]
+        tail = body.rstrip()
+        end = len(tail) - 1 if tail.endswith(";") else len(tail)
+        first = body[question + 1:colon].strip()
+        second = body[colon + 1:end].strip()
+        if first and second and first != second:
+            offers.append(("swap ?: arms", question, end, f"? {second} : {first}"))
+
+    add("bound - 1 to - 2", r"-\s*1\)", "- 2)")
+    order = {name: index for index, name in enumerate(OPERATORS)}
+    offers.sort(key=lambda item: (order[item[0]], item[1]))
+    return offers
+
+
+def declared_one_bit(lines):
+    """Names declared as a single logic bit (flags, enables, valids)."""
+    names = set()
+    for line in lines:
+        match = re.match(r"\s*(?:(?:input|output)\s+)?logic\s+(\w+)\s*(?:\[[^\]]*\])?\s*[;,]?\s*$",
+                         line)
+        if match:
+            names.add(match.group(1))
+    return names
+
+
+def candidates(path, unit):
+    with open(os.path.join(ROOT, path)) as handle:
+        lines = handle.read().split("\n")
+    flags = declared_one_bit(lines)
+    found = []
+    in_block = False
+    in_checks = False
+    continued = False
+    statement_target = None
+    statement_class = None
+    reset_indent = None
+    skipping = False
+    in_header = False
+    for number, raw in enumerate(lines, 1):
+        code, in_block = strip_comment(raw, in_block)
+        stripped = code.strip()
+        if stripped.startswith("`ifndef SYNTHESIS"):
+            in_checks = True
+            continue
+        if in_checks:
+            if stripped.startswith("`endif"):
+                in_checks = False
+            continue
+        if not stripped:
+            continue
+
+        # Skip the module header up to the end of its port list
+        if stripped.startswith("module"):
+            in_header = True
+        if in_header:
+            in_header = not re.match(r"\)\s*;", stripped)
+            continue
+
+        # Track the reset branch by its indentation
+        indent = len(code) - len(code.lstrip())
+        if reset_indent is not None and indent <= reset_indent and stripped.startswith("end"):
+            reset_indent = None
+        in_reset = reset_indent is not None
+        if re.match(r"if\s*\(\s*!i_rst_n\b", stripped):
+            reset_indent = indent
+
+        was_continued = continued
+        continued = not re.search(r"(;|\bbegin(\s*:\s*\w+)?|\bend\w*|:|\belse)\s*$", stripped)
+        if not was_continued:
+            skipping = stripped.startswith(SKIP_STARTS) or "$error" in stripped
+        if skipping:
+            continue
+
+        target, body, kind = split_line(code, was_continued)
+        if not was_continued:
+            statement_target, statement_class = target, None
+        if not body:
+            continue
+        mask = bracket_mask(body)
+        offers = offer(body, mask)
+        if not offers:
+            continue
+
+        # Control or data
+        if was_continued and statement_class:
+            line_class = statement_class
+        elif in_reset:
+            line_class = "control"
+        elif statement_target:
+            name = base_name(statement_target)
+            one_bit = "." not in statement_target and name in flags
+            root = re.sub(r"_(r|nxt)$", "", name)
+            counter = re.search(rf"\b{re.escape(root)}(_r|_nxt)?\b\s*[+-]\s*(1'b1|\w*'\(1\)|1(?!\w))",
+                                body)
+            line_class = "control" if (last_word(statement_target) in CONTROL_WORDS or one_bit
+                                       or counter) else "data"
+        else:
+            names = re.findall(r"\b[a-z]\w*\b", re.sub(r"'\w+", "", body))
+            words = {word for name in names for word in name.split("_")}
+            tests_flag = any(name in flags for name in names)
+            line_class = "control" if (words & CONTROL_WORDS or tests_flag) else "data"
+        if not was_continued:
+            statement_class = line_class
+
+        # Pick the fault from the offers by the line number
+        operator, start, end, replacement = offers[number % len(offers)]
+        prefix_length = code.index(body) if body in code else None
+        if prefix_length is None:
+            continue
+        new_code = code[:prefix_length + start] + replacement + code[prefix_length + end:]
+        old_text = raw.strip()
+        new_text = (new_code + raw[len(code):]).strip() if raw.startswith(code) else None
+        if new_text is None or new_text == old_text:
+            continue
+        found.append({"unit": unit, "file": path, "line": number, "class": line_class,
+                      "old": old_text, "new": new_text, "operator": operator})
+    return found
+
+
+def pick_test(unit, text, registry):
+    test = UNIT_TESTS[unit]
+    for units, pattern, keyword_test in KEYWORD_TESTS:
+        if unit in units and re.search(pattern, text):
+            test = keyword_test
+            break
+    if registry.get(test) != "yes":
+        sys.exit(f"draw: test {test} of unit {unit} is not a CI test in dv/tests.list")
+    return test
+
+
+def read_registry():
+    registry = {}
+    with open(os.path.join(ROOT, "dv", "tests.list")) as handle:
+        for line in handle:
+            words = line.split("#", 1)[0].split()
+            if len(words) == 4:
+                registry[words[0]] = words[3]
+    return registry
+
+
+def shuffle(rows, seed):
+    """Order rows with shuf, fed a fixed random source so that the draw repeats."""
+    keys = [f"{row['file']}:{row['line']}" for row in rows]
+    result = subprocess.run(["bash", "-c", 'shuf --random-source=<(yes "$1")', "shuf", seed],
+                            input="\n".join(keys) + "\n", capture_output=True, text=True,
+                            check=True)
+    by_key = {key: row for key, row in zip(keys, rows)}
+    return [by_key[key] for key in result.stdout.split()]
+
+
+def spread(rows, count):
+    """Take rows in shuffled order, at most one per unit per round."""
+    picked = []
+    cap = 1
+    while len(picked) < count and len(picked) < len(rows):
+        for row in rows:
+            if len(picked) == count:
+                break
+            if row in picked:
+                continue
+            if sum(1 for other in picked if other["unit"] == row["unit"]) < cap:
+                picked.append(row)
+        cap += 1
+    return picked
+
+
+def digest():
+    hasher = hashlib.sha256()
+    for path, _ in FILES:
+        with open(os.path.join(ROOT, path), "rb") as handle:
+            hasher.update(path.encode() + b"\0" + handle.read())
+    return hasher.hexdigest()[:16]
+
+
+def draw(seed, per_class):
+    registry = read_registry()
+    pool = []
+    for path, unit in FILES:
+        pool.extend(candidates(path, unit))
+    chosen = []
+    counts = {}
+    for line_class in ("control", "data"):
+        rows = [row for row in pool if row["class"] == line_class]
+        counts[line_class] = len(rows)
+        chosen.extend(spread(shuffle(rows, seed), per_class))
+    chosen.sort(key=lambda row: (UNITS.index(row["unit"]), row["file"], row["line"]))
+    for number, row in enumerate(chosen, 1):
+        row["id"] = f"M{number:02d}"
+        row["test"] = pick_test(row["unit"], row["old"], registry)
+        row["waiver"] = "-"
+    return chosen, counts, pool
+
+
+def render(chosen, counts, seed):
+    lines = [
+        "# Mutation table of Ophiuroid-BDT",
+        "#",
+        "# Every row is a deliberate test bug: a one-line fault that run.py plants only in a",
+        "# copy of the project under build/mutants/, never in the product RTL. A test must fail",
+        "# on each of them.",
+        "#",
+        f"# Drawn by dv/mutants/draw.py with shuf --random-source=<(yes {seed}), "
+        f"{counts['control']} control",
+        f"# and {counts['data']} data candidate lines, RTL digest {digest()}.",
+        "# Rows are only added by later draws. A row leaves only if its line is gone or it does",
+        "# not build. The waiver column holds the reason for a waived survivor, or -.",
+        "\t".join(COLUMNS),
+    ]
+    for row in chosen:
+        lines.append("\t".join(str(row[column]) for column in COLUMNS))
+    return "\n".join(lines) + "\n"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--seed", default="y", help="text repeated by yes as shuf's random source")
+    parser.add_argument("--per-class", type=int, default=15)
+    parser.add_argument("--list", action="store_true", help="print every candidate line and stop")
+    parser.add_argument("--force", action="store_true", help="overwrite an existing table")
+    parser.add_argument("--output", default=os.path.join(ROOT, TABLE))
+    args = parser.parse_args()
+
+    chosen, counts, pool = draw(args.seed, args.per_class)
+    if args.list:
+        for row in pool:
+            print(f"{row['class']:7} {row['unit']:6} {row['file']}:{row['line']}  "
+                  f"{row['operator']:16} {row['old']}  =>  {row['new']}")
+        print(f"draw: {counts['control']} control and {counts['data']} data candidates")
+        return 0
+
+    print(f"draw: {counts['control']} control and {counts['data']} data candidate lines")
+    for row in chosen:
+        print(f"draw: {row['id']} {row['class']:7} {row['file']}:{row['line']} -> {row['test']}")
+    text = render(chosen, counts, args.seed)
+    if os.path.exists(args.output) and not args.force:
+        with open(args.output) as handle:
+            same = handle.read() == text
+        print(f"draw: {args.output} exists and {'matches' if same else 'differs from'} this draw, "
+              "left as it is")
+        return 0 if same else 1
+    with open(args.output, "w") as handle:
+        handle.write(text)
+    print(f"draw: wrote {len(chosen)} rows to {args.output}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
