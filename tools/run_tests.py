@@ -1,0 +1,119 @@
+#!/usr/bin/env python3
+"""Run the simulation tests of dv/tests.list in the Poppy simulator."""
+
+import argparse
+import glob
+import os
+import subprocess
+import sys
+import time
+
+PASS_MARKER = "TEST PASSED"
+FAIL_MARKER = "TEST FAILED"
+
+
+def read_registry(path):
+    tests = []
+    with open(path) as registry:
+        for number, line in enumerate(registry, 1):
+            words = line.split("#", 1)[0].split()
+            if not words:
+                continue
+            if len(words) != 4 or words[3] not in ("yes", "no") or not words[2].isdigit():
+                sys.exit(f"{path}:{number}: expected 'name bench lanes ci', got '{line.strip()}'")
+            tests.append({"name": words[0], "bench": words[1], "lanes": words[2], "ci": words[3] == "yes"})
+    return tests
+
+
+def run_step(command, log_path, timeout):
+    with open(log_path, "w") as log:
+        log.write("$ " + " ".join(command) + "\n")
+        log.flush()
+        try:
+            result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            log.write(f"\ntime-out after {timeout} s\n")
+            return "time-out"
+        except OSError as error:
+            log.write(f"\n{error}\n")
+            return str(error)
+    return None if result.returncode == 0 else f"exit code {result.returncode}"
+
+
+def run_test(test, seed, build, timeout):
+    bench = test["bench"]
+    bench_dir = os.path.join("dv", bench)
+    out_dir = os.path.join(build, bench, f"{test['name']}_{seed}")
+    os.makedirs(out_dir, exist_ok=True)
+    file_list = os.path.join(bench_dir, "tb.f")
+    if not os.path.isfile(file_list):
+        return f"missing {file_list}"
+
+    # Generate the stimulus and expected files
+    generator = os.path.join(bench_dir, "gen.py")
+    if os.path.isfile(generator):
+        command = [sys.executable, generator, "--test", test["name"], "--seed", str(seed),
+                   "--lanes", test["lanes"], "--out", out_dir]
+        failure = run_step(command, os.path.join(out_dir, "gen.log"), timeout)
+        if failure:
+            return f"generator {failure}, see {out_dir}/gen.log"
+
+    # Compile and run the bench
+    sim_log = os.path.join(out_dir, "sim.log")
+    command = ["poppy", "sim", "-f", file_list, *sorted(glob.glob(os.path.join(bench_dir, "*.c"))),
+               "--top", f"oph_tb_{bench}", "--seed", str(seed), "-G", f"NUM_LANES={test['lanes']}",
+               f"+TEST={test['name']}", f"+SEED={seed}", f"+DIR={out_dir}"]
+    failure = run_step(command, sim_log, timeout)
+    if failure:
+        return f"simulator {failure}, see {sim_log}"
+
+    # Look for the verdict of the bench
+    with open(sim_log, errors="replace") as log:
+        lines = [line.strip() for line in log]
+    if any(FAIL_MARKER in line for line in lines):
+        return f"'{FAIL_MARKER}' in {sim_log}"
+    if not any(PASS_MARKER in line for line in lines):
+        return f"no '{PASS_MARKER}' in {sim_log}"
+    return None
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--list", default="dv/tests.list")
+    parser.add_argument("--test", default="", help="run this test only, whether marked for CI or not")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--build", default="build/test")
+    parser.add_argument("--timeout", type=int, default=1200, help="seconds for each step of a test")
+    args = parser.parse_args()
+
+    tests = read_registry(args.list)
+    if args.test:
+        selected = [test for test in tests if test["name"] == args.test]
+        if not selected:
+            sys.exit(f"FAIL  {args.test}: not in {args.list}")
+    else:
+        selected = [test for test in tests if test["ci"]]
+        if not selected:
+            sys.exit(f"FAIL  no test in {args.list} is marked for CI")
+
+    failures = []
+    for test in selected:
+        label = f"{test['bench']}/{test['name']} lanes={test['lanes']} seed={args.seed}"
+        print(f"RUN   {label}", flush=True)
+        start = time.monotonic()
+        failure = run_test(test, args.seed, args.build, args.timeout)
+        seconds = time.monotonic() - start
+        if failure:
+            failures.append(label)
+            print(f"FAIL  {label} ({seconds:.0f} s): {failure}", flush=True)
+        else:
+            print(f"PASS  {label} ({seconds:.0f} s)", flush=True)
+
+    print(f"{len(selected) - len(failures)} of {len(selected)} tests passed")
+    for label in failures:
+        print(f"  failed: {label}")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
