@@ -1,0 +1,20 @@
+rtl/oph_pkg.sv
+rtl/oph_ram_flops.sv
+rtl/oph_ram_sp.sv
+rtl/oph_ram_1r1w.sv
+rtl/oph_fifo.sv
+rtl/oph_signature.sv
+rtl/oph_crc32.sv
+rtl/oph_csr_counter.sv
+rtl/oph_ingest.sv
+rtl/oph_fbuf.sv
+rtl/oph_lane.sv
+rtl/oph_leaf.sv
+rtl/oph_reduce.sv
+rtl/oph_engine.sv
+rtl/oph_merge.sv
+rtl/oph_decide.sv
+rtl/oph_rec.sv
+rtl/oph_load.sv
+rtl/oph_csr.sv
+rtl/oph_top.sv

@@ -1,0 +1,386 @@
+// Ophiuroid-BDT top level
+
+module oph_top
+  import oph_pkg::*;
+#(
+  parameter int NUM_LANES = NUM_LANES_FULL
+) (
+  input  logic                      i_clk,
+  input  logic                      i_rst_n,
+  input  logic                      i_feat_tvalid,
+  output logic                      o_feat_tready,
+  input  logic    [AXIS_DATA_W-1:0] i_feat_tdata,
+  input  logic    [FEAT_USER_W-1:0] i_feat_tuser,
+  input  logic                      i_feat_tlast,
+  output logic                      o_trig_valid,
+  output seq_t                      o_trig_seq,
+  output coord_t                    o_trig_coord,
+  output region_t                   o_trig_region,
+  output class_t                    o_trig_class,
+  output score_t                    o_trig_score,
+  output code_t                     o_trig_code,
+  output logic                      o_trig_pass,
+  output logic                      o_trig_parity_err,
+  output logic                      o_rec_tvalid,
+  input  logic                      i_rec_tready,
+  output logic    [AXIS_DATA_W-1:0] o_rec_tdata,
+  output logic                      o_rec_tlast,
+  output logic                      o_dram_arvalid,
+  input  logic                      i_dram_arready,
+  output logic    [   AXI_ID_W-1:0] o_dram_arid,
+  output logic    [ AXI_ADDR_W-1:0] o_dram_araddr,
+  output logic    [            7:0] o_dram_arlen,
+  output logic    [            2:0] o_dram_arsize,
+  output logic    [            1:0] o_dram_arburst,
+  input  logic                      i_dram_rvalid,
+  output logic                      o_dram_rready,
+  input  logic    [   AXI_ID_W-1:0] i_dram_rid,
+  input  logic    [ AXI_DATA_W-1:0] i_dram_rdata,
+  input  logic    [            1:0] i_dram_rresp,
+  input  logic                      i_dram_rlast,
+  input  logic                      i_csr_awvalid,
+  output logic                      o_csr_awready,
+  input  logic    [ CSR_ADDR_W-1:0] i_csr_awaddr,
+  input  logic                      i_csr_wvalid,
+  output logic                      o_csr_wready,
+  input  logic    [ CSR_DATA_W-1:0] i_csr_wdata,
+  input  logic    [            3:0] i_csr_wstrb,
+  output logic                      o_csr_bvalid,
+  input  logic                      i_csr_bready,
+  output logic    [            1:0] o_csr_bresp,
+  input  logic                      i_csr_arvalid,
+  output logic                      o_csr_arready,
+  input  logic    [ CSR_ADDR_W-1:0] i_csr_araddr,
+  output logic                      o_csr_rvalid,
+  input  logic                      i_csr_rready,
+  output logic    [ CSR_DATA_W-1:0] o_csr_rdata,
+  output logic    [            1:0] o_csr_rresp,
+  output logic                      o_irq
+);
+
+  localparam int LOAD_DATA_W = load_data_width(NUM_LANES);
+
+  // Ingest to engines and merge
+  logic ingest_closed;
+  logic [NUM_ENGINES-1:0] stage_we;
+  logic [BEAT_W-1:0] stage_beat;
+  logic [AXIS_DATA_W-1:0] stage_data;
+  logic [FEATURES_PER_BEAT-1:0] stage_invalid;
+  logic [NUM_ENGINES-1:0] start;
+  region_t start_region;
+  seq_t start_seq;
+  logic meta_valid;
+  event_meta_t meta;
+
+  // Engine results and parity reports
+  logic [NUM_ENGINES-1:0] result_valid;
+  engine_result_t result[NUM_ENGINES];
+  logic [NUM_ENGINES-1:0] perr_valid;
+  parity_report_t perr[NUM_ENGINES];
+
+  // Merge to decide
+  logic event_valid;
+  merged_event_t merged_event;
+  logic merge_idle;
+
+  // Decide to trigger port and records
+  logic decision_valid;
+  decision_t decision;
+  logic decide_idle;
+
+  // Model load bus
+  logic load_request;
+  logic model_valid;
+  logic load_busy;
+  logic load_done;
+  logic load_error;
+  load_error_e load_error_code;
+  logic [31:0] load_crc;
+  logic [31:0] load_cycles;
+  logic load_start_ignored;
+  logic load_clear;
+  logic load_we;
+  load_section_e load_section;
+  logic [LEVEL_W-1:0] load_level;
+  model_addr_t load_addr;
+  logic [LOAD_DATA_W-1:0] load_data;
+  logic readback_start;
+  logic [NUM_ENGINES-1:0] readback_done;
+  logic [NUM_ENGINES-1:0] readback_mismatch;
+  logic [NUM_ENGINES-1:0] readback_parity_err;
+
+  // Registers
+  logic hold;
+  logic csr_load_start;
+  logic [AXI_ADDR_W-1:0] csr_load_addr;
+  logic [NUM_REGIONS-1:0][NUM_CLASSES-1:0] class_en;
+  score_t [NUM_REGIONS-1:0][NUM_CLASSES-1:0] thresh;
+  code_t [NUM_REGIONS-1:0][NUM_CLASSES-1:0] code;
+
+  // Event counters
+  logic count_accepted;
+  logic count_overrun;
+  logic count_rejected;
+  logic count_framing;
+  logic count_rec_sent;
+  logic count_rec_dropped;
+  logic count_parity;
+
+  // Ingest
+  oph_ingest u_ingest (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_feat_tvalid   (i_feat_tvalid),
+    .o_feat_tready   (o_feat_tready),
+    .i_feat_tdata    (i_feat_tdata),
+    .i_feat_tuser    (i_feat_tuser),
+    .i_feat_tlast    (i_feat_tlast),
+    .i_model_valid   (model_valid),
+    .i_hold          (hold),
+    .i_load_request  (load_request),
+    .o_closed        (ingest_closed),
+    .o_stage_we      (stage_we),
+    .o_stage_beat    (stage_beat),
+    .o_stage_data    (stage_data),
+    .o_stage_invalid (stage_invalid),
+    .o_start         (start),
+    .o_start_region  (start_region),
+    .o_start_seq     (start_seq),
+    .o_meta_valid    (meta_valid),
+    .o_meta          (meta),
+    .o_count_accepted(count_accepted),
+    .o_count_overrun (count_overrun),
+    .o_count_rejected(count_rejected),
+    .o_count_framing (count_framing)
+  );
+
+  // Engines
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : gen_engine
+    oph_engine #(
+      .NUM_LANES(NUM_LANES),
+      .ENGINE_ID(1'(e))
+    ) u_engine (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_stage_we           (stage_we[e]),
+      .i_stage_beat         (stage_beat),
+      .i_stage_data         (stage_data),
+      .i_stage_invalid      (stage_invalid),
+      .i_start              (start[e]),
+      .i_start_region       (start_region),
+      .i_start_seq          (start_seq),
+      .o_result_valid       (result_valid[e]),
+      .o_result             (result[e]),
+      .o_perr_valid         (perr_valid[e]),
+      .o_perr               (perr[e]),
+      .i_load_clear         (load_clear),
+      .i_load_we            (load_we),
+      .i_load_section       (load_section),
+      .i_load_level         (load_level),
+      .i_load_addr          (load_addr),
+      .i_load_data          (load_data),
+      .i_readback_start     (readback_start),
+      .o_readback_done      (readback_done[e]),
+      .o_readback_mismatch  (readback_mismatch[e]),
+      .o_readback_parity_err(readback_parity_err[e])
+    );
+  end
+
+  // Merge
+  oph_merge u_merge (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_meta_valid  (meta_valid),
+    .i_meta        (meta),
+    .i_result_valid(result_valid),
+    .i_result      (result),
+    .o_event_valid (event_valid),
+    .o_event       (merged_event),
+    .o_idle        (merge_idle)
+  );
+
+  // Decide
+  oph_decide u_decide (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_event_valid   (event_valid),
+    .i_event         (merged_event),
+    .i_class_en      (class_en),
+    .i_thresh        (thresh),
+    .i_code          (code),
+    .o_decision_valid(decision_valid),
+    .o_decision      (decision),
+    .o_idle          (decide_idle)
+  );
+
+  // Trigger port
+  assign o_trig_valid = decision_valid;
+  assign o_trig_seq = decision.seq;
+  assign o_trig_coord = decision.coord;
+  assign o_trig_region = decision.region;
+  assign o_trig_class = decision.class_index;
+  assign o_trig_score = decision.score;
+  assign o_trig_code = decision.code;
+  assign o_trig_pass = decision.pass;
+  assign o_trig_parity_err = decision.parity_error;
+
+  assign count_parity = decision_valid && decision.parity_error;
+
+  // Record stream
+  oph_rec u_rec (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_decision_valid(decision_valid),
+    .i_decision      (decision),
+    .o_rec_tvalid    (o_rec_tvalid),
+    .i_rec_tready    (i_rec_tready),
+    .o_rec_tdata     (o_rec_tdata),
+    .o_rec_tlast     (o_rec_tlast),
+    .o_count_sent    (count_rec_sent),
+    .o_count_dropped (count_rec_dropped)
+  );
+
+  // Model loader
+  oph_load #(
+    .NUM_LANES(NUM_LANES)
+  ) u_load (
+    .i_clk                (i_clk),
+    .i_rst_n              (i_rst_n),
+    .i_start              (csr_load_start),
+    .i_start_addr         (csr_load_addr),
+    .o_load_request       (load_request),
+    .i_ingest_closed      (ingest_closed),
+    .i_pipe_idle          (merge_idle && decide_idle),
+    .o_model_valid        (model_valid),
+    .o_busy               (load_busy),
+    .o_done               (load_done),
+    .o_error              (load_error),
+    .o_error_code         (load_error_code),
+    .o_crc                (load_crc),
+    .o_cycles             (load_cycles),
+    .o_start_ignored      (load_start_ignored),
+    .o_dram_arvalid       (o_dram_arvalid),
+    .i_dram_arready       (i_dram_arready),
+    .o_dram_arid          (o_dram_arid),
+    .o_dram_araddr        (o_dram_araddr),
+    .o_dram_arlen         (o_dram_arlen),
+    .o_dram_arsize        (o_dram_arsize),
+    .o_dram_arburst       (o_dram_arburst),
+    .i_dram_rvalid        (i_dram_rvalid),
+    .o_dram_rready        (o_dram_rready),
+    .i_dram_rid           (i_dram_rid),
+    .i_dram_rdata         (i_dram_rdata),
+    .i_dram_rresp         (i_dram_rresp),
+    .i_dram_rlast         (i_dram_rlast),
+    .o_load_clear         (load_clear),
+    .o_load_we            (load_we),
+    .o_load_section       (load_section),
+    .o_load_level         (load_level),
+    .o_load_addr          (load_addr),
+    .o_load_data          (load_data),
+    .o_readback_start     (readback_start),
+    .i_readback_done      (readback_done),
+    .i_readback_mismatch  (readback_mismatch),
+    .i_readback_parity_err(readback_parity_err)
+  );
+
+  // Registers and interrupt
+  oph_csr #(
+    .NUM_LANES(NUM_LANES)
+  ) u_csr (
+    .i_clk               (i_clk),
+    .i_rst_n             (i_rst_n),
+    .i_csr_awvalid       (i_csr_awvalid),
+    .o_csr_awready       (o_csr_awready),
+    .i_csr_awaddr        (i_csr_awaddr),
+    .i_csr_wvalid        (i_csr_wvalid),
+    .o_csr_wready        (o_csr_wready),
+    .i_csr_wdata         (i_csr_wdata),
+    .i_csr_wstrb         (i_csr_wstrb),
+    .o_csr_bvalid        (o_csr_bvalid),
+    .i_csr_bready        (i_csr_bready),
+    .o_csr_bresp         (o_csr_bresp),
+    .i_csr_arvalid       (i_csr_arvalid),
+    .o_csr_arready       (o_csr_arready),
+    .i_csr_araddr        (i_csr_araddr),
+    .o_csr_rvalid        (o_csr_rvalid),
+    .i_csr_rready        (i_csr_rready),
+    .o_csr_rdata         (o_csr_rdata),
+    .o_csr_rresp         (o_csr_rresp),
+    .o_hold              (hold),
+    .o_load_start        (csr_load_start),
+    .o_load_addr         (csr_load_addr),
+    .i_model_valid       (model_valid),
+    .i_load_busy         (load_busy),
+    .i_ingest_closed     (ingest_closed),
+    .i_load_done         (load_done),
+    .i_load_error        (load_error),
+    .i_load_error_code   (load_error_code),
+    .i_load_crc          (load_crc),
+    .i_load_cycles       (load_cycles),
+    .i_load_start_ignored(load_start_ignored),
+    .i_count_accepted    (count_accepted),
+    .i_count_overrun     (count_overrun),
+    .i_count_rejected    (count_rejected),
+    .i_count_framing     (count_framing),
+    .i_count_rec_sent    (count_rec_sent),
+    .i_count_rec_dropped (count_rec_dropped),
+    .i_count_parity      (count_parity),
+    .i_perr_valid        (perr_valid),
+    .i_perr              (perr),
+    .o_class_en          (class_en),
+    .o_thresh            (thresh),
+    .o_code              (code),
+    .o_irq               (o_irq)
+  );
+
+  if (LATENCY > LATENCY_LIMIT) begin : gen_latency_check
+    $error("oph_top: latency %0d cycles is past the limit of %0d", LATENCY, LATENCY_LIMIT);
+  end
+
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
+  localparam int TRIGGER_DELAY = LATENCY - INGEST_STAGES;
+
+  logic any_start;
+
+  assign any_start = |start;
+
+  // The backward checks look a whole engine or block latency back. They cost a shift
+  // register each in simulation only. The forward checks name the sampled reset in their
+  // antecedent, because a disable takes the reset's current value and would miss an
+  // attempt that starts on the edge where a one-cycle reset ends.
+  /* verilator lint_off TICKCOUNT */
+
+  // Every engine start returns its result ENGINE_STAGES later
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : gen_engine_check
+    result_made_a :
+    assert property (i_rst_n && start[e] |-> ##ENGINE_STAGES result_valid[e])
+    else $error("oph_top: engine %0d result missing after its start", e);
+
+    result_source_a :
+    assert property (result_valid[e] |-> $past(start[e], ENGINE_STAGES))
+    else $error("oph_top: engine %0d result without a start", e);
+  end
+
+  // Every accepted event leaves the trigger port at the fixed latency
+  trigger_made_a :
+  assert property (i_rst_n && any_start |-> ##TRIGGER_DELAY o_trig_valid)
+  else $error("oph_top: trigger missing %0d cycles after the eighth beat", LATENCY);
+
+  trigger_source_a :
+  assert property (o_trig_valid |-> $past(any_start, TRIGGER_DELAY))
+  else $error("oph_top: trigger without an accepted event");
+
+  /* verilator lint_on TICKCOUNT */
+
+  // Nothing starts once the loader sees the ingest closed
+  closed_start_a :
+  assert property (ingest_closed |-> !any_start)
+  else $error("oph_top: engine started while the ingest is closed");
+`endif
+
+endmodule
