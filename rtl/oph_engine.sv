@@ -500,6 +500,7 @@ module oph_engine
     .WIDTH(BIAS_READ_W)
   ) u_bias_write_signature (
     .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
     .i_clear    (i_load_clear),
     .i_update   (bias_write_r),
     .i_data     (bias_write_data),
@@ -510,6 +511,7 @@ module oph_engine
     .WIDTH(BIAS_READ_W)
   ) u_bias_read_signature (
     .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
     .i_clear    (i_readback_start),
     .i_update   (bias_active_r),
     .i_data     (bias_read_data),

@@ -191,6 +191,7 @@ module oph_lane
     .WIDTH(NODE_W)
   ) u_write_signature (
     .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
     .i_clear    (i_clear_write),
     .i_update   (write_r),
     .i_data     (write_data_r),
@@ -201,6 +202,7 @@ module oph_lane
     .WIDTH(NODE_W)
   ) u_read_signature (
     .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
     .i_clear    (i_clear_read),
     .i_update   (readback_word_valid_r),
     .i_data     (readback_word_r),

@@ -58,11 +58,11 @@ module oph_leaf
   // Accumulate stage
   model_addr_t addr2_r;
   logic signed [LEAF_W-1:0] gated2_r;
-  class_t class2_r;
+  logic [NUM_CLASSES-1:0] class_hit2_r;
   logic error2_r;
   memory_t error_memory2_r;
-  lane_sum_t base;
-  lane_sum_t total;
+  lane_sums_t addend;
+  lane_sums_t total;
   lane_sums_t sum_r;
   logic parity_r;
 
@@ -145,23 +145,23 @@ module oph_leaf
   always_ff @(posedge i_clk) begin
     addr2_r <= addr1_r;
     gated2_r <= contributes ? read_data.value : '0;
-    class2_r <= tag1_r.class_index;
+    class_hit2_r <= NUM_CLASSES'(1) << tag1_r.class_index;
     error2_r <= error1_r || parity_error;
     error_memory2_r <= error1_r ? error_memory1_r : memory_t'(MEMORY_LEAF);
   end
 
   // Add the leaf to its class, and start all classes over on the first slot
-  assign base  = i_first ? '0 : sum_r[class2_r];
-  assign total = base + LANE_SUM_W'(gated2_r);
+  // Every class has an adder of its own, so that no class select sits in the carry path
+  // between the accumulators and back. A class that the slot misses adds zero.
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : gen_class
+    assign addend[c] = class_hit2_r[c] ? LANE_SUM_W'(gated2_r) : '0;
+    assign total[c]  = sum_r[c] + addend[c];
+  end
 
   always_ff @(posedge i_clk) begin
     if (i_accumulate) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (class2_r == class_t'(c)) begin
-          sum_r[c] <= total;
-        end else if (i_first) begin
-          sum_r[c] <= '0;
-        end
+        sum_r[c] <= i_first ? addend[c] : total[c];
       end
       parity_r <= error2_r || (parity_r && !i_first);
     end
@@ -200,6 +200,7 @@ module oph_leaf
     .WIDTH(LEAF_WORD_W)
   ) u_write_signature (
     .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
     .i_clear    (i_clear_write),
     .i_update   (ram_write_r),
     .i_data     (write_data_r),
@@ -210,6 +211,7 @@ module oph_leaf
     .WIDTH(LEAF_WORD_W)
   ) u_read_signature (
     .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
     .i_clear    (i_clear_read),
     .i_update   (readback_word_valid_r),
     .i_data     (readback_word_r),
@@ -220,6 +222,7 @@ module oph_leaf
     .WIDTH(TAG_TABLE_W)
   ) u_tag_write_signature (
     .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
     .i_clear    (i_clear_write),
     .i_update   (i_tag_write),
     .i_data     (i_tag_data),
@@ -230,6 +233,7 @@ module oph_leaf
     .WIDTH(TAG_TABLE_W)
   ) u_tag_read_signature (
     .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
     .i_clear    (i_clear_read),
     .i_update   (i_tag_read),
     .i_data     (tag_r),

@@ -5,6 +5,7 @@ module oph_signature #(
   localparam int SIGNATURE_W = 32
 ) (
   input  logic                   i_clk,
+  input  logic                   i_rst_n,
   input  logic                   i_clear,
   input  logic                   i_update,
   input  logic [      WIDTH-1:0] i_data,
@@ -37,7 +38,7 @@ module oph_signature #(
       ^ (POLYNOMIAL & {SIGNATURE_W{signature_r[SIGNATURE_W-1]}});
 
   always_ff @(posedge i_clk) begin
-    if (i_clear) begin
+    if (!i_rst_n || i_clear) begin
       signature_r <= SEED;
     end else if (i_update) begin
       signature_r <= shifted ^ folded;
@@ -49,7 +50,7 @@ module oph_signature #(
   // Checks
 `ifndef SYNTHESIS
   a_no_update_on_clear :
-  assert property (@(posedge i_clk) i_clear |-> !i_update)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_clear |-> !i_update)
   else $error("oph_signature: update in the cycle of a clear");
 `endif
 

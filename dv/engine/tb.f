@@ -1,0 +1,12 @@
+rtl/oph_pkg.sv
+rtl/oph_ram_flops.sv
+rtl/oph_ram_sp.sv
+rtl/oph_signature.sv
+rtl/oph_fbuf.sv
+rtl/oph_lane.sv
+rtl/oph_leaf.sv
+rtl/oph_reduce.sv
+rtl/oph_engine.sv
+-f rtl/macros.f
+dv/engine/oph_tb_engine_pkg.sv
+dv/engine/oph_tb_engine.sv
