@@ -26,6 +26,19 @@ read_rtl -top $env(SYNTH_TOP) -parameter NUM_LANES=$env(SYNTH_LANES) $rtl_files
 
 # Keep each register's polarity so that the netlist can be proved against the RTL
 set_design_rules -same_polarity
+
+# Keep registers that equal others
+# The RTL copies walk control per lane group and carries the slot bits in every lane. Joined,
+# one register drives the tag selects of all 32 lanes, so every copy must stay.
+set_keep_registers
+
+# Aim at 85% of the clock period
+# The clock stays as constrained. Built to the full period, the adders become ripple chains
+# that meet the layout estimate only just and miss the clock in the reports of ideal clocks,
+# which take longer wires and no repair, so the build keeps 15% of the period in hand.
+set_layout_estimate -figures {aim 0.85}
+
+# Read the constraints
 read_sdc $env(SYNTH_SDC)
 
 # Build the netlist
@@ -40,3 +53,18 @@ report_estimate -path_count 4 > $out/paths_by_group.rpt
 report_checks -path_count 20 -format end > $out/endpoints.rpt
 report_checks > $out/worst_path.rpt
 report_check_types > $out/design_rules.rpt
+
+# Add the worst endpoints of each group by ideal clocks
+set inputs [all_inputs -no_clocks]
+set registers [all_registers]
+set outputs [all_outputs]
+foreach {group from to} [list \
+    "input to register" $inputs $registers \
+    "register to register" $registers $registers \
+    "register to output" $registers $outputs \
+    "input to output" $inputs $outputs] {
+  set report [open $out/paths_by_group.rpt a]
+  puts $report "\nIdeal clocks, $group:"
+  close $report
+  report_checks -from $from -to $to -path_count 4 -format end >> $out/paths_by_group.rpt
+}
