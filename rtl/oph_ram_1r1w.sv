@@ -1,17 +1,17 @@
 // One-read one-write RAM wrapper
 
 module oph_ram_1r1w #(
-    parameter int WORDS = 128,
-    parameter int WIDTH = 128,
-    parameter int FLOP_LIMIT_BITS = 4096
+  parameter int WORDS = 128,
+  parameter int WIDTH = 128,
+  parameter int FLOP_LIMIT_BITS = 4096
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_read_enable,
-    input  logic [$clog2(WORDS)-1:0] i_read_address,
-    output logic [        WIDTH-1:0] o_read_data,
-    input  logic                     i_write_enable,
-    input  logic [$clog2(WORDS)-1:0] i_write_address,
-    input  logic [        WIDTH-1:0] i_write_data
+  input  logic                     i_clk,
+  input  logic                     i_read_enable,
+  input  logic [$clog2(WORDS)-1:0] i_read_address,
+  output logic [        WIDTH-1:0] o_read_data,
+  input  logic                     i_write_enable,
+  input  logic [$clog2(WORDS)-1:0] i_write_address,
+  input  logic [        WIDTH-1:0] i_write_data
 );
 
   typedef enum int {
@@ -60,28 +60,28 @@ module oph_ram_1r1w #(
   for (genvar c = 0; c < COLUMNS; c++) begin : gen_column
     if (MAPPING == MAP_128X64) begin : gen_tile
       fakeregfile_128x64 u_array (
-          .rclk     (i_clk),
-          .wclk     (i_clk),
-          .ren_in   (i_read_enable),
-          .wen_in   (i_write_enable),
-          .raddr_in (tile_read_address),
-          .waddr_in (tile_write_address),
-          .wdata_in (tile_write_data[c*TILE_WIDTH+:TILE_WIDTH]),
-          .wmask_in ({TILE_WIDTH{1'b1}}),
-          .rdata_out(tile_read_data[c*TILE_WIDTH+:TILE_WIDTH])
+        .rclk     (i_clk),
+        .wclk     (i_clk),
+        .ren_in   (i_read_enable),
+        .wen_in   (i_write_enable),
+        .raddr_in (tile_read_address),
+        .waddr_in (tile_write_address),
+        .wdata_in (tile_write_data[c*TILE_WIDTH+:TILE_WIDTH]),
+        .wmask_in ({TILE_WIDTH{1'b1}}),
+        .rdata_out(tile_read_data[c*TILE_WIDTH+:TILE_WIDTH])
       );
     end else begin : gen_tile
       oph_ram_flops #(
-          .WORDS(TILE_WORDS),
-          .WIDTH(TILE_WIDTH)
+        .WORDS(TILE_WORDS),
+        .WIDTH(TILE_WIDTH)
       ) u_array (
-          .i_clk          (i_clk),
-          .i_read_enable  (i_read_enable),
-          .i_read_address (tile_read_address),
-          .o_read_data    (tile_read_data[c*TILE_WIDTH+:TILE_WIDTH]),
-          .i_write_enable (i_write_enable),
-          .i_write_address(tile_write_address),
-          .i_write_data   (tile_write_data[c*TILE_WIDTH+:TILE_WIDTH])
+        .i_clk          (i_clk),
+        .i_read_enable  (i_read_enable),
+        .i_read_address (tile_read_address),
+        .o_read_data    (tile_read_data[c*TILE_WIDTH+:TILE_WIDTH]),
+        .i_write_enable (i_write_enable),
+        .i_write_address(tile_write_address),
+        .i_write_data   (tile_write_data[c*TILE_WIDTH+:TILE_WIDTH])
       );
     end
   end
@@ -158,5 +158,13 @@ module oph_ram_1r1w #(
   endtask
   /* verilator lint_on UNUSEDSIGNAL */
 `endif
+
+  // Assertions
+  if (WORDS != 2 ** $clog2(WORDS)) begin : gen_address_check
+    assert property (@(posedge i_clk) i_read_enable |-> 32'(i_read_address) < WORDS)
+    else $error("oph_ram_1r1w: read address %0d outside %0d words", i_read_address, WORDS);
+    assert property (@(posedge i_clk) i_write_enable |-> 32'(i_write_address) < WORDS)
+    else $error("oph_ram_1r1w: write address %0d outside %0d words", i_write_address, WORDS);
+  end
 
 endmodule

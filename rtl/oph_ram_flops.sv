@@ -1,16 +1,16 @@
 // Flop array behind the RAM wrappers
 
 module oph_ram_flops #(
-    parameter int WORDS = 16,
-    parameter int WIDTH = 24
+  parameter int WORDS = 16,
+  parameter int WIDTH = 24
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_read_enable,
-    input  logic [$clog2(WORDS)-1:0] i_read_address,
-    output logic [        WIDTH-1:0] o_read_data,
-    input  logic                     i_write_enable,
-    input  logic [$clog2(WORDS)-1:0] i_write_address,
-    input  logic [        WIDTH-1:0] i_write_data
+  input  logic                     i_clk,
+  input  logic                     i_read_enable,
+  input  logic [$clog2(WORDS)-1:0] i_read_address,
+  output logic [        WIDTH-1:0] o_read_data,
+  input  logic                     i_write_enable,
+  input  logic [$clog2(WORDS)-1:0] i_write_address,
+  input  logic [        WIDTH-1:0] i_write_data
 );
 
   logic [WIDTH-1:0] memory[WORDS];

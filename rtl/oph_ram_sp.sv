@@ -1,16 +1,16 @@
 // Single-port RAM wrapper
 
 module oph_ram_sp #(
-    parameter int WORDS = 64,
-    parameter int WIDTH = 24,
-    parameter int FLOP_LIMIT_BITS = oph_pkg::MODEL_RAM_FLOP_LIMIT
+  parameter int WORDS = 64,
+  parameter int WIDTH = 24,
+  parameter int FLOP_LIMIT_BITS = oph_pkg::MODEL_RAM_FLOP_LIMIT
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_enable,
-    input  logic                     i_write,
-    input  logic [$clog2(WORDS)-1:0] i_address,
-    input  logic [        WIDTH-1:0] i_write_data,
-    output logic [        WIDTH-1:0] o_read_data
+  input  logic                     i_clk,
+  input  logic                     i_enable,
+  input  logic                     i_write,
+  input  logic [$clog2(WORDS)-1:0] i_address,
+  input  logic [        WIDTH-1:0] i_write_data,
+  output logic [        WIDTH-1:0] o_read_data
 );
 
   typedef enum int {
@@ -91,43 +91,43 @@ module oph_ram_sp #(
 
     if (MAPPING == MAP_64X25) begin : gen_tile
       fakeram7_64x25 u_array (
-          .clk    (i_clk),
-          .ce_in  (chip_enable),
-          .we_in  (i_write),
-          .addr_in(tile_address),
-          .wd_in  (tile_write_data),
-          .rd_out (tile_read_data[r])
+        .clk    (i_clk),
+        .ce_in  (chip_enable),
+        .we_in  (i_write),
+        .addr_in(tile_address),
+        .wd_in  (tile_write_data),
+        .rd_out (tile_read_data[r])
       );
     end else if (MAPPING == MAP_256X32) begin : gen_tile
       fakeram7_256x32 u_array (
-          .clk    (i_clk),
-          .ce_in  (chip_enable),
-          .we_in  (i_write),
-          .addr_in(tile_address),
-          .wd_in  (tile_write_data),
-          .rd_out (tile_read_data[r])
+        .clk    (i_clk),
+        .ce_in  (chip_enable),
+        .we_in  (i_write),
+        .addr_in(tile_address),
+        .wd_in  (tile_write_data),
+        .rd_out (tile_read_data[r])
       );
     end else if (MAPPING == MAP_2048X39) begin : gen_tile
       fakeram7_2048x39 u_array (
-          .clk    (i_clk),
-          .ce_in  (chip_enable),
-          .we_in  (i_write),
-          .addr_in(tile_address),
-          .wd_in  (tile_write_data),
-          .rd_out (tile_read_data[r])
+        .clk    (i_clk),
+        .ce_in  (chip_enable),
+        .we_in  (i_write),
+        .addr_in(tile_address),
+        .wd_in  (tile_write_data),
+        .rd_out (tile_read_data[r])
       );
     end else begin : gen_tile
       oph_ram_flops #(
-          .WORDS(TILE_WORDS),
-          .WIDTH(TILE_WIDTH)
+        .WORDS(TILE_WORDS),
+        .WIDTH(TILE_WIDTH)
       ) u_array (
-          .i_clk          (i_clk),
-          .i_read_enable  (chip_enable && !i_write),
-          .i_read_address (tile_address),
-          .o_read_data    (tile_read_data[r]),
-          .i_write_enable (chip_enable && i_write),
-          .i_write_address(tile_address),
-          .i_write_data   (tile_write_data)
+        .i_clk          (i_clk),
+        .i_read_enable  (chip_enable && !i_write),
+        .i_read_address (tile_address),
+        .o_read_data    (tile_read_data[r]),
+        .i_write_enable (chip_enable && i_write),
+        .i_write_address(tile_address),
+        .i_write_data   (tile_write_data)
       );
     end
   end
@@ -204,5 +204,11 @@ module oph_ram_sp #(
   endtask
   /* verilator lint_on UNUSEDSIGNAL */
 `endif
+
+  // Assertions
+  if (WORDS != 2 ** $clog2(WORDS)) begin : gen_address_check
+    assert property (@(posedge i_clk) i_enable |-> 32'(i_address) < WORDS)
+    else $error("oph_ram_sp: address %0d outside %0d words", i_address, WORDS);
+  end
 
 endmodule

@@ -1,21 +1,23 @@
 // ASAP7 fakeram7_64x25 simulation model
 
 module fakeram7_64x25 (
-    input  logic        clk,
-    input  logic        ce_in,
-    input  logic        we_in,
-    input  logic [ 5:0] addr_in,
-    input  logic [24:0] wd_in,
-    output logic [24:0] rd_out
+  input  logic        clk,
+  input  logic        ce_in,
+  input  logic        we_in,
+  input  logic [ 5:0] addr_in,
+  input  logic [24:0] wd_in,
+  output logic [24:0] rd_out
 );
 
   logic [24:0] memory[64];
 
   // Read or write on the rising edge
-  // An unknown enable spoils the read data, because the macro may have done either.
+  // An unknown enable spoils the read data and the addressed word, because the macro
+  // may have done either.
   always @(posedge clk) begin
     if ($isunknown(ce_in) || (ce_in && $isunknown(we_in))) begin
       rd_out <= 'x;
+      memory[addr_in] <= 'x;
     end else if (ce_in) begin
       if (we_in) begin
         memory[addr_in] <= wd_in;
