@@ -1,0 +1,1887 @@
+// Ophiuroid-BDT top-level testbench
+
+module oph_tb_top
+  import oph_pkg::*;
+  import oph_tb_top_pkg::*;
+#(
+    parameter int NUM_LANES = 32
+);
+
+  timeunit 1ps; timeprecision 1ps;
+
+  localparam int CLOCK_HIGH_PS = 870;
+  localparam int CLOCK_LOW_PS = 869;
+  localparam int DRAM_LATENCY = 300;
+  localparam int LOAD_TIMEOUT = 80000;
+  localparam int IDLE_TIMEOUT = 400000;
+  localparam int RECORD_QUIET_CYCLES = 40;
+  localparam int PROGRESS_CYCLES = 100000;
+  localparam int LOAD_TIME_LIMIT = 24000;
+  localparam int COUNTERS = 7;
+  localparam int COUNTER_ACCEPTED = 0;
+  localparam int COUNTER_OVERRUN = 1;
+  localparam int COUNTER_REJECTED = 2;
+  localparam int COUNTER_FRAMING = 3;
+  localparam int COUNTER_REC_SENT = 4;
+  localparam int COUNTER_REC_DROPPED = 5;
+  localparam int COUNTER_PARITY = 6;
+  localparam logic [1:0] RESP_OKAY = 2'd0;
+  localparam logic [1:0] RESP_SLVERR = 2'd2;
+
+  // Register map from the C header
+  import "DPI-C" function int oph_reg(input string name);
+  import "DPI-C" function int oph_reg_at(
+    input string name,
+    input int i,
+    input int j
+  );
+  import "DPI-C" function int oph_field(input string name);
+
+  // Clock, reset and cycle count
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+
+  always begin
+    #(CLOCK_LOW_PS);
+    clk = 1'b1;
+    #(CLOCK_HIGH_PS);
+    clk = 1'b0;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Feature stream
+  logic feat_tvalid;
+  logic feat_tready;
+  logic [AXIS_DATA_W-1:0] feat_tdata;
+  logic [FEAT_USER_W-1:0] feat_tuser;
+  logic feat_tlast;
+  int stream_index;
+  int stream_outcome;
+  int stream_beat;
+
+  // Trigger port
+  logic trig_valid;
+  seq_t trig_seq;
+  coord_t trig_coord;
+  region_t trig_region;
+  class_t trig_class;
+  score_t trig_score;
+  code_t trig_code;
+  logic trig_pass;
+  logic trig_parity_err;
+  trigger_t trig;
+
+  // Record stream
+  logic rec_tvalid;
+  logic rec_tready;
+  logic [AXIS_DATA_W-1:0] rec_tdata;
+  logic rec_tlast;
+
+  // DRAM read port
+  logic dram_arvalid;
+  logic dram_arready;
+  logic [AXI_ID_W-1:0] dram_arid;
+  logic [AXI_ADDR_W-1:0] dram_araddr;
+  logic [7:0] dram_arlen;
+  logic [2:0] dram_arsize;
+  logic [1:0] dram_arburst;
+  logic dram_rvalid;
+  logic dram_rready;
+  logic [AXI_ID_W-1:0] dram_rid;
+  logic [AXI_DATA_W-1:0] dram_rdata;
+  logic [1:0] dram_rresp;
+  logic dram_rlast;
+
+  // Register port
+  logic csr_awvalid;
+  logic csr_awready;
+  logic [CSR_ADDR_W-1:0] csr_awaddr;
+  logic csr_wvalid;
+  logic csr_wready;
+  logic [CSR_DATA_W-1:0] csr_wdata;
+  logic [3:0] csr_wstrb;
+  logic csr_bvalid;
+  logic csr_bready;
+  logic [1:0] csr_bresp;
+  logic csr_arvalid;
+  logic csr_arready;
+  logic [CSR_ADDR_W-1:0] csr_araddr;
+  logic csr_rvalid;
+  logic csr_rready;
+  logic [CSR_DATA_W-1:0] csr_rdata;
+  logic [1:0] csr_rresp;
+  logic irq;
+
+  // Scoreboard and trigger monitor links
+  logic accept_valid;
+  longint accept_cycle;
+  logic accept_maybe;
+  int accept_tag;
+  logic match_valid;
+  int match_tag;
+  int match_latency;
+  trigger_t match_trig;
+  logic drop_valid;
+  int drop_tag;
+
+  oph_top #(
+      .NUM_LANES(NUM_LANES)
+  ) u_dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_feat_tvalid    (feat_tvalid),
+      .o_feat_tready    (feat_tready),
+      .i_feat_tdata     (feat_tdata),
+      .i_feat_tuser     (feat_tuser),
+      .i_feat_tlast     (feat_tlast),
+      .o_trig_valid     (trig_valid),
+      .o_trig_seq       (trig_seq),
+      .o_trig_coord     (trig_coord),
+      .o_trig_region    (trig_region),
+      .o_trig_class     (trig_class),
+      .o_trig_score     (trig_score),
+      .o_trig_code      (trig_code),
+      .o_trig_pass      (trig_pass),
+      .o_trig_parity_err(trig_parity_err),
+      .o_rec_tvalid     (rec_tvalid),
+      .i_rec_tready     (rec_tready),
+      .o_rec_tdata      (rec_tdata),
+      .o_rec_tlast      (rec_tlast),
+      .o_dram_arvalid   (dram_arvalid),
+      .i_dram_arready   (dram_arready),
+      .o_dram_arid      (dram_arid),
+      .o_dram_araddr    (dram_araddr),
+      .o_dram_arlen     (dram_arlen),
+      .o_dram_arsize    (dram_arsize),
+      .o_dram_arburst   (dram_arburst),
+      .i_dram_rvalid    (dram_rvalid),
+      .o_dram_rready    (dram_rready),
+      .i_dram_rid       (dram_rid),
+      .i_dram_rdata     (dram_rdata),
+      .i_dram_rresp     (dram_rresp),
+      .i_dram_rlast     (dram_rlast),
+      .i_csr_awvalid    (csr_awvalid),
+      .o_csr_awready    (csr_awready),
+      .i_csr_awaddr     (csr_awaddr),
+      .i_csr_wvalid     (csr_wvalid),
+      .o_csr_wready     (csr_wready),
+      .i_csr_wdata      (csr_wdata),
+      .i_csr_wstrb      (csr_wstrb),
+      .o_csr_bvalid     (csr_bvalid),
+      .i_csr_bready     (csr_bready),
+      .o_csr_bresp      (csr_bresp),
+      .i_csr_arvalid    (csr_arvalid),
+      .o_csr_arready    (csr_arready),
+      .i_csr_araddr     (csr_araddr),
+      .o_csr_rvalid     (csr_rvalid),
+      .i_csr_rready     (csr_rready),
+      .o_csr_rdata      (csr_rdata),
+      .o_csr_rresp      (csr_rresp),
+      .o_irq            (irq)
+  );
+
+  oph_tb_stream u_stream (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_cycle  (cycle),
+      .o_tvalid (feat_tvalid),
+      .i_tready (feat_tready),
+      .o_tdata  (feat_tdata),
+      .o_tuser  (feat_tuser),
+      .o_tlast  (feat_tlast),
+      .o_index  (stream_index),
+      .o_outcome(stream_outcome),
+      .o_beat   (stream_beat)
+  );
+
+  oph_tb_dram #(
+      .READ_LATENCY(DRAM_LATENCY)
+  ) u_dram (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_cycle  (cycle),
+      .i_arvalid(dram_arvalid),
+      .o_arready(dram_arready),
+      .i_arid   (dram_arid),
+      .i_araddr (dram_araddr),
+      .i_arlen  (dram_arlen),
+      .i_arsize (dram_arsize),
+      .i_arburst(dram_arburst),
+      .o_rvalid (dram_rvalid),
+      .i_rready (dram_rready),
+      .o_rid    (dram_rid),
+      .o_rdata  (dram_rdata),
+      .o_rresp  (dram_rresp),
+      .o_rlast  (dram_rlast)
+  );
+
+  oph_tb_host u_host (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_cycle  (cycle),
+      .o_awvalid(csr_awvalid),
+      .i_awready(csr_awready),
+      .o_awaddr (csr_awaddr),
+      .o_wvalid (csr_wvalid),
+      .i_wready (csr_wready),
+      .o_wdata  (csr_wdata),
+      .o_wstrb  (csr_wstrb),
+      .i_bvalid (csr_bvalid),
+      .o_bready (csr_bready),
+      .i_bresp  (csr_bresp),
+      .o_arvalid(csr_arvalid),
+      .i_arready(csr_arready),
+      .o_araddr (csr_araddr),
+      .i_rvalid (csr_rvalid),
+      .o_rready (csr_rready),
+      .i_rdata  (csr_rdata),
+      .i_rresp  (csr_rresp)
+  );
+
+  oph_tb_sink u_sink (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .i_cycle (cycle),
+      .i_tvalid(rec_tvalid),
+      .o_tready(rec_tready),
+      .i_tdata (rec_tdata),
+      .i_tlast (rec_tlast)
+  );
+
+  assign trig.seq = trig_seq;
+  assign trig.coord = trig_coord;
+  assign trig.region = trig_region;
+  assign trig.class_index = trig_class;
+  assign trig.score = trig_score;
+  assign trig.code = trig_code;
+  assign trig.pass = trig_pass;
+  assign trig.parity_error = trig_parity_err;
+
+  oph_tb_trigger u_trig (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_cycle        (cycle),
+      .i_trig_valid   (trig_valid),
+      .i_trig         (trig),
+      .i_accept_valid (accept_valid),
+      .i_accept_cycle (accept_cycle),
+      .i_accept_maybe (accept_maybe),
+      .i_accept_tag   (accept_tag),
+      .o_match_valid  (match_valid),
+      .o_match_tag    (match_tag),
+      .o_match_latency(match_latency),
+      .o_match_trig   (match_trig),
+      .o_drop_valid   (drop_valid),
+      .o_drop_tag     (drop_tag)
+  );
+
+  oph_tb_scoreboard u_sb (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_cycle        (cycle),
+      .i_feat_tvalid  (feat_tvalid),
+      .i_feat_tready  (feat_tready),
+      .i_feat_tuser   (feat_tuser),
+      .i_feat_tlast   (feat_tlast),
+      .i_event_index  (stream_index),
+      .i_event_outcome(stream_outcome),
+      .o_accept_valid (accept_valid),
+      .o_accept_cycle (accept_cycle),
+      .o_accept_maybe (accept_maybe),
+      .o_accept_tag   (accept_tag),
+      .i_match_valid  (match_valid),
+      .i_match_tag    (match_tag),
+      .i_match_latency(match_latency),
+      .i_match_trig   (match_trig),
+      .i_drop_valid   (drop_valid),
+      .i_drop_tag     (drop_tag),
+      .i_rec_tvalid   (rec_tvalid),
+      .i_rec_tready   (rec_tready),
+      .i_rec_tdata    (rec_tdata),
+      .i_rec_tlast    (rec_tlast)
+  );
+
+  // -------------------------------------------------------------------------
+  // Port checks
+
+  logic reset_seen = 1'b0;
+  logic reset_sampled;
+  int   errors = 0;
+
+  function automatic void fail(input string message);
+    errors++;
+    $error("tb: %s", message);
+  endfunction
+
+  // Outputs during reset and TREADY after it
+  always @(posedge clk) begin
+    if (reset_seen) begin
+      if (!reset_sampled) begin
+        if (feat_tready !== 1'b0 || csr_awready !== 1'b0 || csr_wready !== 1'b0
+            || csr_arready !== 1'b0 || dram_rready !== 1'b0) begin
+          fail($sformatf("a ready is high in the cycle after a reset edge, cycle %0d", cycle));
+        end
+        if (trig_valid !== 1'b0 || rec_tvalid !== 1'b0 || dram_arvalid !== 1'b0
+            || csr_bvalid !== 1'b0 || csr_rvalid !== 1'b0 || irq !== 1'b0) begin
+          fail($sformatf(
+               "a valid or o_irq is high in the cycle after a reset edge, cycle %0d", cycle));
+        end
+      end else if (feat_tready !== 1'b1) begin
+        fail($sformatf("o_feat_tready is low outside reset at cycle %0d", cycle));
+      end
+    end
+    reset_seen <= 1'b1;
+    reset_sampled <= rst_n;
+  end
+
+  // Known values on the output handshakes
+  always @(posedge clk) begin
+    if (rst_n && reset_sampled) begin
+      if ($isunknown(
+              trig_valid
+          ) || $isunknown(
+              rec_tvalid
+          ) || $isunknown(
+              dram_arvalid
+          ) || $isunknown(
+              csr_bvalid
+          ) || $isunknown(
+              csr_rvalid
+          ) || $isunknown(
+              irq
+          )) begin
+        fail($sformatf("unknown valid or o_irq at cycle %0d", cycle));
+      end
+      if (trig_valid === 1'b1 && $isunknown(trig)) begin
+        fail($sformatf("unknown trigger field at cycle %0d", cycle));
+      end
+      if (rec_tvalid === 1'b1 && ($isunknown(rec_tdata) || $isunknown(rec_tlast))) begin
+        fail($sformatf("unknown record beat at cycle %0d", cycle));
+      end
+    end
+  end
+
+  // Record beat held until taken
+  property p_record_stable;
+    @(posedge clk) disable iff (!rst_n) rec_tvalid && !rec_tready |=> rec_tvalid && $stable(
+        rec_tdata
+    ) && $stable(
+        rec_tlast
+    );
+  endproperty
+
+  // Register responses held until taken
+  property p_bvalid_stable;
+    @(posedge clk) disable iff (!rst_n) csr_bvalid && !csr_bready |=> csr_bvalid && $stable(
+        csr_bresp
+    );
+  endproperty
+
+  property p_rvalid_stable;
+    @(posedge clk) disable iff (!rst_n) csr_rvalid && !csr_rready |=> csr_rvalid && $stable(
+        csr_rdata
+    ) && $stable(
+        csr_rresp
+    );
+  endproperty
+
+  // Trigger valid for one cycle per event
+  property p_trigger_single;
+    @(posedge clk) disable iff (!rst_n) trig_valid |=> !trig_valid;
+  endproperty
+
+  a_record_stable :
+  assert property (p_record_stable)
+  else fail("record beat changed under backpressure");
+  a_bvalid_stable :
+  assert property (p_bvalid_stable)
+  else fail("BVALID or BRESP changed before BREADY");
+  a_rvalid_stable :
+  assert property (p_rvalid_stable)
+  else fail("RVALID or read data changed before RREADY");
+  a_trigger_single :
+  assert property (p_trigger_single)
+  else fail("o_trig_valid high for two cycles");
+
+  // -------------------------------------------------------------------------
+  // Model RAM backdoor
+
+  int flip_request = 0;
+  int flip_engine = 0;
+  int flip_lane = 0;
+  int flip_memory = 0;
+  int flip_address = 0;
+  int flip_bit = 0;
+
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : gen_flip_engine
+    for (genvar l = 0; l < NUM_LANES; l++) begin : gen_flip_lane
+      for (genvar k = 0; k < DEPTH; k++) begin : gen_flip_level
+        always @(flip_request) begin
+          if (flip_engine == e && flip_lane == l && flip_memory == k) begin
+            u_dut.gen_engine[e].u_engine.gen_lane[l].u_lane.gen_level[k].u_ram.backdoor_flip(
+                flip_address, flip_bit);
+          end
+        end
+      end
+      always @(flip_request) begin
+        if (flip_engine == e && flip_lane == l && flip_memory == MEMORY_LEAF) begin
+          u_dut.gen_engine[e].u_engine.gen_lane[l].u_leaf.u_ram.backdoor_flip(flip_address,
+                                                                              flip_bit);
+        end
+      end
+    end
+  end
+
+  // Flip one bit of a model word in both engines
+  task automatic backdoor_flip_both(input int lane, input int memory, input int address,
+                                    input int bit_index);
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      flip_engine = e;
+      flip_lane = lane;
+      flip_memory = memory;
+      flip_address = address;
+      flip_bit = bit_index;
+      flip_request++;
+      #1;
+    end
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Test inputs
+
+  string test_name;
+  string directory;
+  int seed = 1;
+  longint manifest[string];
+  longint max_cycles = 0;
+  bit compare_generator_totals = 1;
+  longint last_bvalid = -1;
+  longint last_rvalid = -1;
+  int loads = 0;
+
+  task automatic read_manifest();
+    int file;
+    string key;
+    longint value;
+    file = $fopen({directory, "/manifest.txt"}, "r");
+    if (file == 0) $fatal(1, "tb: cannot open %s/manifest.txt", directory);
+    while ($fscanf(file, "%s %d", key, value) == 2) manifest[key] = value;
+    $fclose(file);
+  endtask
+
+  function automatic longint mf(input string key);
+    if (!manifest.exists(key)) $fatal(1, "tb: manifest has no %s", key);
+    return manifest[key];
+  endfunction
+
+  function automatic int segment_first(input int segment);
+    return int'(mf($sformatf("segment_%0d_first", segment)));
+  endfunction
+
+  function automatic int segment_events(input int segment);
+    return int'(mf($sformatf("segment_%0d_events", segment)));
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Register access through the header's map
+
+  function automatic logic [CSR_ADDR_W-1:0] reg_address(input string name, input int i = -1,
+                                                        input int j = -1);
+    int value;
+    value = (i < 0) ? oph_reg(name) : oph_reg_at(name, i, (j < 0) ? 0 : j);
+    if (value < 0) $fatal(1, "tb: register %s is not in the header table", name);
+    return CSR_ADDR_W'(value);
+  endfunction
+
+  function automatic logic [31:0] field(input string name);
+    int value;
+    value = oph_field(name);
+    if (value == 0) $fatal(1, "tb: field %s is not in the header table", name);
+    return 32'(value);
+  endfunction
+
+  function automatic logic [31:0] field_get(input logic [31:0] value, input string name);
+    logic [31:0] mask;
+    mask = field(name);
+    value &= mask;
+    while (!mask[0]) begin
+      mask >>= 1;
+      value >>= 1;
+    end
+    return value;
+  endfunction
+
+  task automatic reg_write(input string name, input logic [31:0] data, input int i = -1,
+                           input int j = -1, input longint launch = -1,
+                           input logic [1:0] expect_response = RESP_OKAY);
+    logic [1:0] response;
+    u_host.write(reg_address(name, i, j), data, 4'hF, response, last_bvalid, launch);
+    if (response !== expect_response) begin
+      fail($sformatf("write of %s[%0d][%0d] answered %0d", name, i, j, response));
+    end
+  endtask
+
+  task automatic reg_read(input string name, output logic [31:0] data, input int i = -1,
+                          input int j = -1);
+    logic [1:0] response;
+    u_host.read(reg_address(name, i, j), data, response, last_rvalid);
+    if (response !== RESP_OKAY) begin
+      fail($sformatf("read of %s[%0d][%0d] answered %0d", name, i, j, response));
+    end
+  endtask
+
+  task automatic reg_expect(input string name, input logic [31:0] value, input int i = -1,
+                            input int j = -1, input logic [31:0] mask = '1);
+    logic [31:0] data;
+    reg_read(name, data, i, j);
+    if ((data & mask) !== (value & mask)) begin
+      fail($sformatf(
+           "%s[%0d][%0d] reads 0x%08h, expected 0x%08h (mask 0x%08h)", name, i, j, data, value, mask
+           ));
+    end
+  endtask
+
+  task automatic counter_read(input int index, output longint value);
+    logic [31:0] data;
+    reg_read("COUNTER", data, index);
+    value = longint'(data);
+  endtask
+
+  // Header offsets against the register map of the specification
+  task automatic check_register_map();
+    int wrong;
+    wrong = 0;
+    if (reg_address("ID") != 12'h000) wrong++;
+    if (reg_address("VERSION") != 12'h004) wrong++;
+    if (reg_address("GEOMETRY") != 12'h008) wrong++;
+    if (reg_address("LATENCY") != 12'h00C) wrong++;
+    if (reg_address("CTRL") != 12'h010) wrong++;
+    if (reg_address("STATUS") != 12'h014) wrong++;
+    if (reg_address("LOAD_ADDR_LO") != 12'h020) wrong++;
+    if (reg_address("LOAD_ADDR_HI") != 12'h024) wrong++;
+    if (reg_address("LOAD_CTRL") != 12'h028) wrong++;
+    if (reg_address("LOAD_STATUS") != 12'h02C) wrong++;
+    if (reg_address("LOAD_CRC") != 12'h030) wrong++;
+    if (reg_address("LOAD_CYCLES") != 12'h034) wrong++;
+    if (reg_address("IRQ_STATUS") != 12'h040) wrong++;
+    if (reg_address("IRQ_ENABLE") != 12'h044) wrong++;
+    if (reg_address("PERR_STATUS") != 12'h050) wrong++;
+    if (reg_address("PERR_WHERE") != 12'h054) wrong++;
+    if (reg_address("PERR_SEQ") != 12'h058) wrong++;
+    if (reg_address("COUNT_CLEAR") != 12'h060) wrong++;
+    for (int i = 0; i < COUNTERS; i++) begin
+      if (reg_address("COUNTER", i) != CSR_ADDR_W'(12'h080 + 4 * i)) wrong++;
+    end
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      if (reg_address("CLASS_EN", r) != CSR_ADDR_W'(12'h100 + 4 * r)) wrong++;
+      if (reg_address("CODE", r) != CSR_ADDR_W'(12'h140 + 4 * r)) wrong++;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (reg_address("THRESH", r, c) != CSR_ADDR_W'(12'h200 + 32 * r + 4 * c)) wrong++;
+      end
+    end
+    if (field("CTRL.HOLD") != 32'h1) wrong++;
+    if (field("STATUS.MODEL_VALID") != 32'h1) wrong++;
+    if (field("STATUS.LOAD_BUSY") != 32'h2) wrong++;
+    if (field("STATUS.INGEST_CLOSED") != 32'h4) wrong++;
+    if (field("LOAD_CTRL.START") != 32'h1) wrong++;
+    if (field("LOAD_STATUS.ERR_CODE") != 32'hF) wrong++;
+    if (field("LOAD_STATUS.DONE") != 32'h100) wrong++;
+    if (field("LOAD_STATUS.ERROR") != 32'h200) wrong++;
+    if (field("LOAD_STATUS.START_IGNORED") != 32'h1_0000) wrong++;
+    if (field("PERR_STATUS.VALID") != 32'h1) wrong++;
+    if (field("PERR_STATUS.OVERFLOW") != 32'h2) wrong++;
+    if (field("PERR_WHERE.ENGINE") != 32'h1) wrong++;
+    if (field("PERR_WHERE.LANE") != 32'h1F00) wrong++;
+    if (field("PERR_WHERE.MEMORY") != 32'h7_0000) wrong++;
+    if (field("PERR_WHERE.ADDRESS") != 32'h7FF0_0000) wrong++;
+    if (field("IRQ.LOAD_DONE") != 32'h1 << IRQ_LOAD_DONE) wrong++;
+    if (field("IRQ.LOAD_ERR") != 32'h1 << IRQ_LOAD_ERR) wrong++;
+    if (field("IRQ.PARITY") != 32'h1 << IRQ_PARITY) wrong++;
+    if (field("IRQ.REC_DROP") != 32'h1 << IRQ_REC_DROP) wrong++;
+    if (field("IRQ.OVERRUN") != 32'h1 << IRQ_OVERRUN) wrong++;
+    if (field("IRQ.FRAMING") != 32'h1 << IRQ_FRAMING) wrong++;
+    if (field("IRQ.REJECT") != 32'h1 << IRQ_REJECT) wrong++;
+    if (field("THRESH.VALUE") != 32'h01FF_FFFF) wrong++;
+    if (field("LATENCY.L") != 32'hFF) wrong++;
+    if (wrong != 0) fail($sformatf("%0d register offsets or fields of the header differ", wrong));
+    else $display("tb: register header matches the register map");
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Common steps
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // Reset with the stream stopped; returns in the first cycle after reset
+  task automatic apply_reset(input int cycles);
+    u_stream.abort_request = 1;
+    rst_n <= 1'b0;
+    wait_cycles(cycles);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    u_stream.abort_request = 0;
+    $display("tb: reset released, cycle %0d", cycle);
+  endtask
+
+  task automatic enable_irq(input logic [31:0] causes);
+    reg_write("IRQ_ENABLE", causes);
+  endtask
+
+  task automatic bringup();
+    logic [31:0] data;
+    logic [1:0] response;
+    longint when;
+    logic [31:0] geometry;
+    apply_reset(8);
+    check_register_map();
+
+    // Identity and reset values
+    geometry = 32'(NUM_LANES) | (32'(NUM_SLOTS) << 8) | (32'(DEPTH) << 16)
+        | (32'(NUM_CLASSES) << 24) | (32'(NUM_REGIONS) << 28);
+    reg_expect("ID", 32'h4F50_4842);
+    reg_expect("VERSION", 32'h0001_0000);
+    reg_expect("GEOMETRY", geometry);
+    reg_expect("LATENCY", 32'(LATENCY), -1, -1, field("LATENCY.L"));
+    reg_expect("CTRL", 0);
+    reg_expect("STATUS", 0);
+    reg_expect("LOAD_STATUS", 0);
+    reg_expect("IRQ_STATUS", 0);
+    reg_expect("IRQ_ENABLE", 0);
+    reg_expect("PERR_STATUS", 0);
+    for (int i = 0; i < COUNTERS; i++) reg_expect("COUNTER", 0, i);
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      reg_expect("CLASS_EN", 32'hFF, r);
+      reg_expect("CODE", 0, r);
+    end
+    if (LATENCY > LATENCY_LIMIT) fail($sformatf("LATENCY %0d exceeds %0d", LATENCY, LATENCY_LIMIT));
+
+    // Addresses outside the map and read-only writes
+    u_host.read(12'h0FC, data, response, when);
+    if (response !== RESP_SLVERR || data !== 0) begin
+      fail($sformatf("read of 0x0FC gave 0x%08h response %0d", data, response));
+    end
+    u_host.read(12'h09C, data, response, when);
+    if (response !== RESP_SLVERR) fail("read of 0x09C was not answered with SLVERR");
+    u_host.write(12'hFFC, 32'hFFFF_FFFF, 4'hF, response, when);
+    if (response !== RESP_SLVERR) fail("write of 0xFFC was not answered with SLVERR");
+    reg_write("ID", 32'h1234_5678);
+    reg_expect("ID", 32'h4F50_4842);
+    reg_expect("LOAD_CTRL", 0);
+
+    // Reserved bits read 0
+    reg_write("CTRL", 32'hFFFF_FFFE);
+    reg_expect("CTRL", 0);
+    reg_write("CLASS_EN", 32'hFFFF_FF00, 1);
+    reg_expect("CLASS_EN", 0, 1);
+    reg_write("LOAD_ADDR_HI", 32'hFFFF_FF12);
+    reg_expect("LOAD_ADDR_HI", 32'h12);
+    reg_write("IRQ_ENABLE", 32'hFFFF_FF80);
+    reg_expect("IRQ_ENABLE", 0);
+
+    // Byte strobes, and the threshold sign bit written alone
+    reg_write("CODE", 32'h1234_5678, 2);
+    u_host.write(reg_address("CODE", 2), 32'hAABB_CCDD, 4'b0101, response, when);
+    if (response !== RESP_OKAY) fail("strobed write of CODE[2] not answered with OKAY");
+    reg_expect("CODE", 32'h12BB_56DD, 2);
+    reg_write("THRESH", 32'h00AB_CDEF, 1, 2);
+    u_host.write(reg_address("THRESH", 1, 2), 32'hFF12_3456, 4'b1000, response, when);
+    reg_expect("THRESH", 32'hFFAB_CDEF, 1, 2);
+    u_host.write(reg_address("THRESH", 1, 2), 32'h0000_0012, 4'b0001, response, when);
+    reg_expect("THRESH", 32'hFFAB_CD12, 1, 2);
+
+    // Back to the reset values
+    reg_write("CLASS_EN", 32'hFF, 1);
+    reg_write("CODE", 0, 2);
+    reg_write("THRESH", 0, 1, 2);
+    reg_write("LOAD_ADDR_HI", 0);
+    enable_irq(field("IRQ.LOAD_DONE") | field("IRQ.LOAD_ERR"));
+    $display("tb: bring-up done at cycle %0d", cycle);
+  endtask
+
+  // Decision registers of one configuration
+  task automatic program_config(input int config_index);
+    int file;
+    int count;
+    string path;
+    logic [31:0] class_en[NUM_REGIONS];
+    logic [31:0] code[NUM_REGIONS];
+    longint thresh[NUM_REGIONS][NUM_CLASSES];
+    path = $sformatf("%s/config_%0d.txt", directory, config_index);
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "tb: cannot open %s", path);
+    count = 0;
+    for (int r = 0; r < NUM_REGIONS; r++) count += $fscanf(file, "%h", class_en[r]);
+    for (int r = 0; r < NUM_REGIONS; r++) count += $fscanf(file, "%h", code[r]);
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) count += $fscanf(file, "%d", thresh[r][c]);
+    end
+    $fclose(file);
+    if (count != 2 * NUM_REGIONS + NUM_REGIONS * NUM_CLASSES) $fatal(1, "tb: %s is short", path);
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      reg_write("CLASS_EN", class_en[r], r);
+      reg_write("CODE", code[r], r);
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        reg_write("THRESH", 32'(thresh[r][c]) & field("THRESH.VALUE"), r, c);
+      end
+    end
+
+    // Read back, thresholds sign-extended
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      reg_expect("CLASS_EN", class_en[r], r);
+      reg_expect("CODE", code[r], r);
+      reg_expect("THRESH", 32'(thresh[r][r]), r, r);
+    end
+    $display("tb: configuration %0d written", config_index);
+  endtask
+
+  // Start a load; a misaligned address is given by offset
+  task automatic load_start(input int image, output longint bvalid_cycle, input longint launch = -1,
+                            input int offset = 0, input bit closes = 1);
+    longint base;
+    base = mf($sformatf("image_%0d_base", image));
+    u_dram.set_window(base, mf($sformatf("image_%0d_beats", image)) * 16);
+    reg_write("LOAD_ADDR_LO", 32'(base + offset));
+    reg_write("LOAD_ADDR_HI", 32'((base + offset) >> 32));
+    reg_write("LOAD_CTRL", field("LOAD_CTRL.START"), -1, -1, launch);
+    bvalid_cycle = last_bvalid;
+    if (closes) u_sb.note_load_start(bvalid_cycle);
+    loads++;
+    $display("tb: load of image %0d started, BVALID at cycle %0d", image, bvalid_cycle);
+  endtask
+
+  // Wait for the end of a load and check the registers it leaves
+  task automatic load_wait(input int image, input int error_code, output longint irq_cycle,
+                           input int model_valid = -1);
+    logic [31:0] data;
+    longint waited;
+    int expect_valid;
+    waited = 0;
+    while (irq !== 1'b1 && waited < LOAD_TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+    end
+    irq_cycle = cycle;
+    if (waited >= LOAD_TIMEOUT) begin
+      fail($sformatf("load of image %0d did not end within %0d cycles", image, LOAD_TIMEOUT));
+      return;
+    end
+    // Note the reopen at once, because events are decided 16 cycles after their last beat
+    if (error_code == 0) u_sb.note_load_end(irq_cycle);
+    if (!u_dram.idle() || dram_arvalid) begin
+      fail($sformatf("load of image %0d ended with DRAM reads outstanding", image));
+    end
+    reg_read("IRQ_STATUS", data);
+    if (error_code == 0 && !data[IRQ_LOAD_DONE]) fail("LOAD_DONE cause not set");
+    if (error_code != 0 && !data[IRQ_LOAD_ERR]) fail("LOAD_ERR cause not set");
+    if (error_code == 0 && data[IRQ_LOAD_ERR]) fail("LOAD_ERR cause set on a good load");
+    if (error_code != 0 && data[IRQ_LOAD_DONE]) fail("LOAD_DONE cause set on a failed load");
+    reg_write("IRQ_STATUS", field("IRQ.LOAD_DONE") | field("IRQ.LOAD_ERR"));
+    reg_read("LOAD_STATUS", data);
+    if (field_get(
+            data, "LOAD_STATUS.ERR_CODE"
+        ) != 32'(error_code) || field_get(
+            data, "LOAD_STATUS.DONE"
+        ) != 32'(error_code == 0) || field_get(
+            data, "LOAD_STATUS.ERROR"
+        ) != 32'(error_code != 0)) begin
+      fail($sformatf(
+           "load of image %0d: LOAD_STATUS 0x%08h, expected error code %0d", image, data, error_code
+           ));
+    end
+    expect_valid = (model_valid >= 0) ? model_valid : (error_code == 0);
+    reg_read("STATUS", data);
+    if (field_get(
+            data, "STATUS.MODEL_VALID"
+        ) != 32'(expect_valid) || field_get(
+            data, "STATUS.LOAD_BUSY"
+        ) != 0) begin
+      fail($sformatf("after the load of image %0d STATUS is 0x%08h", image, data));
+    end
+    if (error_code == 0) begin
+      reg_expect("LOAD_CRC", 32'(mf($sformatf("image_%0d_crc", image))));
+    end
+    reg_read("LOAD_CYCLES", data);
+    $display("tb: load of image %0d ended with code %0d at cycle %0d, LOAD_CYCLES %0d", image,
+             error_code, irq_cycle, data);
+  endtask
+
+  task automatic load(input int image, input int error_code = 0);
+    longint started;
+    longint ended;
+    load_start(image, started);
+    load_wait(image, error_code, ended);
+  endtask
+
+  task automatic hold(input bit value, input longint launch = -1);
+    reg_write("CTRL", value ? field("CTRL.HOLD") : 0, -1, -1, launch);
+    u_sb.note_hold(value, last_bvalid);
+    $display("tb: HOLD %0d from cycle %0d", value, last_bvalid);
+  endtask
+
+  // Write latency of the register port with address and data together
+  task automatic measure_write_latency(output int latency);
+    logic [1:0] response;
+    longint when;
+    longint launch;
+    int seen;
+    latency = -1;
+    for (int i = 0; i < 3; i++) begin
+      launch = cycle + 3;
+      u_host.write(reg_address("LOAD_ADDR_LO"), 0, 4'hF, response, when, launch);
+      seen = int'(when - launch);
+      if (latency >= 0 && seen != latency) fail("register write latency varies");
+      latency = seen;
+      wait_cycles(4);
+    end
+    $display("tb: register write BVALID %0d cycles after AWVALID and WVALID", latency);
+  endtask
+
+  task automatic wait_index(input int index);
+    @(posedge clk);
+    while (u_stream.current_index < index && u_stream.busy()) @(posedge clk);
+  endtask
+
+  // Wait until nothing is in flight and the record stream is quiet
+  task automatic wait_idle();
+    longint waited;
+    int quiet;
+    waited = 0;
+    quiet  = 0;
+    while (waited < IDLE_TIMEOUT && (u_stream.busy() || !u_sb.idle() || !u_trig.idle()
+                                     || quiet < RECORD_QUIET_CYCLES)) begin
+      @(posedge clk);
+      waited++;
+      quiet = rec_tvalid ? 0 : quiet + 1;
+    end
+    if (waited >= IDLE_TIMEOUT) fail("pipeline did not drain");
+  endtask
+
+  // Wait until every event has its outcome and every trigger has left
+  task automatic wait_decided();
+    longint waited;
+    waited = 0;
+    while (waited < IDLE_TIMEOUT && (u_stream.busy() || !u_sb.idle() || !u_trig.idle())) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= IDLE_TIMEOUT) fail("events did not drain");
+  endtask
+
+  task automatic play(input int segment);
+    $display("tb: segment %0d, %0d events from event %0d, cycle %0d", segment, segment_events(
+             segment), segment_first(segment), cycle);
+    u_stream.play_segment(segment);
+  endtask
+
+  // Counters over AXI4-Lite against the scoreboard
+  task automatic check_counters();
+    longint value[COUNTERS];
+    longint rejected;
+    longint framing;
+    longint ambiguous;
+    for (int i = 0; i < COUNTERS; i++) counter_read(i, value[i]);
+    rejected  = u_sb.total_rejected;
+    framing   = u_sb.total_framing;
+    ambiguous = u_sb.total_ambiguous;
+    $display(
+        "tb: counters accepted %0d overrun %0d rejected %0d framing %0d sent %0d dropped %0d parity %0d",
+        value[0], value[1], value[2], value[3], value[4], value[5], value[6]);
+    $display(
+        "tb: expected accepted %0d overrun %0d rejected %0d framing %0d (%0d either) sent %0d dropped %0d parity %0d",
+        u_sb.total_accepted, u_sb.total_overrun, rejected, framing, ambiguous, u_sb.records,
+        u_sb.drops, u_sb.total_parity);
+    if (value[COUNTER_ACCEPTED] != (u_sb.total_accepted & 64'hFFFF_FFFF)) fail("ACCEPTED differs");
+    if (value[COUNTER_OVERRUN] != u_sb.total_overrun) fail("OVERRUN differs");
+    if (value[COUNTER_REJECTED] < rejected || value[COUNTER_REJECTED] > rejected + ambiguous
+        || value[COUNTER_FRAMING] < framing || value[COUNTER_FRAMING] > framing + ambiguous
+        || value[COUNTER_REJECTED] + value[COUNTER_FRAMING] != rejected + framing + ambiguous) begin
+      fail("REJECTED or FRAMING differs");
+    end
+    if (value[COUNTER_REC_SENT] != u_sb.records) fail("REC_SENT differs");
+    if (value[COUNTER_REC_DROPPED] != u_sb.drops) fail("REC_DROPPED differs");
+    if (value[COUNTER_PARITY] != u_sb.total_parity) fail("PARITY differs");
+    if (compare_generator_totals && mf("total_accepted") >= 0) begin
+      if (value[COUNTER_ACCEPTED] != mf(
+              "total_accepted"
+          ) || value[COUNTER_OVERRUN] != mf(
+              "total_overrun"
+          ) || value[COUNTER_REJECTED] != mf(
+              "total_rejected"
+          ) || value[COUNTER_FRAMING] != mf(
+              "total_framing"
+          )) begin
+        fail("event counters differ from the generator's totals");
+      end
+    end
+  endtask
+
+  // Checks that every test ends with
+  task automatic final_checks();
+    int total;
+    wait_idle();
+    u_sb.settle_drops();
+    check_counters();
+    u_trig.print_histogram();
+    if (u_trig.triggers > 0) begin
+      if (u_trig.bars() != 1 || !u_trig.histogram.exists(LATENCY)) begin
+        fail($sformatf("latency histogram has %0d bars", u_trig.bars()));
+      end
+    end
+    $display("tb: %0d triggers, %0d records, %0d dropped, DRAM %0d bursts, max %0d outstanding",
+             u_trig.triggers, u_sb.records, u_sb.drops, u_dram.bursts, u_dram.max_outstanding);
+    total = errors + u_sb.errors + u_trig.errors + u_dram.errors + u_host.errors
+        + u_sink.errors + u_stream.errors;
+    if (total == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", total);
+      $fatal(1, "tb: test %s failed", test_name);
+    end
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Tests
+
+  task automatic test_smoke();
+    bringup();
+    program_config(0);
+    load(0);
+    fork
+      play(0);
+      begin
+        // Register traffic alongside the events
+        logic [31:0] data;
+        wait_cycles(1);
+        for (int i = 0; i < 40 && u_stream.busy(); i++) begin
+          fork
+            reg_write("LOAD_ADDR_LO", $urandom & 32'hFFFF_FF00);
+            reg_expect("LATENCY", 32'(LATENCY), -1, -1, 32'hFF);
+          join
+          reg_read("COUNTER", data, COUNTER_ACCEPTED);
+          wait_cycles($urandom_range(30));
+        end
+      end
+    join
+    final_checks();
+  endtask
+
+  task automatic test_full_rate();
+    bringup();
+    program_config(0);
+    load(0);
+    u_host.max_delay = 0;
+    play(0);
+    final_checks();
+    if (u_sb.total_accepted != longint'(mf("events"))) begin
+      fail($sformatf("%0d of %0d events accepted", u_sb.total_accepted, mf("events")));
+    end
+  endtask
+
+  task automatic test_corners();
+    bringup();
+    for (int phase = 0; phase < mf("phases"); phase++) begin
+      longint started;
+      longint ended;
+      int variant;
+      variant = phase;
+      program_config(int'(mf($sformatf("variant_%0d_config", variant))));
+      load_start(int'(mf($sformatf("variant_%0d_image", variant))), started);
+      u_sb.set_variant(variant, started);
+      load_wait(int'(mf($sformatf("variant_%0d_image", variant))), 0, ended);
+      play(phase);
+      wait_idle();
+      $display("tb: phase %0d done, %0d decisions checked", phase, u_sb.accepted_with(variant));
+    end
+    final_checks();
+  endtask
+
+  task automatic test_outcomes();
+    logic [31:0] data;
+    longint started;
+    longint ended;
+    bringup();
+    program_config(0);
+
+    // No model yet: every event rejected
+    play(0);
+    wait_idle();
+    load(0);
+
+    // Framing and overrun cases
+    play(1);
+    wait_idle();
+
+    // Hold
+    hold(1);
+    play(2);
+    wait_idle();
+    hold(0);
+    play(3);
+    wait_idle();
+
+    // Events during a load
+    fork
+      play(4);
+      begin
+        wait_index(segment_first(4) + 40);
+        load_start(0, started);
+        load_wait(0, 0, ended);
+      end
+    join
+    wait_idle();
+    reg_read("IRQ_STATUS", data);
+    if (!data[IRQ_OVERRUN] || !data[IRQ_FRAMING] || !data[IRQ_REJECT]) begin
+      fail($sformatf("IRQ_STATUS 0x%08h lacks OVERRUN, FRAMING or REJECT", data));
+    end
+    if (irq) fail("o_irq high with only disabled causes pending");
+
+    // Interrupt follows an enable change by one cycle
+    reg_write("IRQ_ENABLE", field("IRQ.LOAD_DONE") | field("IRQ.LOAD_ERR") | field("IRQ.REJECT"),
+              -1, -1, cycle + 2);
+    if (irq !== 1'b0) fail($sformatf("o_irq rose in the BVALID cycle %0d", last_bvalid));
+    @(posedge clk);
+    if (irq !== 1'b1) fail("o_irq did not rise one cycle after the enable");
+    reg_write("IRQ_ENABLE", field("IRQ.LOAD_DONE") | field("IRQ.LOAD_ERR"), -1, -1, cycle + 2);
+    if (irq !== 1'b1) fail("o_irq fell in the BVALID cycle of the disable");
+    @(posedge clk);
+    if (irq !== 1'b0) fail("o_irq did not fall one cycle after the disable");
+    final_checks();
+  endtask
+
+  task automatic test_hold();
+    longint started;
+    longint ended;
+    logic [31:0] data;
+    int polls;
+    bringup();
+    program_config(0);
+    load(0);
+    fork
+      play(0);
+      begin
+        wait_index(int'(mf("hold_on_event")));
+        hold(1);
+        wait_index(int'(mf("hold_off_event")));
+        hold(0);
+
+        // Recipe change
+        wait_index(int'(mf("recipe_event")));
+        hold(1);
+        load_start(1, started);
+        u_sb.set_variant(1, started);
+        polls = 0;
+        do begin
+          reg_read("STATUS", data);
+          polls++;
+        end while (field_get(
+            data, "STATUS.MODEL_VALID"
+        ) != 0 && polls < 1000);
+        if (polls >= 1000) fail("MODEL_VALID did not drop after the start");
+        program_config(1);
+        load_wait(1, 0, ended);
+        hold(0);
+      end
+    join
+    wait_idle();
+    hold_edges();
+    live_register_write();
+    final_checks();
+    if (u_sb.accepted_with(0) == 0 || u_sb.accepted_with(1) == 0) begin
+      fail("no events decided on one side of the recipe change");
+    end
+    $display("tb: %0d events with the old recipe, %0d with the new", u_sb.accepted_with(0),
+             u_sb.accepted_with(1));
+  endtask
+
+  // Single events with HOLD changing at their first or eighth beat
+  task automatic hold_edges();
+    int latency;
+    longint first;
+    int index;
+    longint written;
+    measure_write_latency(latency);
+    for (int segment = 1; segment <= 4; segment++) begin
+      index = segment_first(segment);
+      if (segment >= 3) hold(1);
+      wait_cycles(10);
+      first = cycle + 20 + latency;
+      fork
+        u_stream.play_segment(segment, first);
+        case (segment)
+          1: hold(1, first + 7 - latency);
+          2: hold(1, first + 8 - latency);
+          3: hold(0, first - latency);
+          default: hold(0, first + 1 - latency);
+        endcase
+      join
+      written = last_bvalid;
+      wait_idle();
+      if (segment <= 2) hold(0);
+      if (u_sb.outcome_of(
+              index
+          ) != ((segment == 1 || segment == 4) ? OUTCOME_REJECTED : OUTCOME_ACCEPTED)) begin
+        fail($sformatf(
+             "HOLD edge case %0d: event %0d was %s",
+             segment,
+             index,
+             outcome_name(
+                 u_sb.outcome_of(index)
+             )
+             ));
+      end
+      $display("tb: HOLD edge case %0d: first beat %0d, HOLD write at %0d, event %s", segment,
+               first, written, outcome_name(u_sb.outcome_of(index)));
+    end
+  endtask
+
+  // A class enable written while events are in flight
+  task automatic live_register_write();
+    int variant;
+    variant = int'(mf("variants")) - 1;
+    fork
+      play(5);
+      begin
+        logic [31:0] class_en[NUM_REGIONS];
+        int file;
+        int count;
+        file = $fopen(
+            $sformatf(
+                "%s/config_%0d.txt", directory, mf($sformatf("variant_%0d_config", variant))
+            ),
+            "r"
+        );
+        count = $fscanf(file, "%h", class_en[0]);
+        $fclose(file);
+        wait_index(segment_first(5) + 100);
+        reg_write("CLASS_EN", class_en[0], 0);
+        u_sb.config_switch(last_bvalid, variant - 1, variant);
+        $display("tb: CLASS_EN[0] written at cycle %0d during traffic", last_bvalid);
+      end
+    join
+    wait_idle();
+    if (u_sb.accepted_with(variant - 1) == 0 || u_sb.accepted_with(variant) == 0) begin
+      fail("no decisions on one side of the register write");
+    end
+    $display("tb: %0d decisions within 8 cycles of the register write", u_sb.switch_window);
+  endtask
+
+  task automatic test_reload();
+    longint started;
+    longint ended;
+    bringup();
+    program_config(0);
+    load(0);
+
+    // Read data with gaps and a slow address channel for the second load
+    u_dram.gap_percent   = 20;
+    u_dram.ready_percent = 70;
+    fork
+      play(0);
+      begin
+        wait_index(int'(mf("load_event")));
+        load_start(1, started);
+        u_sb.set_variant(1, started);
+        load_wait(1, 0, ended);
+      end
+    join
+    final_checks();
+    $display("tb: %0d events on the old model, %0d on the new, %0d rejected", u_sb.accepted_with(0
+             ), u_sb.accepted_with(1), u_sb.total_rejected);
+    if (u_sb.accepted_with(0) == 0 || u_sb.accepted_with(1) == 0 || u_sb.total_rejected == 0) begin
+      fail("reload did not see old, rejected and new events");
+    end
+  endtask
+
+  task automatic test_load_inflight();
+    longint started;
+    longint ended;
+    longint first;
+    longint planned;
+    int latency;
+    int target;
+    int ahead;
+    logic [31:0] data;
+    bringup();
+    program_config(0);
+    load(0);
+    measure_write_latency(latency);
+    ahead  = latency / 8 + 2;
+    target = segment_first(0) + 100;
+    fork
+      begin
+        play(0);
+        play(1);
+      end
+      begin
+        // Start lands on the eighth beat of one back-to-back event
+        while (u_sb.first_cycle_of(target) < 0) @(posedge clk);
+        first   = u_sb.first_cycle_of(target);
+        planned = first + 8 * ahead + 7;
+        load_start(1, started, planned - latency);
+        u_sb.set_variant(1, started);
+        if (started != planned) begin
+          fail($sformatf("start BVALID at cycle %0d, planned %0d", started, planned));
+        end
+        reg_read("STATUS", data);
+        if (field_get(data, "STATUS.LOAD_BUSY") != 1) fail("LOAD_BUSY low right after the start");
+        load_wait(1, 0, ended);
+      end
+    join
+    final_checks();
+    if (u_sb.outcome_of(target + ahead) != OUTCOME_REJECTED) begin
+      fail($sformatf(
+           "event with its eighth beat in the start cycle was %s",
+           outcome_name(
+               u_sb.outcome_of(target + ahead)
+           )
+           ));
+    end
+    if (u_sb.outcome_of(target + ahead - 1) != OUTCOME_ACCEPTED) begin
+      fail("event with its eighth beat before the start was not decided");
+    end
+    $display("tb: %0d events decided across the start, %0d after the load", u_sb.accepted_with(0),
+             u_sb.accepted_with(1));
+  endtask
+
+  task automatic test_load_errors();
+    longint started;
+    longint ended;
+    logic [31:0] data;
+    int bursts;
+    int good_a;
+    int good_b;
+    bringup();
+    program_config(0);
+    good_a = int'(mf("image_good_a"));
+    good_b = int'(mf("image_good_b"));
+    enable_irq(field("IRQ.LOAD_DONE") | field("IRQ.LOAD_ERR"));
+    load(good_a);
+    play(0);
+    wait_idle();
+
+    // Bad magic
+    load(int'(mf("image_bad_magic")), 1);
+    play(1);
+    wait_idle();
+    load(good_a);
+    play(2);
+    wait_idle();
+
+    // Bad version and geometry
+    load(int'(mf("image_bad_version")), 1);
+    load(int'(mf("image_bad_lanes")), 2);
+    load(int'(mf("image_bad_length")), 2);
+    play(3);
+    wait_idle();
+
+    // Read error on a middle burst
+    u_dram.error_address = mf($sformatf("image_%0d_base", good_a)) + 256 * mf("read_error_burst");
+    u_dram.error_beat = int'(mf("read_error_beat"));
+    load(good_a, 3);
+    u_dram.error_address = -1;
+    play(4);
+    wait_idle();
+
+    // Good load, then a misaligned start that leaves the model valid
+    load(good_a);
+    bursts = u_dram.bursts;
+    load_start(good_a, started, -1, 16, 0);
+    load_wait(good_a, 7, ended, 1);
+    if (u_dram.bursts != bursts) fail("misaligned start issued reads");
+    play(5);
+    wait_idle();
+
+    // CRC
+    load(int'(mf("image_bad_crc")), 4);
+    play(6);
+    wait_idle();
+
+    // Start while busy
+    load_start(good_b, started);
+    u_sb.set_variant(1, started);
+    wait_cycles(100);
+    reg_write("LOAD_CTRL", field("LOAD_CTRL.START"));
+    reg_read("LOAD_STATUS", data);
+    if (field_get(data, "LOAD_STATUS.START_IGNORED") != 1) fail("START_IGNORED not set");
+    load_wait(good_b, 0, ended);
+    reg_read("LOAD_STATUS", data);
+    if (field_get(data, "LOAD_STATUS.START_IGNORED") != 1) fail("START_IGNORED lost at the end");
+    reg_write("LOAD_STATUS", field("LOAD_STATUS.START_IGNORED"));
+    reg_read("LOAD_STATUS", data);
+    if (field_get(data, "LOAD_STATUS.START_IGNORED") != 0) fail("START_IGNORED not cleared");
+    play(7);
+    wait_idle();
+    play(8);
+    final_checks();
+  endtask
+
+  task automatic test_load_drain();
+    longint started;
+    longint ended;
+    longint bound;
+    longint planned;
+    int latency;
+    int dangling;
+    int gapped;
+    int aligned;
+    bringup();
+    program_config(0);
+    load(0);
+    bound = mf("load_bound");
+
+    // A 5-beat event without TLAST, then a load and no traffic
+    play(0);
+    dangling = segment_first(1) - 1;
+    load_start(1, started);
+    u_sb.set_variant(1, started);
+    load_wait(1, 0, ended);
+    $display("tb: load after a dangling event took %0d cycles", ended - started);
+    if (ended - started > bound) fail("load after a dangling event exceeded its bound");
+    play(1);
+    wait_idle();
+    if (u_sb.outcome_of(dangling) != OUTCOME_REJECTED) begin
+      fail($sformatf("dangling event was %s", outcome_name(u_sb.outcome_of(dangling))));
+    end
+
+    // A long TVALID gap across the start
+    gapped = segment_first(2);
+    fork
+      play(2);
+      begin
+        while (!(u_stream.current_index == gapped && u_stream.current_beat == 3)) @(posedge clk);
+        wait_cycles(20);
+        load_start(0, started);
+        u_sb.set_variant(0, started);
+        load_wait(0, 0, ended);
+        $display("tb: load across a TVALID gap took %0d cycles", ended - started);
+        if (ended - started > bound) fail("load across a TVALID gap exceeded its bound");
+      end
+    join
+    wait_idle();
+    if (u_sb.outcome_of(gapped) != OUTCOME_REJECTED) fail("gapped event was not rejected");
+
+    // A first beat in the cycle of the start
+    measure_write_latency(latency);
+    aligned = segment_first(3);
+    planned = cycle + 20 + latency;
+    fork
+      u_stream.play_segment(3, planned);
+      load_start(1, started, planned - latency);
+    join
+    u_sb.set_variant(1, started);
+    load_wait(1, 0, ended);
+    if (started != planned || u_sb.first_cycle_of(aligned) != planned) begin
+      fail($sformatf(
+           "start at cycle %0d and first beat at %0d, planned %0d",
+           started,
+           u_sb.first_cycle_of(
+               aligned
+           ),
+           planned
+           ));
+    end
+    if (ended - started > bound) fail("load with a first beat at the start exceeded its bound");
+    play(4);
+    wait_idle();
+    if (u_sb.outcome_of(aligned) != OUTCOME_REJECTED) fail("event starting with the load accepted");
+    final_checks();
+  endtask
+
+  task automatic test_rec_backpressure();
+    longint records;
+    longint drops;
+    longint decisions;
+    longint first_seq;
+    bringup();
+    program_config(0);
+    load(0);
+    enable_irq(field("IRQ.LOAD_DONE") | field("IRQ.LOAD_ERR"));
+
+    // Random ready
+    u_sink.ready_percent = 40;
+    u_sink.set_mode(1);
+    play(0);
+    wait_cycles(200);
+    u_sink.set_mode(0);
+    wait_idle();
+    $display("tb: random ready: %0d records, %0d dropped so far", u_sb.records,
+             u_sb.drops + u_sb.decision_log.size());
+
+    // Long stalls
+    u_sink.set_mode(2);
+    play(1);
+    wait_cycles(1000);
+    u_sink.set_mode(0);
+    wait_idle();
+    u_sb.settle_drops();
+    $display("tb: long stalls: %0d records, %0d dropped", u_sb.records, u_sb.drops);
+
+    // Stalled sink from an empty FIFO
+    records = u_sb.records;
+    drops = u_sb.drops;
+    decisions = u_sb.total_accepted;
+    first_seq = u_sb.seq_next;
+    u_sink.set_mode(3);
+    play(2);
+    wait_decided();
+    wait_cycles(100);
+    if (u_sb.records != records) fail("records left while the sink was stalled");
+    u_sink.set_mode(0);
+    wait_idle();
+    u_sb.settle_drops();
+    $display("tb: stalled sink: %0d of %0d records kept, %0d dropped", u_sb.records - records,
+             u_sb.total_accepted - decisions, u_sb.drops - drops);
+    if (u_sb.records - records != longint'(mf(
+            "fifo_records"
+        )) || u_sb.drops - drops != longint'(mf(
+            "fill_events"
+        )) - longint'(mf(
+            "fifo_records"
+        ))) begin
+      fail($sformatf(
+           "stalled sink kept %0d records, expected %0d", u_sb.records - records, mf("fifo_records")
+           ));
+    end
+    reg_expect("IRQ_STATUS", field("IRQ.REC_DROP"), -1, -1, field("IRQ.REC_DROP"));
+
+    // Random stalls again
+    u_sink.ready_percent = 60;
+    u_sink.set_mode(1);
+    play(3);
+    wait_cycles(300);
+    u_sink.set_mode(0);
+    final_checks();
+  endtask
+
+  task automatic test_parity();
+    logic [31:0] data;
+    int node_event;
+    int leaf_event;
+    longint first;
+    longint seq;
+    bringup();
+    program_config(0);
+    load(0);
+    node_event = int'(mf("node_event"));
+    leaf_event = int'(mf("leaf_event"));
+    u_sb.expect_parity(node_event);
+    u_sb.expect_parity(leaf_event);
+    enable_irq(field("IRQ.LOAD_DONE") | field("IRQ.LOAD_ERR") | field("IRQ.PARITY"));
+    fork
+      play(0);
+      begin
+        // Node word read by one event only
+        while (u_sb.first_cycle_of(node_event) < 0) @(posedge clk);
+        first = u_sb.first_cycle_of(node_event);
+        backdoor_flip_both(int'(mf("node_lane")), int'(mf("node_level")), int'(mf("node_address")),
+                           NODE_W - 1);
+        while (cycle < first + 7 + 60) @(posedge clk);
+        backdoor_flip_both(int'(mf("node_lane")), int'(mf("node_level")), int'(mf("node_address")),
+                           NODE_W - 1);
+        while (u_sb.seq_of(node_event) < 0) @(posedge clk);
+        wait_cycles(4);
+        seq = u_sb.seq_of(node_event);
+        if (irq !== 1'b1) fail("o_irq not raised by the parity error");
+        reg_expect("PERR_STATUS", field("PERR_STATUS.VALID"));
+        reg_expect("PERR_SEQ", 32'(seq));
+        reg_read("PERR_WHERE", data);
+        if (field_get(
+                data, "PERR_WHERE.LANE"
+            ) != mf(
+                "node_lane"
+            ) || field_get(
+                data, "PERR_WHERE.MEMORY"
+            ) != mf(
+                "node_level"
+            ) || field_get(
+                data, "PERR_WHERE.ADDRESS"
+            ) != mf(
+                "node_address"
+            )) begin
+          fail($sformatf(
+               "PERR_WHERE 0x%08h, expected lane %0d memory %0d address %0d",
+               data,
+               mf(
+                   "node_lane"
+               ),
+               mf(
+                   "node_level"
+               ),
+               mf(
+                   "node_address"
+               )
+               ));
+        end
+        reg_expect("IRQ_STATUS", field("IRQ.PARITY"), -1, -1, field("IRQ.PARITY"));
+        reg_expect("COUNTER", 1, COUNTER_PARITY);
+        reg_write("PERR_STATUS", field("PERR_STATUS.VALID"));
+        reg_write("IRQ_STATUS", field("IRQ.PARITY"));
+        reg_expect("PERR_STATUS", 0);
+        $display("tb: node parity error logged for seq %0d", seq);
+
+        // Leaf word read by one event only
+        while (u_sb.first_cycle_of(leaf_event) < 0) @(posedge clk);
+        first = u_sb.first_cycle_of(leaf_event);
+        backdoor_flip_both(int'(mf("leaf_lane")), MEMORY_LEAF, int'(mf("leaf_address")),
+                           LEAF_WORD_W - 1);
+        while (cycle < first + 7 + 60) @(posedge clk);
+        backdoor_flip_both(int'(mf("leaf_lane")), MEMORY_LEAF, int'(mf("leaf_address")),
+                           LEAF_WORD_W - 1);
+        while (u_sb.seq_of(leaf_event) < 0) @(posedge clk);
+        wait_cycles(4);
+        seq = u_sb.seq_of(leaf_event);
+        if (irq !== 1'b1) fail("o_irq not raised by the leaf parity error");
+        reg_expect("PERR_STATUS", field("PERR_STATUS.VALID"));
+        reg_expect("PERR_SEQ", 32'(seq));
+        reg_read("PERR_WHERE", data);
+        if (field_get(
+                data, "PERR_WHERE.LANE"
+            ) != mf(
+                "leaf_lane"
+            ) || field_get(
+                data, "PERR_WHERE.MEMORY"
+            ) != MEMORY_LEAF || field_get(
+                data, "PERR_WHERE.ADDRESS"
+            ) != mf(
+                "leaf_address"
+            )) begin
+          fail($sformatf(
+               "PERR_WHERE 0x%08h, expected lane %0d leaf address %0d",
+               data,
+               mf(
+                   "leaf_lane"
+               ),
+               mf(
+                   "leaf_address"
+               )
+               ));
+        end
+        reg_expect("COUNTER", 2, COUNTER_PARITY);
+        $display("tb: leaf parity error logged for seq %0d", seq);
+      end
+    join
+    final_checks();
+  endtask
+
+  // Reset, then a transfer on every input port in the first cycle after it
+  task automatic reset_with_transfers(input int segment);
+    logic [31:0] data;
+    logic [1:0] write_response;
+    logic [1:0] read_response;
+    longint bvalid_cycle;
+    longint rvalid_cycle;
+    longint first;
+    apply_reset(4 + $urandom_range(4));
+    first = cycle + 1;
+    u_sink.set_mode(0);
+    fork
+      u_stream.play_segment(segment, first);
+      u_host.write(reg_address("IRQ_ENABLE"), field("IRQ.LOAD_DONE") | field("IRQ.LOAD_ERR"), 4'hF,
+                   write_response, bvalid_cycle, first);
+      u_host.read(reg_address("ID"), data, read_response, rvalid_cycle, first);
+    join
+    if (write_response !== RESP_OKAY || read_response !== RESP_OKAY || data !== 32'h4F50_4842) begin
+      fail($sformatf(
+           "register access in the first cycle after reset: write %0d, read %0d 0x%08h",
+           write_response,
+           read_response,
+           data
+           ));
+    end
+    if (u_sb.first_cycle_of(segment_first(segment)) != first) begin
+      fail("feature beat in the first cycle after reset was not taken");
+    end
+    reg_expect("IRQ_ENABLE", field("IRQ.LOAD_DONE") | field("IRQ.LOAD_ERR"));
+    $display("tb: transfers in the first cycle after reset, cycle %0d", first);
+  endtask
+
+  task automatic test_reset_traffic();
+    bringup();
+    program_config(0);
+    load(0);
+    compare_generator_totals = 0;
+    fork
+      play(0);
+      begin
+        wait_index(int'(mf("reset_event")));
+        wait_cycles($urandom_range(7));
+        $display("tb: reset during traffic at cycle %0d", cycle);
+        u_stream.abort_request = 1;
+      end
+    join
+    reset_with_transfers(1);
+    wait_idle();
+    reg_expect("STATUS", 0);
+    reg_expect("LOAD_STATUS", 0);
+    reg_expect("COUNTER", 0, COUNTER_ACCEPTED);
+    reg_expect("COUNTER", segment_events(1), COUNTER_REJECTED);
+    for (int r = 0; r < NUM_REGIONS; r++) reg_expect("CLASS_EN", 32'hFF, r);
+    program_config(0);
+    load(0);
+    play(2);
+    final_checks();
+  endtask
+
+  task automatic test_reset_load();
+    longint started;
+    int bursts;
+    bringup();
+    program_config(0);
+    load(0);
+    compare_generator_totals = 0;
+    play(0);
+    wait_idle();
+    load_start(1, started);
+    u_sb.set_variant(1, started);
+    wait_cycles(int'(mf("reset_after_cycles")));
+    $display("tb: reset during a load at cycle %0d, %0d bursts issued", cycle, u_dram.bursts);
+    reset_with_transfers(1);
+    bursts = u_dram.bursts;
+    wait_idle();
+    wait_cycles(500);
+    if (u_dram.bursts != bursts) fail("reads issued after reset without a start");
+    reg_expect("STATUS", 0);
+    reg_expect("LOAD_STATUS", 0);
+    reg_expect("COUNTER", segment_events(1), COUNTER_REJECTED);
+    program_config(0);
+    load(1);
+    play(2);
+    final_checks();
+    if (u_sb.accepted_with(1) == 0) fail("no events decided after the load following reset");
+  endtask
+
+  // Clear a counter or cause in the cycle hardware sets it, at several offsets
+  task automatic race_sweep(input bit interrupt, input int first_segment);
+    int latency;
+    int offsets;
+    int first_offset;
+    longint planned;
+    longint eighth;
+    logic [31:0] data;
+    logic [31:0] results;
+    offsets = int'(mf("race_offsets"));
+    first_offset = int'(mf("race_first_offset"));
+    measure_write_latency(latency);
+    results = 0;
+    for (int i = 0; i < offsets; i++) begin
+      int offset;
+      bit value;
+      offset = first_offset + i;
+      if (interrupt) reg_write("IRQ_STATUS", 32'h7F);
+      else reg_write("COUNT_CLEAR", 32'h7F);
+      wait_cycles(10);
+      planned = cycle + 20 + latency + 8;
+      eighth  = planned + 7;
+      fork
+        u_stream.play_segment(first_segment + i, planned);
+        if (interrupt)
+          reg_write("IRQ_STATUS", field("IRQ.REJECT"), -1, -1, eighth + offset - latency);
+        else reg_write("COUNT_CLEAR", 32'h1 << COUNTER_ACCEPTED, -1, -1, eighth + offset - latency);
+      join
+      if (last_bvalid != eighth + offset) begin
+        fail($sformatf("clear BVALID at cycle %0d, planned %0d", last_bvalid, eighth + offset));
+      end
+      wait_idle();
+      if (interrupt) begin
+        reg_read("IRQ_STATUS", data);
+        value = data[IRQ_REJECT];
+      end else begin
+        reg_read("COUNTER", data, COUNTER_ACCEPTED);
+        value = (data != 0);
+      end
+      results[i] = value;
+      $display("tb: %s clear %0d cycles after the eighth beat: reads %0d",
+               interrupt ? "REJECT cause" : "ACCEPTED counter", offset, value);
+      if (offset <= 0 && !value) fail($sformatf("clear at offset %0d lost the update", offset));
+      if (offset >= 4 && value) fail($sformatf("clear at offset %0d did not clear", offset));
+      if (i > 0 && value && !results[i-1]) fail("clear results are not monotonic");
+    end
+  endtask
+
+  task automatic test_races();
+    logic [31:0] data;
+    logic [1:0] write_response;
+    logic [1:0] read_response;
+    longint bvalid_cycle;
+    longint rvalid_cycle;
+    longint launch;
+    int offsets;
+    bringup();
+    program_config(0);
+    load(0);
+    offsets = int'(mf("race_offsets"));
+
+    // Counter clear races with accepted events
+    race_sweep(0, 0);
+
+    // Interrupt clear races with rejected events
+    hold(1);
+    race_sweep(1, offsets);
+    hold(0);
+
+    // Read and write of one register in the same cycle
+    for (int skew = -2; skew <= 2; skew++) begin
+      reg_write("THRESH", 32'h0000_1111, 3, 7);
+      launch = cycle + 10;
+      fork
+        u_host.write(reg_address("THRESH", 3, 7), 32'h0000_2222, 4'hF, write_response, bvalid_cycle,
+                     launch);
+        u_host.read(reg_address("THRESH", 3, 7), data, read_response, rvalid_cycle, launch + skew);
+      join
+      $display("tb: THRESH read at RVALID cycle %0d, write BVALID cycle %0d: 0x%08h", rvalid_cycle,
+               bvalid_cycle, data);
+      if (rvalid_cycle <= bvalid_cycle && data != 32'h0000_1111) begin
+        fail("read completing with or before the write did not return the old value");
+      end
+      if (rvalid_cycle > bvalid_cycle + 1 && data != 32'h0000_2222) begin
+        fail("read completing after the write did not return the new value");
+      end
+    end
+    program_config(0);
+
+    // Counters cleared with no traffic, then ordinary traffic
+    wait_idle();
+    reg_write("COUNT_CLEAR", 32'h7F);
+    u_sb.settle_drops();
+    u_sb.zero_totals();
+    compare_generator_totals = 0;
+    play(2 * offsets);
+    final_checks();
+  endtask
+
+  task automatic test_load_time();
+    longint started;
+    longint ended;
+    logic [31:0] cycles;
+    bringup();
+    program_config(0);
+    u_dram.clear_stats();
+    load_start(0, started);
+    load_wait(0, 0, ended);
+    reg_read("LOAD_CYCLES", cycles);
+    $display(
+        "tb: full image of %0d beats at %0d lanes loaded in %0d cycles (LOAD_CYCLES %0d), DRAM latency %0d, %0d outstanding at most",
+        mf("image_0_beats"), NUM_LANES, ended - started, cycles, u_dram.latency,
+        u_dram.max_outstanding);
+    if (ended - started > LOAD_TIME_LIMIT || cycles > LOAD_TIME_LIMIT) begin
+      fail($sformatf("load took more than %0d cycles", LOAD_TIME_LIMIT));
+    end
+    play(0);
+    final_checks();
+  endtask
+
+  // Random holds, loads, sink stalls and register reads under mixed traffic
+  task automatic test_stress();
+    longint started;
+    longint ended;
+    logic [31:0] data;
+    int image;
+    bit held;
+    bringup();
+    program_config(0);
+    load(0);
+    image = 0;
+    held  = 0;
+    for (int segment = 0; segment < mf("segments"); segment++) begin
+      fork
+        play(segment);
+        begin
+          wait_cycles(1);
+          while (u_stream.busy()) begin
+            case ($urandom_range(
+                15
+            ))
+              0, 1: begin
+                hold(!held);
+                held = !held;
+              end
+              1: begin
+                image = 1 - image;
+                load_start(image, started);
+                u_sb.set_variant(image, started);
+                load_wait(image, 0, ended);
+              end
+              3, 4, 5: u_sink.set_mode($urandom_range(2));
+              default: reg_read("STATUS", data);
+            endcase
+            wait_cycles($urandom_range(400));
+          end
+        end
+      join
+      if (held) begin
+        hold(0);
+        held = 0;
+      end
+      u_sink.set_mode(0);
+      wait_idle();
+      $display("tb: stress segment %0d done, %0d accepted, %0d rejected, %0d either", segment,
+               u_sb.total_accepted, u_sb.total_rejected, u_sb.total_ambiguous);
+    end
+    final_checks();
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Main
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("DIR=%s", directory)) directory = {"build/test/top/", test_name, "_1"};
+    void'($value$plusargs("SEED=%d", seed));
+    void'($urandom(seed));
+    $display("tb: test %s seed %0d lanes %0d inputs %s", test_name, seed, NUM_LANES, directory);
+    read_manifest();
+    if (mf("lanes") != NUM_LANES) begin
+      $fatal(1, "tb: inputs are for %0d lanes, the testbench has %0d", mf("lanes"), NUM_LANES);
+    end
+    max_cycles = 200000 + 24 * mf("events") + 60000 * mf("images") + 40000 * mf("segments");
+    void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
+
+    // DRAM images and expected decisions
+    for (int k = 0; k < mf("images"); k++) begin
+      u_dram.load_hex($sformatf("%s/image_%0d.hex", directory, k), mf($sformatf("image_%0d_base", k)
+                      ), int'(mf($sformatf("image_%0d_beats", k))));
+    end
+    u_sb.load_expected(directory, int'(mf("variants")), int'(mf("events")));
+    u_stream.open_file({directory, "/events.txt"});
+
+    case (test_name)
+      "smoke": test_smoke();
+      "full_rate": test_full_rate();
+      "full_rate_ci": test_full_rate();
+      "corners": test_corners();
+      "outcomes": test_outcomes();
+      "hold": test_hold();
+      "reload": test_reload();
+      "load_inflight": test_load_inflight();
+      "load_errors": test_load_errors();
+      "load_drain": test_load_drain();
+      "rec_backpressure": test_rec_backpressure();
+      "parity": test_parity();
+      "reset_traffic": test_reset_traffic();
+      "reset_load": test_reset_load();
+      "races": test_races();
+      "load_time": test_load_time();
+      "stress": test_stress();
+      default: $fatal(1, "tb: unknown test %s", test_name);
+    endcase
+    $finish;
+  end
+
+  // Watchdog and progress
+  initial begin
+    @(posedge clk);
+    while (max_cycles == 0 || cycle < max_cycles) begin
+      @(posedge clk);
+      if (cycle % PROGRESS_CYCLES == 0) begin
+        $display("tb: cycle %0d, event %0d, %0d triggers, %0d records", cycle,
+                 u_stream.current_index, u_trig.triggers, u_sb.records);
+      end
+    end
+    $fatal(1, "tb: watchdog expired at cycle %0d in test %s", cycle, test_name);
+  end
+
+endmodule
