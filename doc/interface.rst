@@ -315,9 +315,13 @@ decides. The four counters therefore add up to the events seen.
 
 An event that is not accepted is discarded up to and including its ``TLAST``
 beat. An event without ``TLAST`` on its eighth beat therefore continues until
-a beat with ``TLAST``, and the next event starts after it. The counter of a
-short event is updated at its ``TLAST`` beat, and that of every other event at
-its eighth beat or, for an overrun, at its first.
+a beat with ``TLAST``, and the next event starts after it.
+
+The outcome of a short event is decided at its ``TLAST`` beat, that of an
+overrun at its first beat and that of every other event at its eighth beat.
+Its counter and interrupt cause show it from the second cycle after that beat.
+A clear of the counter or cause whose ``BVALID`` rises in that same cycle
+leaves the counter at 1 and the cause set.
 
 The ingest is closed while ``CTRL.HOLD`` is 1 and while a load is requested,
 pending or running. A ``CTRL`` write or a ``LOAD_CTRL.START`` write takes effect

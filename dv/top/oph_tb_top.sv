@@ -1662,11 +1662,9 @@ module oph_tb_top
     longint planned;
     longint eighth;
     logic [31:0] data;
-    logic [31:0] results;
     offsets = int'(mf("race_offsets"));
     first_offset = int'(mf("race_first_offset"));
     measure_write_latency(latency);
-    results = 0;
     for (int i = 0; i < offsets; i++) begin
       int offset;
       bit value;
@@ -1693,12 +1691,12 @@ module oph_tb_top
         reg_read("COUNTER", data, COUNTER_ACCEPTED);
         value = (data != 0);
       end
-      results[i] = value;
       $display("tb: %s clear %0d cycles after the eighth beat: reads %0d",
                interrupt ? "REJECT cause" : "ACCEPTED counter", offset, value);
-      if (offset <= 0 && !value) fail($sformatf("clear at offset %0d lost the update", offset));
-      if (offset >= 4 && value) fail($sformatf("clear at offset %0d did not clear", offset));
-      if (i > 0 && value && !results[i-1]) fail("clear results are not monotonic");
+      // The update shows from the second cycle after the eighth beat, and a clear in
+      // that same cycle keeps it
+      if (offset <= 2 && !value) fail($sformatf("clear at offset %0d lost the update", offset));
+      if (offset >= 3 && value) fail($sformatf("clear at offset %0d did not clear", offset));
     end
   endtask
 
