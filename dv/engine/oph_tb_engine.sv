@@ -1328,10 +1328,8 @@ module oph_tb_engine
     if (test_name.len() > 7 && test_name.substr(0, 6) == "engine_") begin
       test_name = test_name.substr(7, test_name.len() - 1);
     end
-    if (test_name.len() > 2 && test_name.substr(
-            test_name.len() - 2, test_name.len() - 1
-        ) == "32") begin
-      test_name = test_name.substr(0, test_name.len() - 3);
+    while (test_name.len() > 1 && test_name[test_name.len()-1] inside {["0" : "9"]}) begin
+      test_name = test_name.substr(0, test_name.len() - 2);
     end
     void'($urandom(seed));
     $display("oph_tb_engine: test %s, seed %0d, %0d lanes, ENGINE_STAGES %0d", test_name, seed,

@@ -38,19 +38,24 @@ for _, unit_name in FILES:
 # Default test of each unit, then tests picked by a word on the line
 UNIT_TESTS = {
     "ingest": "outcomes",
-    "fbuf": "smoke",
-    "lane": "smoke",
-    "leaf": "smoke",
-    "reduce": "smoke",
-    "engine": "smoke",
+    "fbuf": "engine_random",
+    "lane": "engine_random",
+    "leaf": "engine_random",
+    "reduce": "engine_random",
+    "engine": "engine_random",
     "merge": "smoke",
     "decide": "smoke",
     "rec": "rec_backpressure",
     "load": "load_good_2",
     "csr": "smoke",
 }
+ENGINE_UNITS = {"fbuf", "lane", "leaf", "reduce", "engine"}
 KEYWORD_TESTS = [
-    ({"lane", "leaf", "engine"}, r"parity|perr|error|report", "parity"),
+    (ENGINE_UNITS, r"readback|signature|mismatch|drain|sequencing|clear_read|clear_write"
+     r"|LAST_LEAF|LAST_BIAS|LAST_LEVEL|level_done", "engine_readback"),
+    (ENGINE_UNITS, r"parity|perr|error|report", "engine_parity"),
+    (ENGINE_UNITS, r"SCORE_MAX|SCORE_MIN", "engine_saturate"),
+    (ENGINE_UNITS, r"region|bias", "engine_regions"),
     ({"csr"}, r"perr", "parity"),
     ({"csr"}, r"start_ignored|load_error|load_code|load_done", "load_errors"),
     ({"csr"}, r"hold", "hold"),
@@ -60,8 +65,8 @@ KEYWORD_TESTS = [
     ({"load"}, r"geometry", "load_bad_geometry"),
     ({"load"}, r"header|magic|version", "load_bad_magic"),
     ({"load"}, r"readback_parity|LOAD_ERR_PARITY", "load_readback_parity"),
-    ({"load"}, r"mismatch|LOAD_ERR_READBACK", "load_readback_mismatch"),
-    ({"load"}, r"refuse|LOAD_ALIGN|MISALIGNED", "load_misaligned"),
+    ({"load"}, r"mismatch|LOAD_ERR_READBACK|code", "load_readback_mismatch"),
+    ({"load"}, r"refuse|MISALIGNED", "load_misaligned"),
     ({"load"}, r"ignore", "load_start_busy"),
 ]
 
@@ -247,6 +252,17 @@ def declared_one_bit(lines):
     return names
 
 
+def branch_lines(lines, number):
+    """Lines of the branch that the condition on line number guards."""
+    indent = len(lines[number - 1]) - len(lines[number - 1].lstrip())
+    branch = []
+    for line in lines[number:]:
+        if line.strip() and len(line) - len(line.lstrip()) <= indent:
+            break
+        branch.append(line.strip())
+    return branch
+
+
 def candidates(path, unit):
     with open(os.path.join(ROOT, path)) as handle:
         lines = handle.read().split("\n")
@@ -336,8 +352,12 @@ def candidates(path, unit):
         new_text = (new_code + raw[len(code):]).strip() if raw.startswith(code) else None
         if new_text is None or new_text == old_text:
             continue
+        context = old_text
+        if kind == "condition" and stripped.endswith("begin"):
+            context += " " + " ".join(branch_lines(lines, number))
         found.append({"unit": unit, "file": path, "line": number, "class": line_class,
-                      "old": old_text, "new": new_text, "operator": operator})
+                      "old": old_text, "new": new_text, "operator": operator,
+                      "context": context})
     return found
 
 
@@ -372,9 +392,10 @@ def shuffle(rows, seed):
     return [by_key[key] for key in result.stdout.split()]
 
 
-def spread(rows, count):
-    """Take rows in shuffled order, at most one per unit per round."""
+def spread(rows, count, existing=()):
+    """Take rows in shuffled order, at most one per unit per round, counting rows already held."""
     picked = []
+    held = list(existing)
     cap = 1
     while len(picked) < count and len(picked) < len(rows):
         for row in rows:
@@ -382,7 +403,7 @@ def spread(rows, count):
                 break
             if row in picked:
                 continue
-            if sum(1 for other in picked if other["unit"] == row["unit"]) < cap:
+            if sum(1 for other in held + picked if other["unit"] == row["unit"]) < cap:
                 picked.append(row)
         cap += 1
     return picked
@@ -410,7 +431,7 @@ def draw(seed, per_class):
     chosen.sort(key=lambda row: (UNITS.index(row["unit"]), row["file"], row["line"]))
     for number, row in enumerate(chosen, 1):
         row["id"] = f"M{number:02d}"
-        row["test"] = pick_test(row["unit"], row["old"], registry)
+        row["test"] = pick_test(row["unit"], row["context"], registry)
         row["waiver"] = "-"
     return chosen, counts, pool
 
@@ -427,12 +448,60 @@ def render(chosen, counts, seed):
         f"{counts['control']} control",
         f"# and {counts['data']} data candidate lines, RTL digest {digest()}.",
         "# Rows are only added by later draws. A row leaves only if its line is gone or it does",
-        "# not build. The waiver column holds the reason for a waived survivor, or -.",
+        "# not build. The waiver column holds -, 'waived: reason' for a survivor accepted without a",
+        "# proof (at most two rows), or 'eqy: reason' for a fault that run.py proves equivalent.",
         "\t".join(COLUMNS),
     ]
     for row in chosen:
         lines.append("\t".join(str(row[column]) for column in COLUMNS))
     return "\n".join(lines) + "\n"
+
+
+def read_rows(path):
+    rows = []
+    with open(path) as handle:
+        for line in handle:
+            line = line.rstrip("\n")
+            if line and not line.startswith("#") and not line.startswith("id\t"):
+                rows.append(dict(zip(COLUMNS, line.split("\t"))))
+    return rows
+
+
+def add_rows(path, seed, per_class):
+    """Draw rows for the classes that have fallen short, without touching the rows held."""
+    registry = read_registry()
+    held = read_rows(path)
+    taken = {(row["file"], row["old"]) for row in held}
+    pool = []
+    for file_path, unit in FILES:
+        pool.extend(candidates(file_path, unit))
+    added = []
+    next_id = max(int(row["id"][1:]) for row in held) + 1 if held else 1
+    for line_class in ("control", "data"):
+        have = [row for row in held if row["class"] == line_class]
+        rows = [row for row in pool
+                if row["class"] == line_class and (row["file"], row["old"]) not in taken]
+        for row in spread(shuffle(rows, seed), per_class - len(have), have):
+            row["id"] = f"M{next_id:02d}"
+            row["test"] = pick_test(row["unit"], row["context"], registry)
+            row["waiver"] = "-"
+            next_id += 1
+            added.append(row)
+    if added:
+        with open(path, "a") as handle:
+            handle.write(f"# Added by a later draw, RTL digest {digest()}\n")
+            for row in added:
+                handle.write("\t".join(str(row[column]) for column in COLUMNS) + "\n")
+    return added
+
+
+def drawn_columns(text):
+    """Rows without the test and waiver columns, which are kept up after the draw."""
+    rows = []
+    for line in text.splitlines():
+        if line and not line.startswith("#"):
+            rows.append(line.split("\t")[:COLUMNS.index("test")])
+    return rows
 
 
 def main():
@@ -441,8 +510,18 @@ def main():
     parser.add_argument("--per-class", type=int, default=15)
     parser.add_argument("--list", action="store_true", help="print every candidate line and stop")
     parser.add_argument("--force", action="store_true", help="overwrite an existing table")
+    parser.add_argument("--add", action="store_true",
+                        help="append rows for classes that have fewer rows than --per-class")
     parser.add_argument("--output", default=os.path.join(ROOT, TABLE))
     args = parser.parse_args()
+
+    if args.add:
+        added = add_rows(args.output, args.seed, args.per_class)
+        for row in added:
+            print(f"draw: added {row['id']} {row['class']:7} {row['file']}:{row['line']} "
+                  f"-> {row['test']}")
+        print(f"draw: {len(added)} rows added to {args.output}")
+        return 0
 
     chosen, counts, pool = draw(args.seed, args.per_class)
     if args.list:
@@ -457,10 +536,13 @@ def main():
         print(f"draw: {row['id']} {row['class']:7} {row['file']}:{row['line']} -> {row['test']}")
     text = render(chosen, counts, args.seed)
     if os.path.exists(args.output) and not args.force:
-        with open(args.output) as handle:
-            same = handle.read() == text
-        print(f"draw: {args.output} exists and {'matches' if same else 'differs from'} this draw, "
-              "left as it is")
+        held = open(args.output).read()
+        same = drawn_columns(held) == drawn_columns(text)
+        print(f"draw: {args.output} exists and its drawn columns "
+              f"{'match' if same else 'differ from'} this draw, left as it is")
+        if not same and f"digest {digest()}" not in held:
+            print(f"draw: the RTL digest is now {digest()}, so the RTL has changed since the "
+                  "table was drawn")
         return 0 if same else 1
     with open(args.output, "w") as handle:
         handle.write(text)
