@@ -3,12 +3,12 @@
 module oph_crc32
   import oph_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_clear,
-    input  logic                  i_valid,
-    input  logic [AXI_DATA_W-1:0] i_data,
-    output logic [          31:0] o_crc
+  input  logic                  i_clk,
+  input  logic                  i_rst_n,
+  input  logic                  i_clear,
+  input  logic                  i_valid,
+  input  logic [AXI_DATA_W-1:0] i_data,
+  output logic [          31:0] o_crc
 );
 
   localparam int CRC_W = 32;

@@ -273,7 +273,7 @@ module oph_leaf
 
   a_result_after_accumulate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_result_load |-> $past(
-      i_accumulate
+    i_accumulate
   ))
   else $error("oph_leaf: result load without a last slot before it");
 `endif

@@ -108,8 +108,8 @@ package oph_pkg;
   endfunction
 
   function automatic int image_beats(input int lanes);
-    return 1 + BIAS_BEATS + lanes + NODE_WORDS_TOTAL * node_vector_beats(lanes)
-        + LEAF_WORDS * leaf_vector_beats(lanes) + 1;
+    return 1 + BIAS_BEATS + lanes + NODE_WORDS_TOTAL * node_vector_beats(lanes) +
+      LEAF_WORDS * leaf_vector_beats(lanes) + 1;
   endfunction
 
   function automatic int load_data_width(input int lanes);
@@ -124,12 +124,12 @@ package oph_pkg;
   typedef struct packed {
     logic [15:0] reserved;
     logic [31:0] beats;
-    logic [7:0] regions;
-    logic [7:0] classes;
-    logic [7:0] depth;
-    logic [7:0] slots;
-    logic [7:0] lanes;
-    logic [7:0] version;
+    logic [7:0]  regions;
+    logic [7:0]  classes;
+    logic [7:0]  depth;
+    logic [7:0]  slots;
+    logic [7:0]  lanes;
+    logic [7:0]  version;
     logic [31:0] magic;
   } image_header_t;
 
@@ -221,7 +221,7 @@ package oph_pkg;
   // Loader write sections
   typedef enum logic [1:0] {
     SECTION_BIAS = 2'd0,
-    SECTION_TAG = 2'd1,
+    SECTION_TAG  = 2'd1,
     SECTION_NODE = 2'd2,
     SECTION_LEAF = 2'd3
   } load_section_e;
@@ -258,7 +258,7 @@ package oph_pkg;
 
   function automatic leaf_word_t leaf_with_parity(input logic signed [LEAF_W-1:0] value);
     leaf_word_t result;
-    result.value = value;
+    result.value  = value;
     result.parity = ^value;
     return result;
   endfunction

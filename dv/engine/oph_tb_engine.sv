@@ -4,8 +4,8 @@ module oph_tb_engine
   import oph_pkg::*;
   import oph_tb_engine_pkg::*;
 #(
-    parameter int NUM_LANES = NUM_LANES_REDUCED,
-    parameter bit ENGINE_ID = 1'b1
+  parameter int NUM_LANES = NUM_LANES_REDUCED,
+  parameter bit ENGINE_ID = 1'b1
 );
 
   localparam int LOAD_W = load_data_width(NUM_LANES);
@@ -41,32 +41,32 @@ module oph_tb_engine
   logic o_readback_parity_err;
 
   oph_engine #(
-      .NUM_LANES(NUM_LANES),
-      .ENGINE_ID(ENGINE_ID)
+    .NUM_LANES(NUM_LANES),
+    .ENGINE_ID(ENGINE_ID)
   ) u_dut (
-      .i_clk                (i_clk),
-      .i_rst_n              (i_rst_n),
-      .i_stage_we           (i_stage_we),
-      .i_stage_beat         (i_stage_beat),
-      .i_stage_data         (i_stage_data),
-      .i_stage_invalid      (i_stage_invalid),
-      .i_start              (i_start),
-      .i_start_region       (i_start_region),
-      .i_start_seq          (i_start_seq),
-      .o_result_valid       (o_result_valid),
-      .o_result             (o_result),
-      .o_perr_valid         (o_perr_valid),
-      .o_perr               (o_perr),
-      .i_load_clear         (i_load_clear),
-      .i_load_we            (i_load_we),
-      .i_load_section       (i_load_section),
-      .i_load_level         (i_load_level),
-      .i_load_addr          (i_load_addr),
-      .i_load_data          (i_load_data),
-      .i_readback_start     (i_readback_start),
-      .o_readback_done      (o_readback_done),
-      .o_readback_mismatch  (o_readback_mismatch),
-      .o_readback_parity_err(o_readback_parity_err)
+    .i_clk                (i_clk),
+    .i_rst_n              (i_rst_n),
+    .i_stage_we           (i_stage_we),
+    .i_stage_beat         (i_stage_beat),
+    .i_stage_data         (i_stage_data),
+    .i_stage_invalid      (i_stage_invalid),
+    .i_start              (i_start),
+    .i_start_region       (i_start_region),
+    .i_start_seq          (i_start_seq),
+    .o_result_valid       (o_result_valid),
+    .o_result             (o_result),
+    .o_perr_valid         (o_perr_valid),
+    .o_perr               (o_perr),
+    .i_load_clear         (i_load_clear),
+    .i_load_we            (i_load_we),
+    .i_load_section       (i_load_section),
+    .i_load_level         (i_load_level),
+    .i_load_addr          (i_load_addr),
+    .i_load_data          (i_load_data),
+    .i_readback_start     (i_readback_start),
+    .o_readback_done      (o_readback_done),
+    .o_readback_mismatch  (o_readback_mismatch),
+    .o_readback_parity_err(o_readback_parity_err)
   );
 
   // Clock
@@ -152,12 +152,12 @@ module oph_tb_engine
 
   function automatic string report_text(input parity_report_t report);
     return $sformatf(
-        "engine %0d lane %0d memory %0d address %0d seq 0x%08h",
-        report.engine,
-        report.lane,
-        report.memory,
-        report.address,
-        report.seq
+      "engine %0d lane %0d memory %0d address %0d seq 0x%08h",
+      report.engine,
+      report.lane,
+      report.memory,
+      report.address,
+      report.seq
     );
   endfunction
 
@@ -184,7 +184,7 @@ module oph_tb_engine
       always @(backdoor_read_request) begin
         if (backdoor_lane == lane && backdoor_memory == level) begin
           backdoor_word =
-              u_dut.gen_lane[lane].u_lane.gen_level[level].u_ram.backdoor_read(backdoor_address);
+            u_dut.gen_lane[lane].u_lane.gen_level[level].u_ram.backdoor_read(backdoor_address);
           backdoor_ack = 1'b1;
         end
       end
@@ -265,8 +265,8 @@ module oph_tb_engine
            ));
     end
     if (expected.check_scores && o_result.scores !== expected.scores) begin
-      message = $sformatf("event %0d seq 0x%08h region %0d", expected.index, expected.seq,
-                          expected.region);
+      message =
+        $sformatf("event %0d seq 0x%08h region %0d", expected.index, expected.seq, expected.region);
       fail({
            message,
            ": scores",
@@ -548,7 +548,7 @@ module oph_tb_engine
       garbage = 0;
       if (chance(garbage_percent) && available >= BEATS_PER_EVENT) begin
         garbage = random_range(
-            1, (available - BEATS_PER_EVENT + 1 > 4) ? 4 : available - BEATS_PER_EVENT + 1);
+          1, (available - BEATS_PER_EVENT + 1 > 4) ? 4 : available - BEATS_PER_EVENT + 1);
       end
       needed = BEATS_PER_EVENT - 1 + garbage;
       picked.delete();
@@ -611,8 +611,8 @@ module oph_tb_engine
       distance = longint'(plan[other].start) - longint'(plan[index].start);
       if (distance < 0) distance = -distance;
       if (other != index && distance <= ENGINE_STAGES + FLIP_MARGIN && model.reads_word(
-              plan[other].data, lane, memory, address
-          )) begin
+          plan[other].data, lane, memory, address
+        )) begin
         return 1'b0;
       end
     end
@@ -647,8 +647,8 @@ module oph_tb_engine
       best = -1;
       for (int word = 0; word < words.size(); word++) begin
         if (read_address(
-                index, words[word].lane, slot, words[word].memory
-            ) == int'(words[word].address)) begin
+            index, words[word].lane, slot, words[word].memory
+          ) == int'(words[word].address)) begin
           if (best < 0 || words[word].lane < words[best].lane ||
               (words[word].lane == words[best].lane && words[word].memory < words[best].memory))
             best = word;
@@ -1021,13 +1021,10 @@ module oph_tb_engine
     word_ref_t words[$];
     slot = private_slot(index, lane, memory);
     if (slot < 0) begin
-      fail($sformatf(
-           "parity %s: no word of lane %0d memory %0d private to event %0d",
-           label,
-           lane,
-           memory,
-           index
-           ));
+      fail(
+        $sformatf(
+        "parity %s: no word of lane %0d memory %0d private to event %0d", label, lane, memory, index
+        ));
       return;
     end
     address = read_address(index, lane, slot, memory);
@@ -1055,14 +1052,14 @@ module oph_tb_engine
     for (int step = 0; step < NUM_SLOTS; step++) begin
       slot = (first + step) % NUM_SLOTS;
       if (slot == exclude_slot || !word_private(
-              index, leaf_lane, MEMORY_LEAF, read_address(index, leaf_lane, slot, MEMORY_LEAF)
-          )) begin
+          index, leaf_lane, MEMORY_LEAF, read_address(index, leaf_lane, slot, MEMORY_LEAF)
+        )) begin
         continue;
       end
       for (level = 3; level < DEPTH; level++) begin
         if (word_private(
-                index, node_lane, level, read_address(index, node_lane, slot, level)
-            )) begin
+            index, node_lane, level, read_address(index, node_lane, slot, level)
+          )) begin
           return slot;
         end
       end

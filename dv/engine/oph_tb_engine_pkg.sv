@@ -38,7 +38,7 @@ package oph_tb_engine_pkg;
 
   function automatic logic signed [FEATURE_W-1:0] random_value();
     case ($urandom_range(
-        9, 0
+      9, 0
     ))
       0: return LEAF_FULL_POSITIVE;
       1: return LEAF_FULL_NEGATIVE;
@@ -50,7 +50,7 @@ package oph_tb_engine_pkg;
 
   function automatic longint random_bias();
     case ($urandom_range(
-        9, 0
+      9, 0
     ))
       0: return longint'(SCORE_MAX);
       1: return longint'(SCORE_MIN);
@@ -176,7 +176,7 @@ package oph_tb_engine_pkg;
       walk_t path;
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
         sums[class_index] =
-            longint'($signed(bias_table[event_data.region][class_index][SCORE_W-1:0]));
+          longint'($signed(bias_table[event_data.region][class_index][SCORE_W-1:0]));
       end
       for (int lane = 0; lane < lanes; lane++) begin
         for (int slot = 0; slot < NUM_SLOTS; slot++) begin
@@ -220,16 +220,16 @@ package oph_tb_engine_pkg;
       for (int lane = 0; lane < lanes; lane++) begin
         for (int slot = 0; slot < NUM_SLOTS; slot++) begin
           tag_table[lane][slot] = tag_byte(
-              chance(
-                  enable_percent
-              ),
-              random_range(
-                  0, NUM_REGIONS - 1
-              ),
-              random_range(
-                  0, NUM_CLASSES - 1
-              ),
-              2'($urandom)
+            chance(
+              enable_percent
+            ),
+            random_range(
+              0, NUM_REGIONS - 1
+            ),
+            random_range(
+              0, NUM_CLASSES - 1
+            ),
+            2'($urandom)
           );
           for (int level = 0; level < DEPTH; level++) begin
             for (int path = 0; path < (1 << level); path++) begin
@@ -240,7 +240,7 @@ package oph_tb_engine_pkg;
                 threshold = int'(random_value());
               end
               node_table[lane][level][(slot<<level)+path] =
-                  make_node(feature, threshold, 1'($urandom));
+                make_node(feature, threshold, 1'($urandom));
             end
           end
           for (int leaf = 0; leaf < LEAVES_PER_TREE; leaf++) begin

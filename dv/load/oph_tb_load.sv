@@ -3,7 +3,7 @@
 module oph_tb_load
   import oph_pkg::*;
 #(
-    parameter int NUM_LANES = NUM_LANES_FULL
+  parameter int NUM_LANES = NUM_LANES_FULL
 );
 
   localparam int DATA_W = load_data_width(NUM_LANES);
@@ -107,116 +107,116 @@ module oph_tb_load
   int                              failures;
 
   oph_load #(
-      .NUM_LANES(NUM_LANES)
+    .NUM_LANES(NUM_LANES)
   ) u_dut (
-      .i_clk                (clk),
-      .i_rst_n              (rst_n),
-      .i_start              (start),
-      .i_start_addr         (start_addr),
-      .o_load_request       (load_request),
-      .i_ingest_closed      (ingest_closed),
-      .i_pipe_idle          (pipe_idle),
-      .o_model_valid        (model_valid),
-      .o_busy               (busy),
-      .o_done               (done),
-      .o_error              (error),
-      .o_error_code         (error_code),
-      .o_crc                (crc),
-      .o_cycles             (cycles),
-      .o_start_ignored      (start_ignored),
-      .o_dram_arvalid       (arvalid),
-      .i_dram_arready       (arready),
-      .o_dram_arid          (arid),
-      .o_dram_araddr        (araddr),
-      .o_dram_arlen         (arlen),
-      .o_dram_arsize        (arsize),
-      .o_dram_arburst       (arburst),
-      .i_dram_rvalid        (rvalid),
-      .o_dram_rready        (rready),
-      .i_dram_rid           (rid),
-      .i_dram_rdata         (rdata),
-      .i_dram_rresp         (rresp),
-      .i_dram_rlast         (rlast),
-      .o_load_clear         (load_clear),
-      .o_load_we            (load_we),
-      .o_load_section       (load_section),
-      .o_load_level         (load_level),
-      .o_load_addr          (load_addr),
-      .o_load_data          (load_data),
-      .o_readback_start     (readback_start),
-      .i_readback_done      (readback_done),
-      .i_readback_mismatch  (readback_mismatch),
-      .i_readback_parity_err(readback_parity_err)
+    .i_clk                (clk),
+    .i_rst_n              (rst_n),
+    .i_start              (start),
+    .i_start_addr         (start_addr),
+    .o_load_request       (load_request),
+    .i_ingest_closed      (ingest_closed),
+    .i_pipe_idle          (pipe_idle),
+    .o_model_valid        (model_valid),
+    .o_busy               (busy),
+    .o_done               (done),
+    .o_error              (error),
+    .o_error_code         (error_code),
+    .o_crc                (crc),
+    .o_cycles             (cycles),
+    .o_start_ignored      (start_ignored),
+    .o_dram_arvalid       (arvalid),
+    .i_dram_arready       (arready),
+    .o_dram_arid          (arid),
+    .o_dram_araddr        (araddr),
+    .o_dram_arlen         (arlen),
+    .o_dram_arsize        (arsize),
+    .o_dram_arburst       (arburst),
+    .i_dram_rvalid        (rvalid),
+    .o_dram_rready        (rready),
+    .i_dram_rid           (rid),
+    .i_dram_rdata         (rdata),
+    .i_dram_rresp         (rresp),
+    .i_dram_rlast         (rlast),
+    .o_load_clear         (load_clear),
+    .o_load_we            (load_we),
+    .o_load_section       (load_section),
+    .o_load_level         (load_level),
+    .o_load_addr          (load_addr),
+    .o_load_data          (load_data),
+    .o_readback_start     (readback_start),
+    .i_readback_done      (readback_done),
+    .i_readback_mismatch  (readback_mismatch),
+    .i_readback_parity_err(readback_parity_err)
   );
 
   oph_tb_load_dram #(
-      .READ_LATENCY(DRAM_LATENCY),
-      .MEMORY_BEATS(PADDED_BEATS)
+    .READ_LATENCY(DRAM_LATENCY),
+    .MEMORY_BEATS(PADDED_BEATS)
   ) u_dram (
-      .i_clk             (clk),
-      .i_rst_n           (rst_n),
-      .i_base            (base),
-      .i_error_burst     (error_burst),
-      .i_ar_stall_percent(ar_stall_percent),
-      .i_r_gap_percent   (r_gap_percent),
-      .i_arvalid         (arvalid),
-      .o_arready         (arready),
-      .i_arid            (arid),
-      .i_araddr          (araddr),
-      .i_arlen           (arlen),
-      .i_arsize          (arsize),
-      .i_arburst         (arburst),
-      .o_rvalid          (rvalid),
-      .i_rready          (rready),
-      .o_rid             (rid),
-      .o_rdata           (rdata),
-      .o_rresp           (rresp),
-      .o_rlast           (rlast),
-      .o_outstanding     (outstanding),
-      .o_max_outstanding (max_outstanding),
-      .o_bursts          (bursts_issued)
+    .i_clk             (clk),
+    .i_rst_n           (rst_n),
+    .i_base            (base),
+    .i_error_burst     (error_burst),
+    .i_ar_stall_percent(ar_stall_percent),
+    .i_r_gap_percent   (r_gap_percent),
+    .i_arvalid         (arvalid),
+    .o_arready         (arready),
+    .i_arid            (arid),
+    .i_araddr          (araddr),
+    .i_arlen           (arlen),
+    .i_arsize          (arsize),
+    .i_arburst         (arburst),
+    .o_rvalid          (rvalid),
+    .i_rready          (rready),
+    .o_rid             (rid),
+    .o_rdata           (rdata),
+    .o_rresp           (rresp),
+    .o_rlast           (rlast),
+    .o_outstanding     (outstanding),
+    .o_max_outstanding (max_outstanding),
+    .o_bursts          (bursts_issued)
   );
 
   oph_tb_load_engine #(
-      .NUM_LANES(NUM_LANES),
-      .ENGINE_ID(0)
+    .NUM_LANES(NUM_LANES),
+    .ENGINE_ID(0)
   ) u_engine0 (
-      .i_clk                (clk),
-      .i_rst_n              (rst_n),
-      .i_load_clear         (load_clear),
-      .i_load_we            (load_we),
-      .i_load_section       (load_section),
-      .i_load_level         (load_level),
-      .i_load_addr          (load_addr),
-      .i_load_data          (load_data),
-      .i_readback_start     (readback_start),
-      .i_readback_delay     (readback_delay),
-      .i_mismatch           (mismatch_flags[0]),
-      .i_parity             (parity_flags[0]),
-      .o_readback_done      (readback_done[0]),
-      .o_readback_mismatch  (readback_mismatch[0]),
-      .o_readback_parity_err(readback_parity_err[0])
+    .i_clk                (clk),
+    .i_rst_n              (rst_n),
+    .i_load_clear         (load_clear),
+    .i_load_we            (load_we),
+    .i_load_section       (load_section),
+    .i_load_level         (load_level),
+    .i_load_addr          (load_addr),
+    .i_load_data          (load_data),
+    .i_readback_start     (readback_start),
+    .i_readback_delay     (readback_delay),
+    .i_mismatch           (mismatch_flags[0]),
+    .i_parity             (parity_flags[0]),
+    .o_readback_done      (readback_done[0]),
+    .o_readback_mismatch  (readback_mismatch[0]),
+    .o_readback_parity_err(readback_parity_err[0])
   );
 
   oph_tb_load_engine #(
-      .NUM_LANES(NUM_LANES),
-      .ENGINE_ID(1)
+    .NUM_LANES(NUM_LANES),
+    .ENGINE_ID(1)
   ) u_engine1 (
-      .i_clk                (clk),
-      .i_rst_n              (rst_n),
-      .i_load_clear         (load_clear),
-      .i_load_we            (load_we),
-      .i_load_section       (load_section),
-      .i_load_level         (load_level),
-      .i_load_addr          (load_addr),
-      .i_load_data          (load_data),
-      .i_readback_start     (readback_start),
-      .i_readback_delay     (readback_delay),
-      .i_mismatch           (mismatch_flags[1]),
-      .i_parity             (parity_flags[1]),
-      .o_readback_done      (readback_done[1]),
-      .o_readback_mismatch  (readback_mismatch[1]),
-      .o_readback_parity_err(readback_parity_err[1])
+    .i_clk                (clk),
+    .i_rst_n              (rst_n),
+    .i_load_clear         (load_clear),
+    .i_load_we            (load_we),
+    .i_load_section       (load_section),
+    .i_load_level         (load_level),
+    .i_load_addr          (load_addr),
+    .i_load_data          (load_data),
+    .i_readback_start     (readback_start),
+    .i_readback_delay     (readback_delay),
+    .i_mismatch           (mismatch_flags[1]),
+    .i_parity             (parity_flags[1]),
+    .o_readback_done      (readback_done[1]),
+    .o_readback_mismatch  (readback_mismatch[1]),
+    .o_readback_parity_err(readback_parity_err[1])
   );
 
   // Report a failed check
@@ -461,9 +461,9 @@ module oph_tb_load
   // Check one entry of both engines: written once with the expected data when
   // its last beat came before the first bad beat, not written otherwise
   function automatic void check_entry(
-      input string name, input int index, input int last_beat, input int first_bad_beat,
-      input int count0, input int count1, input logic [DATA_W-1:0] data0,
-      input logic [DATA_W-1:0] data1, input logic [DATA_W-1:0] expected, inout int prints);
+    input string name, input int index, input int last_beat, input int first_bad_beat,
+    input int count0, input int count1, input logic [DATA_W-1:0] data0,
+    input logic [DATA_W-1:0] data1, input logic [DATA_W-1:0] expected, inout int prints);
     bit owed;
     owed = last_beat < first_bad_beat;
     if (count0 != (owed ? 1 : 0) || count1 != count0) begin

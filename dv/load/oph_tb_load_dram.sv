@@ -3,32 +3,32 @@
 module oph_tb_load_dram
   import oph_pkg::*;
 #(
-    parameter int READ_LATENCY = 300,
-    parameter int MAX_BURSTS   = 64,
-    parameter int MEMORY_BEATS = 32768
+  parameter int READ_LATENCY = 300,
+  parameter int MAX_BURSTS   = 64,
+  parameter int MEMORY_BEATS = 32768
 ) (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic [AXI_ADDR_W-1:0] i_base,
-    input  int                    i_error_burst,
-    input  int                    i_ar_stall_percent,
-    input  int                    i_r_gap_percent,
-    input  logic                  i_arvalid,
-    output logic                  o_arready,
-    input  logic [  AXI_ID_W-1:0] i_arid,
-    input  logic [AXI_ADDR_W-1:0] i_araddr,
-    input  logic [           7:0] i_arlen,
-    input  logic [           2:0] i_arsize,
-    input  logic [           1:0] i_arburst,
-    output logic                  o_rvalid,
-    input  logic                  i_rready,
-    output logic [  AXI_ID_W-1:0] o_rid,
-    output logic [AXI_DATA_W-1:0] o_rdata,
-    output logic [           1:0] o_rresp,
-    output logic                  o_rlast,
-    output int                    o_outstanding,
-    output int                    o_max_outstanding,
-    output int                    o_bursts
+  input  logic                  i_clk,
+  input  logic                  i_rst_n,
+  input  logic [AXI_ADDR_W-1:0] i_base,
+  input  int                    i_error_burst,
+  input  int                    i_ar_stall_percent,
+  input  int                    i_r_gap_percent,
+  input  logic                  i_arvalid,
+  output logic                  o_arready,
+  input  logic [  AXI_ID_W-1:0] i_arid,
+  input  logic [AXI_ADDR_W-1:0] i_araddr,
+  input  logic [           7:0] i_arlen,
+  input  logic [           2:0] i_arsize,
+  input  logic [           1:0] i_arburst,
+  output logic                  o_rvalid,
+  input  logic                  i_rready,
+  output logic [  AXI_ID_W-1:0] o_rid,
+  output logic [AXI_DATA_W-1:0] o_rdata,
+  output logic [           1:0] o_rresp,
+  output logic                  o_rlast,
+  output int                    o_outstanding,
+  output int                    o_max_outstanding,
+  output int                    o_bursts
 );
 
   localparam int PAGE_BYTES = 4096;
@@ -144,7 +144,7 @@ module oph_tb_load_dram
   ar_stable_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_arvalid && !o_arready |=> i_arvalid && $stable(
-      i_araddr
+    i_araddr
   ));
 
   // The master takes every beat while reads are outstanding

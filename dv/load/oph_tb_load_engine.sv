@@ -3,24 +3,24 @@
 module oph_tb_load_engine
   import oph_pkg::*;
 #(
-    parameter int NUM_LANES = NUM_LANES_FULL,
-    parameter int ENGINE_ID = 0
+  parameter int NUM_LANES = NUM_LANES_FULL,
+  parameter int ENGINE_ID = 0
 ) (
-    input  logic                                           i_clk,
-    input  logic                                           i_rst_n,
-    input  logic                                           i_load_clear,
-    input  logic                                           i_load_we,
-    input  load_section_e                                  i_load_section,
-    input  logic          [                   LEVEL_W-1:0] i_load_level,
-    input  model_addr_t                                    i_load_addr,
-    input  logic          [load_data_width(NUM_LANES)-1:0] i_load_data,
-    input  logic                                           i_readback_start,
-    input  int                                             i_readback_delay,
-    input  logic                                           i_mismatch,
-    input  logic                                           i_parity,
-    output logic                                           o_readback_done,
-    output logic                                           o_readback_mismatch,
-    output logic                                           o_readback_parity_err
+  input  logic                                           i_clk,
+  input  logic                                           i_rst_n,
+  input  logic                                           i_load_clear,
+  input  logic                                           i_load_we,
+  input  load_section_e                                  i_load_section,
+  input  logic          [                   LEVEL_W-1:0] i_load_level,
+  input  model_addr_t                                    i_load_addr,
+  input  logic          [load_data_width(NUM_LANES)-1:0] i_load_data,
+  input  logic                                           i_readback_start,
+  input  int                                             i_readback_delay,
+  input  logic                                           i_mismatch,
+  input  logic                                           i_parity,
+  output logic                                           o_readback_done,
+  output logic                                           o_readback_mismatch,
+  output logic                                           o_readback_parity_err
 );
 
   localparam int DATA_W = load_data_width(NUM_LANES);

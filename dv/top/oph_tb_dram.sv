@@ -3,26 +3,26 @@
 module oph_tb_dram
   import oph_pkg::*;
 #(
-    parameter int READ_LATENCY = 300,
-    parameter int MAX_OUTSTANDING = 64,
-    parameter int MEM_BEATS_LOG2 = 19
+  parameter int READ_LATENCY = 300,
+  parameter int MAX_OUTSTANDING = 64,
+  parameter int MEM_BEATS_LOG2 = 19
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  longint                  i_cycle,
-    input  logic                    i_arvalid,
-    output logic                    o_arready,
-    input  logic   [  AXI_ID_W-1:0] i_arid,
-    input  logic   [AXI_ADDR_W-1:0] i_araddr,
-    input  logic   [           7:0] i_arlen,
-    input  logic   [           2:0] i_arsize,
-    input  logic   [           1:0] i_arburst,
-    output logic                    o_rvalid,
-    input  logic                    i_rready,
-    output logic   [  AXI_ID_W-1:0] o_rid,
-    output logic   [AXI_DATA_W-1:0] o_rdata,
-    output logic   [           1:0] o_rresp,
-    output logic                    o_rlast
+  input  logic                    i_clk,
+  input  logic                    i_rst_n,
+  input  longint                  i_cycle,
+  input  logic                    i_arvalid,
+  output logic                    o_arready,
+  input  logic   [  AXI_ID_W-1:0] i_arid,
+  input  logic   [AXI_ADDR_W-1:0] i_araddr,
+  input  logic   [           7:0] i_arlen,
+  input  logic   [           2:0] i_arsize,
+  input  logic   [           1:0] i_arburst,
+  output logic                    o_rvalid,
+  input  logic                    i_rready,
+  output logic   [  AXI_ID_W-1:0] o_rid,
+  output logic   [AXI_DATA_W-1:0] o_rdata,
+  output logic   [           1:0] o_rresp,
+  output logic                    o_rlast
 );
 
   localparam int MEM_BEATS = 1 << MEM_BEATS_LOG2;
@@ -162,8 +162,8 @@ module oph_tb_dram
       // Present the next beat of the oldest burst that is due
       if (burst_address.size() > 0 && burst_due[0] <= i_cycle
           && (o_rvalid && !i_rready || $urandom_range(
-              99
-          ) >= gap_percent)) begin
+          99
+        ) >= gap_percent)) begin
         o_rvalid <= 1'b1;
         o_rid <= '0;
         o_rdata <= mem[beat_index(burst_address[0])+beat];
@@ -175,7 +175,7 @@ module oph_tb_dram
         o_rlast  <= 1'b0;
       end
       o_arready <= (burst_address.size() < MAX_OUTSTANDING - 1) && ($urandom_range(
-          99
+        99
       ) < ready_percent);
     end
   end
@@ -183,7 +183,7 @@ module oph_tb_dram
   // Request held until taken
   property p_request_stable;
     @(posedge i_clk) disable iff (!i_rst_n) i_arvalid && !o_arready |=> i_arvalid && $stable(
-        i_araddr
+      i_araddr
     );
   endproperty
 

@@ -3,26 +3,26 @@
 module oph_tb_host
   import oph_pkg::*;
 (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  longint                  i_cycle,
-    output logic                    o_awvalid,
-    input  logic                    i_awready,
-    output logic   [CSR_ADDR_W-1:0] o_awaddr,
-    output logic                    o_wvalid,
-    input  logic                    i_wready,
-    output logic   [CSR_DATA_W-1:0] o_wdata,
-    output logic   [           3:0] o_wstrb,
-    input  logic                    i_bvalid,
-    output logic                    o_bready,
-    input  logic   [           1:0] i_bresp,
-    output logic                    o_arvalid,
-    input  logic                    i_arready,
-    output logic   [CSR_ADDR_W-1:0] o_araddr,
-    input  logic                    i_rvalid,
-    output logic                    o_rready,
-    input  logic   [CSR_DATA_W-1:0] i_rdata,
-    input  logic   [           1:0] i_rresp
+  input  logic                    i_clk,
+  input  logic                    i_rst_n,
+  input  longint                  i_cycle,
+  output logic                    o_awvalid,
+  input  logic                    i_awready,
+  output logic   [CSR_ADDR_W-1:0] o_awaddr,
+  output logic                    o_wvalid,
+  input  logic                    i_wready,
+  output logic   [CSR_DATA_W-1:0] o_wdata,
+  output logic   [           3:0] o_wstrb,
+  input  logic                    i_bvalid,
+  output logic                    o_bready,
+  input  logic   [           1:0] i_bresp,
+  output logic                    o_arvalid,
+  input  logic                    i_arready,
+  output logic   [CSR_ADDR_W-1:0] o_araddr,
+  input  logic                    i_rvalid,
+  output logic                    o_rready,
+  input  logic   [CSR_DATA_W-1:0] i_rdata,
+  input  logic   [           1:0] i_rresp
 );
 
   localparam int MODE_RANDOM = -1;

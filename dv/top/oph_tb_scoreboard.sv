@@ -4,29 +4,29 @@ module oph_tb_scoreboard
   import oph_pkg::*;
   import oph_tb_top_pkg::*;
 (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  longint                     i_cycle,
-    input  logic                       i_feat_tvalid,
-    input  logic                       i_feat_tready,
-    input  logic     [FEAT_USER_W-1:0] i_feat_tuser,
-    input  logic                       i_feat_tlast,
-    input  int                         i_event_index,
-    input  int                         i_event_outcome,
-    output logic                       o_accept_valid,
-    output longint                     o_accept_cycle,
-    output logic                       o_accept_maybe,
-    output int                         o_accept_tag,
-    input  logic                       i_match_valid,
-    input  int                         i_match_tag,
-    input  int                         i_match_latency,
-    input  trigger_t                   i_match_trig,
-    input  logic                       i_drop_valid,
-    input  int                         i_drop_tag,
-    input  logic                       i_rec_tvalid,
-    input  logic                       i_rec_tready,
-    input  logic     [AXIS_DATA_W-1:0] i_rec_tdata,
-    input  logic                       i_rec_tlast
+  input  logic                       i_clk,
+  input  logic                       i_rst_n,
+  input  longint                     i_cycle,
+  input  logic                       i_feat_tvalid,
+  input  logic                       i_feat_tready,
+  input  logic     [FEAT_USER_W-1:0] i_feat_tuser,
+  input  logic                       i_feat_tlast,
+  input  int                         i_event_index,
+  input  int                         i_event_outcome,
+  output logic                       o_accept_valid,
+  output longint                     o_accept_cycle,
+  output logic                       o_accept_maybe,
+  output int                         o_accept_tag,
+  input  logic                       i_match_valid,
+  input  int                         i_match_tag,
+  input  int                         i_match_latency,
+  input  trigger_t                   i_match_trig,
+  input  logic                       i_drop_valid,
+  input  int                         i_drop_tag,
+  input  logic                       i_rec_tvalid,
+  input  logic                       i_rec_tready,
+  input  logic     [AXIS_DATA_W-1:0] i_rec_tdata,
+  input  logic                       i_rec_tlast
 );
 
   localparam int KIND_ACCEPT = 0;
@@ -153,7 +153,7 @@ module oph_tb_scoreboard
       for (int i = 0; i < events; i++) begin
         expected_t entry;
         count =
-            $fscanf(file, "%d %d %d %d", entry.class_index, entry.score, entry.code, entry.pass);
+          $fscanf(file, "%d %d %d %d", entry.class_index, entry.score, entry.code, entry.pass);
         for (int c = 0; c < NUM_CLASSES; c++) begin
           count += $fscanf(file, "%d", entry.scores[c]);
         end
@@ -289,10 +289,10 @@ module oph_tb_scoreboard
            "event %0d is %s, the stream generator expected %s",
            index,
            outcome_name(
-               outcome
+             outcome
            ),
            outcome_name(
-               static_outcome
+             static_outcome
            )
            ));
     end
@@ -332,7 +332,7 @@ module oph_tb_scoreboard
              "event %0d is accepted, the stream generator expected %s",
              entry.index,
              outcome_name(
-                 entry.static_outcome
+               entry.static_outcome
              )
              ));
       end
@@ -404,7 +404,7 @@ module oph_tb_scoreboard
            trig.region,
            trig.class_index,
            $signed(
-               trig.score
+             trig.score
            ),
            trig.code,
            trig.pass,

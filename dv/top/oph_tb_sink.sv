@@ -3,13 +3,13 @@
 module oph_tb_sink
   import oph_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  longint                   i_cycle,
-    input  logic                     i_tvalid,
-    output logic                     o_tready,
-    input  logic   [AXIS_DATA_W-1:0] i_tdata,
-    input  logic                     i_tlast
+  input  logic                     i_clk,
+  input  logic                     i_rst_n,
+  input  longint                   i_cycle,
+  input  logic                     i_tvalid,
+  output logic                     o_tready,
+  input  logic   [AXIS_DATA_W-1:0] i_tdata,
+  input  logic                     i_tlast
 );
 
   localparam int MODE_READY = 0;

@@ -4,17 +4,17 @@ module oph_tb_stream
   import oph_pkg::*;
   import oph_tb_top_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  longint                   i_cycle,
-    output logic                     o_tvalid,
-    input  logic                     i_tready,
-    output logic   [AXIS_DATA_W-1:0] o_tdata,
-    output logic   [FEAT_USER_W-1:0] o_tuser,
-    output logic                     o_tlast,
-    output int                       o_index,
-    output int                       o_outcome,
-    output int                       o_beat
+  input  logic                     i_clk,
+  input  logic                     i_rst_n,
+  input  longint                   i_cycle,
+  output logic                     o_tvalid,
+  input  logic                     i_tready,
+  output logic   [AXIS_DATA_W-1:0] o_tdata,
+  output logic   [FEAT_USER_W-1:0] o_tuser,
+  output logic                     o_tlast,
+  output int                       o_index,
+  output int                       o_outcome,
+  output int                       o_beat
 );
 
   localparam int MAX_BEATS = 64;

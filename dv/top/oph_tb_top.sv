@@ -4,7 +4,7 @@ module oph_tb_top
   import oph_pkg::*;
   import oph_tb_top_pkg::*;
 #(
-    parameter int NUM_LANES = 32
+  parameter int NUM_LANES = 32
 );
 
   timeunit 1ps; timeprecision 1ps;
@@ -127,127 +127,127 @@ module oph_tb_top
   int drop_tag;
 
   oph_top #(
-      .NUM_LANES(NUM_LANES)
+    .NUM_LANES(NUM_LANES)
   ) u_dut (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_feat_tvalid    (feat_tvalid),
-      .o_feat_tready    (feat_tready),
-      .i_feat_tdata     (feat_tdata),
-      .i_feat_tuser     (feat_tuser),
-      .i_feat_tlast     (feat_tlast),
-      .o_trig_valid     (trig_valid),
-      .o_trig_seq       (trig_seq),
-      .o_trig_coord     (trig_coord),
-      .o_trig_region    (trig_region),
-      .o_trig_class     (trig_class),
-      .o_trig_score     (trig_score),
-      .o_trig_code      (trig_code),
-      .o_trig_pass      (trig_pass),
-      .o_trig_parity_err(trig_parity_err),
-      .o_rec_tvalid     (rec_tvalid),
-      .i_rec_tready     (rec_tready),
-      .o_rec_tdata      (rec_tdata),
-      .o_rec_tlast      (rec_tlast),
-      .o_dram_arvalid   (dram_arvalid),
-      .i_dram_arready   (dram_arready),
-      .o_dram_arid      (dram_arid),
-      .o_dram_araddr    (dram_araddr),
-      .o_dram_arlen     (dram_arlen),
-      .o_dram_arsize    (dram_arsize),
-      .o_dram_arburst   (dram_arburst),
-      .i_dram_rvalid    (dram_rvalid),
-      .o_dram_rready    (dram_rready),
-      .i_dram_rid       (dram_rid),
-      .i_dram_rdata     (dram_rdata),
-      .i_dram_rresp     (dram_rresp),
-      .i_dram_rlast     (dram_rlast),
-      .i_csr_awvalid    (csr_awvalid),
-      .o_csr_awready    (csr_awready),
-      .i_csr_awaddr     (csr_awaddr),
-      .i_csr_wvalid     (csr_wvalid),
-      .o_csr_wready     (csr_wready),
-      .i_csr_wdata      (csr_wdata),
-      .i_csr_wstrb      (csr_wstrb),
-      .o_csr_bvalid     (csr_bvalid),
-      .i_csr_bready     (csr_bready),
-      .o_csr_bresp      (csr_bresp),
-      .i_csr_arvalid    (csr_arvalid),
-      .o_csr_arready    (csr_arready),
-      .i_csr_araddr     (csr_araddr),
-      .o_csr_rvalid     (csr_rvalid),
-      .i_csr_rready     (csr_rready),
-      .o_csr_rdata      (csr_rdata),
-      .o_csr_rresp      (csr_rresp),
-      .o_irq            (irq)
+    .i_clk            (clk),
+    .i_rst_n          (rst_n),
+    .i_feat_tvalid    (feat_tvalid),
+    .o_feat_tready    (feat_tready),
+    .i_feat_tdata     (feat_tdata),
+    .i_feat_tuser     (feat_tuser),
+    .i_feat_tlast     (feat_tlast),
+    .o_trig_valid     (trig_valid),
+    .o_trig_seq       (trig_seq),
+    .o_trig_coord     (trig_coord),
+    .o_trig_region    (trig_region),
+    .o_trig_class     (trig_class),
+    .o_trig_score     (trig_score),
+    .o_trig_code      (trig_code),
+    .o_trig_pass      (trig_pass),
+    .o_trig_parity_err(trig_parity_err),
+    .o_rec_tvalid     (rec_tvalid),
+    .i_rec_tready     (rec_tready),
+    .o_rec_tdata      (rec_tdata),
+    .o_rec_tlast      (rec_tlast),
+    .o_dram_arvalid   (dram_arvalid),
+    .i_dram_arready   (dram_arready),
+    .o_dram_arid      (dram_arid),
+    .o_dram_araddr    (dram_araddr),
+    .o_dram_arlen     (dram_arlen),
+    .o_dram_arsize    (dram_arsize),
+    .o_dram_arburst   (dram_arburst),
+    .i_dram_rvalid    (dram_rvalid),
+    .o_dram_rready    (dram_rready),
+    .i_dram_rid       (dram_rid),
+    .i_dram_rdata     (dram_rdata),
+    .i_dram_rresp     (dram_rresp),
+    .i_dram_rlast     (dram_rlast),
+    .i_csr_awvalid    (csr_awvalid),
+    .o_csr_awready    (csr_awready),
+    .i_csr_awaddr     (csr_awaddr),
+    .i_csr_wvalid     (csr_wvalid),
+    .o_csr_wready     (csr_wready),
+    .i_csr_wdata      (csr_wdata),
+    .i_csr_wstrb      (csr_wstrb),
+    .o_csr_bvalid     (csr_bvalid),
+    .i_csr_bready     (csr_bready),
+    .o_csr_bresp      (csr_bresp),
+    .i_csr_arvalid    (csr_arvalid),
+    .o_csr_arready    (csr_arready),
+    .i_csr_araddr     (csr_araddr),
+    .o_csr_rvalid     (csr_rvalid),
+    .i_csr_rready     (csr_rready),
+    .o_csr_rdata      (csr_rdata),
+    .o_csr_rresp      (csr_rresp),
+    .o_irq            (irq)
   );
 
   oph_tb_stream u_stream (
-      .i_clk    (clk),
-      .i_rst_n  (rst_n),
-      .i_cycle  (cycle),
-      .o_tvalid (feat_tvalid),
-      .i_tready (feat_tready),
-      .o_tdata  (feat_tdata),
-      .o_tuser  (feat_tuser),
-      .o_tlast  (feat_tlast),
-      .o_index  (stream_index),
-      .o_outcome(stream_outcome),
-      .o_beat   (stream_beat)
+    .i_clk    (clk),
+    .i_rst_n  (rst_n),
+    .i_cycle  (cycle),
+    .o_tvalid (feat_tvalid),
+    .i_tready (feat_tready),
+    .o_tdata  (feat_tdata),
+    .o_tuser  (feat_tuser),
+    .o_tlast  (feat_tlast),
+    .o_index  (stream_index),
+    .o_outcome(stream_outcome),
+    .o_beat   (stream_beat)
   );
 
   oph_tb_dram #(
-      .READ_LATENCY(DRAM_LATENCY)
+    .READ_LATENCY(DRAM_LATENCY)
   ) u_dram (
-      .i_clk    (clk),
-      .i_rst_n  (rst_n),
-      .i_cycle  (cycle),
-      .i_arvalid(dram_arvalid),
-      .o_arready(dram_arready),
-      .i_arid   (dram_arid),
-      .i_araddr (dram_araddr),
-      .i_arlen  (dram_arlen),
-      .i_arsize (dram_arsize),
-      .i_arburst(dram_arburst),
-      .o_rvalid (dram_rvalid),
-      .i_rready (dram_rready),
-      .o_rid    (dram_rid),
-      .o_rdata  (dram_rdata),
-      .o_rresp  (dram_rresp),
-      .o_rlast  (dram_rlast)
+    .i_clk    (clk),
+    .i_rst_n  (rst_n),
+    .i_cycle  (cycle),
+    .i_arvalid(dram_arvalid),
+    .o_arready(dram_arready),
+    .i_arid   (dram_arid),
+    .i_araddr (dram_araddr),
+    .i_arlen  (dram_arlen),
+    .i_arsize (dram_arsize),
+    .i_arburst(dram_arburst),
+    .o_rvalid (dram_rvalid),
+    .i_rready (dram_rready),
+    .o_rid    (dram_rid),
+    .o_rdata  (dram_rdata),
+    .o_rresp  (dram_rresp),
+    .o_rlast  (dram_rlast)
   );
 
   oph_tb_host u_host (
-      .i_clk    (clk),
-      .i_rst_n  (rst_n),
-      .i_cycle  (cycle),
-      .o_awvalid(csr_awvalid),
-      .i_awready(csr_awready),
-      .o_awaddr (csr_awaddr),
-      .o_wvalid (csr_wvalid),
-      .i_wready (csr_wready),
-      .o_wdata  (csr_wdata),
-      .o_wstrb  (csr_wstrb),
-      .i_bvalid (csr_bvalid),
-      .o_bready (csr_bready),
-      .i_bresp  (csr_bresp),
-      .o_arvalid(csr_arvalid),
-      .i_arready(csr_arready),
-      .o_araddr (csr_araddr),
-      .i_rvalid (csr_rvalid),
-      .o_rready (csr_rready),
-      .i_rdata  (csr_rdata),
-      .i_rresp  (csr_rresp)
+    .i_clk    (clk),
+    .i_rst_n  (rst_n),
+    .i_cycle  (cycle),
+    .o_awvalid(csr_awvalid),
+    .i_awready(csr_awready),
+    .o_awaddr (csr_awaddr),
+    .o_wvalid (csr_wvalid),
+    .i_wready (csr_wready),
+    .o_wdata  (csr_wdata),
+    .o_wstrb  (csr_wstrb),
+    .i_bvalid (csr_bvalid),
+    .o_bready (csr_bready),
+    .i_bresp  (csr_bresp),
+    .o_arvalid(csr_arvalid),
+    .i_arready(csr_arready),
+    .o_araddr (csr_araddr),
+    .i_rvalid (csr_rvalid),
+    .o_rready (csr_rready),
+    .i_rdata  (csr_rdata),
+    .i_rresp  (csr_rresp)
   );
 
   oph_tb_sink u_sink (
-      .i_clk   (clk),
-      .i_rst_n (rst_n),
-      .i_cycle (cycle),
-      .i_tvalid(rec_tvalid),
-      .o_tready(rec_tready),
-      .i_tdata (rec_tdata),
-      .i_tlast (rec_tlast)
+    .i_clk   (clk),
+    .i_rst_n (rst_n),
+    .i_cycle (cycle),
+    .i_tvalid(rec_tvalid),
+    .o_tready(rec_tready),
+    .i_tdata (rec_tdata),
+    .i_tlast (rec_tlast)
   );
 
   assign trig.seq = trig_seq;
@@ -260,47 +260,47 @@ module oph_tb_top
   assign trig.parity_error = trig_parity_err;
 
   oph_tb_trigger u_trig (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_cycle        (cycle),
-      .i_trig_valid   (trig_valid),
-      .i_trig         (trig),
-      .i_accept_valid (accept_valid),
-      .i_accept_cycle (accept_cycle),
-      .i_accept_maybe (accept_maybe),
-      .i_accept_tag   (accept_tag),
-      .o_match_valid  (match_valid),
-      .o_match_tag    (match_tag),
-      .o_match_latency(match_latency),
-      .o_match_trig   (match_trig),
-      .o_drop_valid   (drop_valid),
-      .o_drop_tag     (drop_tag)
+    .i_clk          (clk),
+    .i_rst_n        (rst_n),
+    .i_cycle        (cycle),
+    .i_trig_valid   (trig_valid),
+    .i_trig         (trig),
+    .i_accept_valid (accept_valid),
+    .i_accept_cycle (accept_cycle),
+    .i_accept_maybe (accept_maybe),
+    .i_accept_tag   (accept_tag),
+    .o_match_valid  (match_valid),
+    .o_match_tag    (match_tag),
+    .o_match_latency(match_latency),
+    .o_match_trig   (match_trig),
+    .o_drop_valid   (drop_valid),
+    .o_drop_tag     (drop_tag)
   );
 
   oph_tb_scoreboard u_sb (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_cycle        (cycle),
-      .i_feat_tvalid  (feat_tvalid),
-      .i_feat_tready  (feat_tready),
-      .i_feat_tuser   (feat_tuser),
-      .i_feat_tlast   (feat_tlast),
-      .i_event_index  (stream_index),
-      .i_event_outcome(stream_outcome),
-      .o_accept_valid (accept_valid),
-      .o_accept_cycle (accept_cycle),
-      .o_accept_maybe (accept_maybe),
-      .o_accept_tag   (accept_tag),
-      .i_match_valid  (match_valid),
-      .i_match_tag    (match_tag),
-      .i_match_latency(match_latency),
-      .i_match_trig   (match_trig),
-      .i_drop_valid   (drop_valid),
-      .i_drop_tag     (drop_tag),
-      .i_rec_tvalid   (rec_tvalid),
-      .i_rec_tready   (rec_tready),
-      .i_rec_tdata    (rec_tdata),
-      .i_rec_tlast    (rec_tlast)
+    .i_clk          (clk),
+    .i_rst_n        (rst_n),
+    .i_cycle        (cycle),
+    .i_feat_tvalid  (feat_tvalid),
+    .i_feat_tready  (feat_tready),
+    .i_feat_tuser   (feat_tuser),
+    .i_feat_tlast   (feat_tlast),
+    .i_event_index  (stream_index),
+    .i_event_outcome(stream_outcome),
+    .o_accept_valid (accept_valid),
+    .o_accept_cycle (accept_cycle),
+    .o_accept_maybe (accept_maybe),
+    .o_accept_tag   (accept_tag),
+    .i_match_valid  (match_valid),
+    .i_match_tag    (match_tag),
+    .i_match_latency(match_latency),
+    .i_match_trig   (match_trig),
+    .i_drop_valid   (drop_valid),
+    .i_drop_tag     (drop_tag),
+    .i_rec_tvalid   (rec_tvalid),
+    .i_rec_tready   (rec_tready),
+    .i_rec_tdata    (rec_tdata),
+    .i_rec_tlast    (rec_tlast)
   );
 
   // -------------------------------------------------------------------------
@@ -340,18 +340,18 @@ module oph_tb_top
   always @(posedge clk) begin
     if (rst_n && reset_sampled) begin
       if ($isunknown(
-              trig_valid
-          ) || $isunknown(
-              rec_tvalid
-          ) || $isunknown(
-              dram_arvalid
-          ) || $isunknown(
-              csr_bvalid
-          ) || $isunknown(
-              csr_rvalid
-          ) || $isunknown(
-              irq
-          )) begin
+          trig_valid
+        ) || $isunknown(
+          rec_tvalid
+        ) || $isunknown(
+          dram_arvalid
+        ) || $isunknown(
+          csr_bvalid
+        ) || $isunknown(
+          csr_rvalid
+        ) || $isunknown(
+          irq
+        )) begin
         fail($sformatf("unknown valid or o_irq at cycle %0d", cycle));
       end
       if (trig_valid === 1'b1 && $isunknown(trig)) begin
@@ -366,24 +366,24 @@ module oph_tb_top
   // Record beat held until taken
   property p_record_stable;
     @(posedge clk) disable iff (!rst_n) rec_tvalid && !rec_tready |=> rec_tvalid && $stable(
-        rec_tdata
+      rec_tdata
     ) && $stable(
-        rec_tlast
+      rec_tlast
     );
   endproperty
 
   // Register responses held until taken
   property p_bvalid_stable;
     @(posedge clk) disable iff (!rst_n) csr_bvalid && !csr_bready |=> csr_bvalid && $stable(
-        csr_bresp
+      csr_bresp
     );
   endproperty
 
   property p_rvalid_stable;
     @(posedge clk) disable iff (!rst_n) csr_rvalid && !csr_rready |=> csr_rvalid && $stable(
-        csr_rdata
+      csr_rdata
     ) && $stable(
-        csr_rresp
+      csr_rresp
     );
   endproperty
 
@@ -421,7 +421,7 @@ module oph_tb_top
         always @(flip_request) begin
           if (flip_engine == e && flip_lane == l && flip_memory == k) begin
             u_dut.gen_engine[e].u_engine.gen_lane[l].u_lane.gen_level[k].u_ram.backdoor_flip(
-                flip_address, flip_bit);
+              flip_address, flip_bit);
           end
         end
       end
@@ -782,12 +782,12 @@ module oph_tb_top
     reg_write("IRQ_STATUS", field("IRQ.LOAD_DONE") | field("IRQ.LOAD_ERR"));
     reg_read("LOAD_STATUS", data);
     if (field_get(
-            data, "LOAD_STATUS.ERR_CODE"
-        ) != 32'(error_code) || field_get(
-            data, "LOAD_STATUS.DONE"
-        ) != 32'(error_code == 0) || field_get(
-            data, "LOAD_STATUS.ERROR"
-        ) != 32'(error_code != 0)) begin
+        data, "LOAD_STATUS.ERR_CODE"
+      ) != 32'(error_code) || field_get(
+        data, "LOAD_STATUS.DONE"
+      ) != 32'(error_code == 0) || field_get(
+        data, "LOAD_STATUS.ERROR"
+      ) != 32'(error_code != 0)) begin
       fail($sformatf(
            "load of image %0d: LOAD_STATUS 0x%08h, expected error code %0d", image, data, error_code
            ));
@@ -795,10 +795,10 @@ module oph_tb_top
     expect_valid = (model_valid >= 0) ? model_valid : (error_code == 0);
     reg_read("STATUS", data);
     if (field_get(
-            data, "STATUS.MODEL_VALID"
-        ) != 32'(expect_valid) || field_get(
-            data, "STATUS.LOAD_BUSY"
-        ) != 0) begin
+        data, "STATUS.MODEL_VALID"
+      ) != 32'(expect_valid) || field_get(
+        data, "STATUS.LOAD_BUSY"
+      ) != 0) begin
       fail($sformatf("after the load of image %0d STATUS is 0x%08h", image, data));
     end
     if (error_code == 0) begin
@@ -888,12 +888,12 @@ module oph_tb_top
     framing   = u_sb.total_framing;
     ambiguous = u_sb.total_ambiguous;
     $display(
-        "tb: counters accepted %0d overrun %0d rejected %0d framing %0d sent %0d dropped %0d parity %0d",
-        value[0], value[1], value[2], value[3], value[4], value[5], value[6]);
+      "tb: counters accepted %0d overrun %0d rejected %0d framing %0d sent %0d dropped %0d parity %0d",
+      value[0], value[1], value[2], value[3], value[4], value[5], value[6]);
     $display(
-        "tb: expected accepted %0d overrun %0d rejected %0d framing %0d (%0d either) sent %0d dropped %0d parity %0d",
-        u_sb.total_accepted, u_sb.total_overrun, rejected, framing, ambiguous, u_sb.records,
-        u_sb.drops, u_sb.total_parity);
+      "tb: expected accepted %0d overrun %0d rejected %0d framing %0d (%0d either) sent %0d dropped %0d parity %0d",
+      u_sb.total_accepted, u_sb.total_overrun, rejected, framing, ambiguous, u_sb.records,
+      u_sb.drops, u_sb.total_parity);
     if (value[COUNTER_ACCEPTED] != (u_sb.total_accepted & 64'hFFFF_FFFF)) fail("ACCEPTED differs");
     if (value[COUNTER_OVERRUN] != u_sb.total_overrun) fail("OVERRUN differs");
     if (value[COUNTER_REJECTED] < rejected || value[COUNTER_REJECTED] > rejected + ambiguous
@@ -906,14 +906,14 @@ module oph_tb_top
     if (value[COUNTER_PARITY] != u_sb.total_parity) fail("PARITY differs");
     if (compare_generator_totals && mf("total_accepted") >= 0) begin
       if (value[COUNTER_ACCEPTED] != mf(
-              "total_accepted"
-          ) || value[COUNTER_OVERRUN] != mf(
-              "total_overrun"
-          ) || value[COUNTER_REJECTED] != mf(
-              "total_rejected"
-          ) || value[COUNTER_FRAMING] != mf(
-              "total_framing"
-          )) begin
+          "total_accepted"
+        ) || value[COUNTER_OVERRUN] != mf(
+          "total_overrun"
+        ) || value[COUNTER_REJECTED] != mf(
+          "total_rejected"
+        ) || value[COUNTER_FRAMING] != mf(
+          "total_framing"
+        )) begin
         fail("event counters differ from the generator's totals");
       end
     end
@@ -1078,7 +1078,7 @@ module oph_tb_top
           reg_read("STATUS", data);
           polls++;
         end while (field_get(
-            data, "STATUS.MODEL_VALID"
+          data, "STATUS.MODEL_VALID"
         ) != 0 && polls < 1000);
         if (polls >= 1000) fail("MODEL_VALID did not drop after the start");
         program_config(1);
@@ -1122,14 +1122,14 @@ module oph_tb_top
       wait_idle();
       if (segment <= 2) hold(0);
       if (u_sb.outcome_of(
-              index
-          ) != ((segment == 1 || segment == 4) ? OUTCOME_REJECTED : OUTCOME_ACCEPTED)) begin
+          index
+        ) != ((segment == 1 || segment == 4) ? OUTCOME_REJECTED : OUTCOME_ACCEPTED)) begin
         fail($sformatf(
              "HOLD edge case %0d: event %0d was %s",
              segment,
              index,
              outcome_name(
-                 u_sb.outcome_of(index)
+               u_sb.outcome_of(index)
              )
              ));
       end
@@ -1149,10 +1149,10 @@ module oph_tb_top
         int file;
         int count;
         file = $fopen(
-            $sformatf(
-                "%s/config_%0d.txt", directory, mf($sformatf("variant_%0d_config", variant))
-            ),
-            "r"
+          $sformatf(
+            "%s/config_%0d.txt", directory, mf($sformatf("variant_%0d_config", variant))
+          ),
+          "r"
         );
         count = $fscanf(file, "%h", class_en[0]);
         $fclose(file);
@@ -1236,7 +1236,7 @@ module oph_tb_top
       fail($sformatf(
            "event with its eighth beat in the start cycle was %s",
            outcome_name(
-               u_sb.outcome_of(target + ahead)
+             u_sb.outcome_of(target + ahead)
            )
            ));
     end
@@ -1379,7 +1379,7 @@ module oph_tb_top
            "start at cycle %0d and first beat at %0d, planned %0d",
            started,
            u_sb.first_cycle_of(
-               aligned
+             aligned
            ),
            planned
            ));
@@ -1436,12 +1436,12 @@ module oph_tb_top
     $display("tb: stalled sink: %0d of %0d records kept, %0d dropped", u_sb.records - records,
              u_sb.total_accepted - decisions, u_sb.drops - drops);
     if (u_sb.records - records != longint'(mf(
-            "fifo_records"
-        )) || u_sb.drops - drops != longint'(mf(
-            "fill_events"
-        )) - longint'(mf(
-            "fifo_records"
-        ))) begin
+        "fifo_records"
+      )) || u_sb.drops - drops != longint'(mf(
+        "fill_events"
+      )) - longint'(mf(
+        "fifo_records"
+      ))) begin
       fail($sformatf(
            "stalled sink kept %0d records, expected %0d", u_sb.records - records, mf("fifo_records")
            ));
@@ -1490,29 +1490,29 @@ module oph_tb_top
         reg_expect("PERR_SEQ", 32'(seq));
         reg_read("PERR_WHERE", data);
         if (field_get(
-                data, "PERR_WHERE.LANE"
-            ) != mf(
-                "node_lane"
-            ) || field_get(
-                data, "PERR_WHERE.MEMORY"
-            ) != mf(
-                "node_level"
-            ) || field_get(
-                data, "PERR_WHERE.ADDRESS"
-            ) != mf(
-                "node_address"
-            )) begin
+            data, "PERR_WHERE.LANE"
+          ) != mf(
+            "node_lane"
+          ) || field_get(
+            data, "PERR_WHERE.MEMORY"
+          ) != mf(
+            "node_level"
+          ) || field_get(
+            data, "PERR_WHERE.ADDRESS"
+          ) != mf(
+            "node_address"
+          )) begin
           fail($sformatf(
                "PERR_WHERE 0x%08h, expected lane %0d memory %0d address %0d",
                data,
                mf(
-                   "node_lane"
+                 "node_lane"
                ),
                mf(
-                   "node_level"
+                 "node_level"
                ),
                mf(
-                   "node_address"
+                 "node_address"
                )
                ));
         end
@@ -1539,24 +1539,24 @@ module oph_tb_top
         reg_expect("PERR_SEQ", 32'(seq));
         reg_read("PERR_WHERE", data);
         if (field_get(
-                data, "PERR_WHERE.LANE"
-            ) != mf(
-                "leaf_lane"
-            ) || field_get(
-                data, "PERR_WHERE.MEMORY"
-            ) != MEMORY_LEAF || field_get(
-                data, "PERR_WHERE.ADDRESS"
-            ) != mf(
-                "leaf_address"
-            )) begin
+            data, "PERR_WHERE.LANE"
+          ) != mf(
+            "leaf_lane"
+          ) || field_get(
+            data, "PERR_WHERE.MEMORY"
+          ) != MEMORY_LEAF || field_get(
+            data, "PERR_WHERE.ADDRESS"
+          ) != mf(
+            "leaf_address"
+          )) begin
           fail($sformatf(
                "PERR_WHERE 0x%08h, expected lane %0d leaf address %0d",
                data,
                mf(
-                   "leaf_lane"
+                 "leaf_lane"
                ),
                mf(
-                   "leaf_address"
+                 "leaf_address"
                )
                ));
         end
@@ -1762,9 +1762,9 @@ module oph_tb_top
     load_wait(0, 0, ended);
     reg_read("LOAD_CYCLES", cycles);
     $display(
-        "tb: full image of %0d beats at %0d lanes loaded in %0d cycles (LOAD_CYCLES %0d), DRAM latency %0d, %0d outstanding at most",
-        mf("image_0_beats"), NUM_LANES, ended - started, cycles, u_dram.latency,
-        u_dram.max_outstanding);
+      "tb: full image of %0d beats at %0d lanes loaded in %0d cycles (LOAD_CYCLES %0d), DRAM latency %0d, %0d outstanding at most",
+      mf("image_0_beats"), NUM_LANES, ended - started, cycles, u_dram.latency,
+      u_dram.max_outstanding);
     if (ended - started > LOAD_TIME_LIMIT || cycles > LOAD_TIME_LIMIT) begin
       fail($sformatf("load took more than %0d cycles", LOAD_TIME_LIMIT));
     end
@@ -1791,7 +1791,7 @@ module oph_tb_top
           wait_cycles(1);
           while (u_stream.busy()) begin
             case ($urandom_range(
-                15
+              15
             ))
               0, 1: begin
                 hold(!held);

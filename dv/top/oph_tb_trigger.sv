@@ -4,23 +4,23 @@ module oph_tb_trigger
   import oph_pkg::*;
   import oph_tb_top_pkg::*;
 #(
-    parameter longint EXPECTED_LATENCY = LATENCY
+  parameter longint EXPECTED_LATENCY = LATENCY
 ) (
-    input  logic     i_clk,
-    input  logic     i_rst_n,
-    input  longint   i_cycle,
-    input  logic     i_trig_valid,
-    input  trigger_t i_trig,
-    input  logic     i_accept_valid,
-    input  longint   i_accept_cycle,
-    input  logic     i_accept_maybe,
-    input  int       i_accept_tag,
-    output logic     o_match_valid,
-    output int       o_match_tag,
-    output int       o_match_latency,
-    output trigger_t o_match_trig,
-    output logic     o_drop_valid,
-    output int       o_drop_tag
+  input  logic     i_clk,
+  input  logic     i_rst_n,
+  input  longint   i_cycle,
+  input  logic     i_trig_valid,
+  input  trigger_t i_trig,
+  input  logic     i_accept_valid,
+  input  longint   i_accept_cycle,
+  input  logic     i_accept_maybe,
+  input  int       i_accept_tag,
+  output logic     o_match_valid,
+  output int       o_match_tag,
+  output int       o_match_latency,
+  output trigger_t o_match_trig,
+  output logic     o_drop_valid,
+  output int       o_drop_tag
 );
 
   // Accepted events waiting for their trigger
