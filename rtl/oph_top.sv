@@ -312,7 +312,7 @@ module oph_top
     .o_load_addr         (csr_load_addr),
     .i_model_valid       (model_valid),
     .i_load_busy         (load_busy),
-    .i_ingest_closed     (ingest_closed),
+    .i_ingest_closed     (hold || load_request),
     .i_load_done         (load_done),
     .i_load_error        (load_error),
     .i_load_error_code   (load_error_code),
