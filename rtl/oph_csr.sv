@@ -638,14 +638,14 @@ module oph_csr
 
   a_bvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_csr_bvalid && !i_csr_bready |=> o_csr_bvalid && $stable(
+      i_rst_n && o_csr_bvalid && !i_csr_bready |=> o_csr_bvalid && $stable(
     o_csr_bresp
   ))
   else $error("oph_csr: write response dropped or changed while stalled");
 
   a_rvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_csr_rvalid && !i_csr_rready |=>
+      i_rst_n && o_csr_rvalid && !i_csr_rready |=>
       o_csr_rvalid && $stable(
     o_csr_rdata
   ) && $stable(
@@ -682,7 +682,7 @@ module oph_csr
   else $error("oph_csr: load start outside its write response");
 
   a_irq_follows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> o_irq == $past(irq_pending))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |=> o_irq == $past(irq_pending))
   else $error("oph_csr: interrupt does not follow its causes");
 
   a_perr_engine :

@@ -40,14 +40,14 @@ module oph_csr_counter #(
   // Assertions
 `ifndef SYNTHESIS
   a_clear_keeps_increment :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> o_count == WIDTH'($past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_clear |=> o_count == WIDTH'($past(
     i_increment
   )))
   else $error("oph_csr_counter: clear lost a same-cycle increment");
 
   if (SATURATE) begin : gen_saturate_check
     a_saturate :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) (&o_count) && !i_clear |=> &o_count)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && (&o_count) && !i_clear |=> &o_count)
     else $error("oph_csr_counter: saturated counter moved");
   end
 `endif

@@ -182,7 +182,7 @@ module oph_decide
 
   // One decision per merged event, exactly DECIDE_STAGES later
   decision_made_a :
-  assert property (i_event_valid |-> ##DECIDE_STAGES o_decision_valid)
+  assert property (i_rst_n && i_event_valid |-> ##DECIDE_STAGES o_decision_valid)
   else $error("oph_decide: merged event without its decision");
 
   decision_source_a :

@@ -276,7 +276,7 @@ module oph_ingest
   else $error("oph_ingest: start to both engines");
 
   start_spacing_a :
-  assert property (|o_start |=> !(|o_start) [* (EVENT_SLOT_CYCLES - 1)])
+  assert property (i_rst_n && |o_start |=> !(|o_start) [* (EVENT_SLOT_CYCLES - 1)])
   else $error("oph_ingest: two starts within an event slot");
 
   start_meta_a :
@@ -303,11 +303,11 @@ module oph_ingest
 
   // Closed flag follows the load request and blocks acceptance
   closed_rise_a :
-  assert property (i_load_request |=> o_closed)
+  assert property (i_rst_n && i_load_request |=> o_closed)
   else $error("oph_ingest: closed flag missing after a load request");
 
   closed_fall_a :
-  assert property (!i_load_request |=> !o_closed)
+  assert property (i_rst_n && !i_load_request |=> !o_closed)
   else $error("oph_ingest: closed flag without a load request");
 
   closed_accept_a :

@@ -645,7 +645,7 @@ module oph_load
     requests_r <= BURST_COUNT_W'(IMAGE_BURSTS));
   ar_stable_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_dram_arvalid && !i_dram_arready |=> o_dram_arvalid && $stable(
+    i_rst_n && o_dram_arvalid && !i_dram_arready |=> o_dram_arvalid && $stable(
       o_dram_araddr
   ));
   rready_outstanding_a :
@@ -684,7 +684,7 @@ module oph_load
     o_done || o_error |-> !o_dram_arvalid && (outstanding_r == '0));
   busy_ends_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    busy_r && (state_nxt == STATE_IDLE) |=> o_done || o_error);
+    i_rst_n && busy_r && (state_nxt == STATE_IDLE) |=> o_done || o_error);
 `endif
 
 endmodule

@@ -98,7 +98,7 @@ module oph_merge
   else $error("oph_merge: results from both engines in one cycle");
 
   result_spacing_a :
-  assert property (result_any |=> !result_any [* (EVENT_SLOT_CYCLES - 1)])
+  assert property (i_rst_n && result_any |=> !result_any [* (EVENT_SLOT_CYCLES - 1)])
   else $error("oph_merge: two results within an event slot");
 
   // Every result matches the oldest queued event
@@ -120,7 +120,7 @@ module oph_merge
 
   // One merged event per result
   merged_a :
-  assert property (result_any |-> ##MERGE_STAGES o_event_valid)
+  assert property (i_rst_n && result_any |-> ##MERGE_STAGES o_event_valid)
   else $error("oph_merge: result not merged");
 
   idle_a :

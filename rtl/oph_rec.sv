@@ -275,7 +275,7 @@ module oph_rec
 
   a_stable_while_stalled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rec_tvalid && !i_rec_tready |=>
+      i_rst_n && o_rec_tvalid && !i_rec_tready |=>
       o_rec_tvalid && $stable(
     o_rec_tdata
   ) && $stable(
