@@ -574,6 +574,14 @@ is set and the ingest opens again for the next event that starts. A full
 image at 32 lanes is loaded and verified within 24,000 cycles of the start
 write's ``BVALID`` at a DRAM read latency of 300 cycles.
 
+A load ends in one cycle, E. From cycle E, ``STATUS.LOAD_BUSY`` and
+``STATUS.INGEST_CLOSED`` (unless ``CTRL.HOLD`` is 1) are 0, ``STATUS.MODEL_VALID``
+is 1 after a successful load, a start whose ``BVALID`` rises in cycle E or later
+is accepted, and an event whose first beat comes in cycle E or later is
+accepted when it meets the other conditions. The ``LOAD_DONE`` or ``LOAD_ERR``
+cause, ``LOAD_STATUS``, ``LOAD_CRC`` and ``LOAD_CYCLES`` show the end from cycle
+E + 1, so ``o_irq`` rises in cycle E + 2 when the cause is enabled.
+
 A load that fails stops writing, takes every read beat still outstanding, and
 ends with ``STATUS.MODEL_VALID`` at 0, the error code in
 ``LOAD_STATUS.ERR_CODE`` and ``LOAD_ERR`` set. The model memories then hold a
@@ -686,7 +694,8 @@ and answered with ``OKAY``. The C header ``sw/oph_regs.h`` holds the same map.
      - ``STATUS``
      - RO
      - 0
-     - [0] ``MODEL_VALID``, [1] ``LOAD_BUSY``, [2] ``INGEST_CLOSED``
+     - [0] ``MODEL_VALID``, [1] ``LOAD_BUSY``, [2] ``INGEST_CLOSED`` (1 while
+       ``CTRL.HOLD`` is 1 or a load is requested, pending or running)
    * - 0x020
      - ``LOAD_ADDR_LO``
      - RW
