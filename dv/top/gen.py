@@ -649,9 +649,11 @@ def test_parity(inputs):
     inputs.stream.add_events(0, inputs.split(events))
     addresses, leaf = node_paths(ens, events, inputs.lanes)
 
-    # Node word of level 6 read by event 100 alone among its neighbours
-    node_target = 100
-    found = pick_private_read(addresses, node_target, 12, 6)
+    # Node word of level 6 read by one event near 100 alone among its neighbours
+    for node_target in range(100, 140):
+        found = pick_private_read(addresses, node_target, 12, 6)
+        if found is not None:
+            break
     if found is None:
         raise SystemExit("gen: no private node read found")
     tree, address = found
@@ -660,9 +662,11 @@ def test_parity(inputs):
     inputs.manifest["node_level"] = 6
     inputs.manifest["node_address"] = address
 
-    # Leaf word read by event 180 alone among its neighbours
-    leaf_target = 180
-    found = pick_private_read([leaf], leaf_target, 12, 0)
+    # Leaf word read by one event near 180 alone among its neighbours
+    for leaf_target in range(180, 220):
+        found = pick_private_read([leaf], leaf_target, 12, 0)
+        if found is not None:
+            break
     if found is None:
         raise SystemExit("gen: no private leaf read found")
     tree, address = found
@@ -722,6 +726,119 @@ def test_stress(inputs):
         ens = ens_b if ens is ens_a else ens_a
 
 
+def test_load_edges(inputs):
+    _, events = basic(inputs, 200)
+    split = inputs.split(events)
+
+    # One event per offset of its first beat from the load-end interrupt
+    offsets = 14
+    for segment in range(offsets):
+        inputs.stream.add_events(segment, split[segment:segment + 1], state=LIVE)
+    inputs.stream.add_events(offsets, split[offsets:offsets + 1], state=LIVE)
+    inputs.stream.add_events(offsets + 1, split[offsets + 1:], state=LIVE, gap_fraction=0.2)
+    inputs.manifest["reopen_offsets"] = offsets
+    inputs.manifest["reopen_first_offset"] = -11
+    inputs.manifest["start_offsets"] = 6
+    inputs.manifest["start_first_offset"] = -3
+
+
+def test_thresh_race(inputs):
+    ens = inputs.ensemble()
+    image = inputs.add_ensemble_image(ens)
+    events = inputs.events(520, ens)
+    events["region"] = 0
+
+    # Class 0 alone wins, so THRESH[0][0] decides every event
+    low = model.default_config()
+    low["class_en"] = [0x01] * model.NUM_REGIONS
+    low["code"][0][0] = 0xA
+    low["thresh"][0][0] = model.SCORE_MIN
+    high = model.default_config()
+    high["class_en"] = list(low["class_en"])
+    high["code"][0][0] = 0xA
+    high["thresh"][0][0] = model.SCORE_MAX
+    inputs.add_variant(image, inputs.add_config(low))
+    inputs.add_variant(image, inputs.add_config(high))
+    inputs.stream.add_events(0, inputs.split(events))
+    inputs.manifest["race_writes"] = 16
+    inputs.manifest["thresh_low"] = model.SCORE_MIN & model.SCORE_MASK
+    inputs.manifest["thresh_high"] = model.SCORE_MAX
+
+
+def test_rec_fill(inputs):
+    _, events = basic(inputs, 160)
+    split = inputs.split(events)
+    fifo_records = 42
+
+    # Fill from empty with the sink stopped, then single events between sink credits
+    inputs.stream.add_events(0, split[:fifo_records])
+    for segment in range(1, 5):
+        inputs.stream.add_events(segment, split[fifo_records + segment - 1:fifo_records + segment])
+    inputs.stream.add_events(5, split[fifo_records + 4:], gap_fraction=0.2)
+    inputs.manifest["fifo_records"] = fifo_records
+
+
+def test_reset_short(inputs):
+    _, _, events = two_models(inputs, 1200, separate_configs=False)
+    split = inputs.split(events)
+    inputs.stream.add_events(0, split[0:400], state=LIVE, gap_fraction=0.1)
+    inputs.stream.add_events(1, split[400:420], state=LIVE)
+    inputs.stream.add_events(2, split[420:700], state=LIVE, gap_fraction=0.2)
+    inputs.stream.add_events(3, split[700:720], state=LIVE)
+    inputs.stream.add_events(4, split[720:1200], state=LIVE, gap_fraction=0.2)
+    inputs.manifest["reset_event"] = 200
+    inputs.manifest["reset_after_cycles"] = model.padded_image_beats(inputs.lanes) // 2
+
+
+def test_framing_edges(inputs):
+    ens, events = basic(inputs, 300)
+    split = inputs.split(events)
+    stream = inputs.stream
+    pool = iter(split)
+
+    # No TLAST on beat 8, TLAST on beat 9 or later, next event at once
+    for beats in (9, 10, 16, 24, 40):
+        stream.add(0, next(pool), [0] * beats, beats)
+        stream.add(0, next(pool))
+        stream.add(0, next(pool))
+
+    # One-beat events with TLAST, back to back, each overrun against the one before
+    for _ in range(3):
+        stream.add(0, next(pool), [2], 1)
+        stream.add(0, next(pool), [0], 1)
+        stream.add(0, next(pool), [6], 1)
+        stream.add(0, next(pool), [7] + [0] * 7)
+
+    # Overrun events that are long or short themselves
+    stream.add(0, next(pool), [3, 0], 2)
+    stream.add(0, next(pool), [0] * 12, 12)
+    stream.add(0, next(pool), [0] * 8)
+    stream.add(0, next(pool), [4] + [0] * 7)
+    stream.add(0, next(pool), [0] * 3, 3)
+    stream.add(0, next(pool), [4] + [0] * 7)
+
+    # Short events ending at each beat, followed at once and 8 cycles after their start
+    for beats in range(1, 8):
+        stream.add(0, next(pool), [1] + [0] * (beats - 1), beats)
+        stream.add(0, next(pool), [0] * 8)
+        stream.add(0, next(pool), [8 - beats - 1 if beats < 8 else 0] + [0] * 7)
+        stream.add(0, next(pool), [3] + [0] * 7)
+
+    # Gaps before the eighth beat
+    stream.add(0, next(pool), [5, 0, 0, 0, 0, 0, 0, 30])
+    stream.add(0, next(pool), [0] * 8)
+
+    # HOLD pulses inside single events
+    for segment in range(1, 4):
+        stream.add(segment, next(pool), state=LIVE)
+    stream.add_events(4, [next(pool) for _ in range(40)], gap_fraction=0.2)
+
+
+def test_csr_map(inputs):
+    _, events = basic(inputs, 60)
+    inputs.stream.add_events(0, inputs.split(events), gap_fraction=0.2)
+
+
 TESTS = {
     "smoke": test_smoke,
     "full_rate": lambda inputs: test_full_rate(inputs, 200000),
@@ -740,6 +857,18 @@ TESTS = {
     "races": test_races,
     "load_time": test_load_time,
     "stress": test_stress,
+    "load_edges": test_load_edges,
+    "thresh_race": test_thresh_race,
+    "rec_fill": test_rec_fill,
+    "reset_short": test_reset_short,
+    "framing_edges": test_framing_edges,
+    "csr_map": test_csr_map,
+    "corners_1": test_corners,
+    "corners_5": test_corners,
+    "reload_1": test_reload,
+    "reload_5": test_reload,
+    "parity_5": test_parity,
+    "smoke_17": test_smoke,
 }
 
 

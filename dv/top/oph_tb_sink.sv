@@ -16,12 +16,14 @@ module oph_tb_sink
   localparam int MODE_RANDOM = 1;
   localparam int MODE_LONG_STALLS = 2;
   localparam int MODE_STOPPED = 3;
+  localparam int MODE_CREDIT = 4;
 
   // Settings of the tests
   int mode = MODE_READY;
   int ready_percent = 50;
   longint stall_cycles = 500;
   longint stall_period = 800;
+  int credit = 0;
 
   int beat = 0;
   int beats = 0;
@@ -46,6 +48,7 @@ module oph_tb_sink
       end
       beat = i_tlast ? 0 : (beat + 1) % RECORD_BEATS;
       beats++;
+      if (mode == MODE_CREDIT && credit > 0) credit--;
     end
     if (!i_rst_n) beat = 0;
 
@@ -66,6 +69,7 @@ module oph_tb_sink
       MODE_READY: o_tready <= 1'b1;
       MODE_RANDOM: o_tready <= ($urandom_range(99) < ready_percent);
       MODE_LONG_STALLS: o_tready <= ((i_cycle % stall_period) >= stall_cycles);
+      MODE_CREDIT: o_tready <= (credit > 0);
       default: o_tready <= 1'b0;
     endcase
   end

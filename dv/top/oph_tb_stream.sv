@@ -40,6 +40,9 @@ module oph_tb_stream
   bit abort_request = 0;
   int beats_sent = 0;
   int errors = 0;
+  logic reset_sampled = 1'b0;
+
+  always @(posedge i_clk) reset_sampled <= i_rst_n;
 
   initial begin
     o_tvalid = 1'b0;
@@ -136,7 +139,7 @@ module oph_tb_stream
         current_beat  = b;
         @(posedge i_clk);
         if (b == 0) current_first_cycle = i_cycle;
-        if (!i_tready && i_rst_n) begin
+        if (!i_tready && i_rst_n && reset_sampled) begin
           $error("stream: TREADY low outside reset at cycle %0d", i_cycle);
           errors++;
         end

@@ -363,9 +363,11 @@ module oph_tb_top
     end
   end
 
+  // The properties also skip the edge that ends a one-cycle reset, because the values sampled
+  // at that edge are those from before the reset
   // Record beat held until taken
   property p_record_stable;
-    @(posedge clk) disable iff (!rst_n) rec_tvalid && !rec_tready |=> rec_tvalid && $stable(
+    @(posedge clk) disable iff (!rst_n || !reset_sampled) rec_tvalid && !rec_tready |=> rec_tvalid && $stable(
       rec_tdata
     ) && $stable(
       rec_tlast
@@ -374,13 +376,13 @@ module oph_tb_top
 
   // Register responses held until taken
   property p_bvalid_stable;
-    @(posedge clk) disable iff (!rst_n) csr_bvalid && !csr_bready |=> csr_bvalid && $stable(
+    @(posedge clk) disable iff (!rst_n || !reset_sampled) csr_bvalid && !csr_bready |=> csr_bvalid && $stable(
       csr_bresp
     );
   endproperty
 
   property p_rvalid_stable;
-    @(posedge clk) disable iff (!rst_n) csr_rvalid && !csr_rready |=> csr_rvalid && $stable(
+    @(posedge clk) disable iff (!rst_n || !reset_sampled) csr_rvalid && !csr_rready |=> csr_rvalid && $stable(
       csr_rdata
     ) && $stable(
       csr_rresp
@@ -389,7 +391,7 @@ module oph_tb_top
 
   // Trigger valid for one cycle per event
   property p_trigger_single;
-    @(posedge clk) disable iff (!rst_n) trig_valid |=> !trig_valid;
+    @(posedge clk) disable iff (!rst_n || !reset_sampled) trig_valid |=> !trig_valid;
   endproperty
 
   a_record_stable :
@@ -1568,14 +1570,14 @@ module oph_tb_top
   endtask
 
   // Reset, then a transfer on every input port in the first cycle after it
-  task automatic reset_with_transfers(input int segment);
+  task automatic reset_with_transfers(input int segment, input int reset_cycles = 0);
     logic [31:0] data;
     logic [1:0] write_response;
     logic [1:0] read_response;
     longint bvalid_cycle;
     longint rvalid_cycle;
     longint first;
-    apply_reset(4 + $urandom_range(4));
+    apply_reset((reset_cycles > 0) ? reset_cycles : 4 + $urandom_range(4));
     first = cycle + 1;
     u_sink.set_mode(0);
     fork
@@ -1797,7 +1799,7 @@ module oph_tb_top
                 hold(!held);
                 held = !held;
               end
-              1: begin
+              2: begin
                 image = 1 - image;
                 load_start(image, started);
                 u_sb.set_variant(image, started);
@@ -1819,6 +1821,629 @@ module oph_tb_top
       $display("tb: stress segment %0d done, %0d accepted, %0d rejected, %0d either", segment,
                u_sb.total_accepted, u_sb.total_rejected, u_sb.total_ambiguous);
     end
+    final_checks();
+  endtask
+
+
+  // -------------------------------------------------------------------------
+  // Edge cases of the specification
+
+  // Rising edges of o_irq and the first beat of every record
+  longint irq_rise = -1;
+  logic irq_before = 1'b0;
+  bit record_seen[longint];
+  int record_beat_index = 0;
+
+  always @(posedge clk) begin
+    if (irq === 1'b1 && !irq_before) irq_rise = cycle;
+    irq_before = (irq === 1'b1);
+    if (!rst_n) begin
+      record_beat_index = 0;
+    end else if (rec_tvalid && rec_tready) begin
+      if (record_beat_index == 0) record_seen[longint'(rec_tdata[31:0])] = 1;
+      record_beat_index = rec_tlast ? 0 : record_beat_index + 1;
+    end
+  end
+
+  // Load with the pipeline idle and return the cycles from the start's BVALID to o_irq
+  task automatic timed_load(input int image, output longint duration);
+    longint started;
+    longint ended;
+    load_start(image, started);
+    load_wait(image, 0, ended);
+    duration = ended - started;
+  endtask
+
+  // Events starting around the end of a load, and a start in the cycle a load ends
+  task automatic test_load_edges();
+    longint started;
+    longint ended;
+    longint duration;
+    longint again;
+    longint planned;
+    longint irq_planned;
+    longint second;
+    int latency;
+    int offsets;
+    int first_offset;
+    int index;
+    int outcome;
+    int last_accepted;
+    int bursts;
+    logic [31:0] data;
+    logic [31:0] status;
+    bringup();
+    program_config(0);
+    timed_load(0, duration);
+    timed_load(0, again);
+    $display("tb: idle load takes %0d cycles from BVALID to o_irq", duration);
+    if (again != duration) begin
+      fail($sformatf(
+           "idle loads took %0d and %0d cycles, the edges cannot be planned", duration, again));
+    end
+    measure_write_latency(latency);
+
+    // First beat from 11 cycles before o_irq rises to 2 after
+    offsets = int'(mf("reopen_offsets"));
+    first_offset = int'(mf("reopen_first_offset"));
+    last_accepted = 0;
+    for (int i = 0; i < offsets; i++) begin
+      int offset;
+      offset = first_offset + i;
+      index  = segment_first(i);
+      wait_cycles(10);
+      planned = cycle + 20 + latency;
+      irq_planned = planned + duration;
+      fork
+        begin
+          load_start(0, started, planned - latency);
+          load_wait(0, 0, ended);
+        end
+        u_stream.play_segment(i, irq_planned + offset);
+      join
+      wait_idle();
+      outcome = u_sb.outcome_of(index);
+      $display("tb: first beat %0d cycles from o_irq (cycle %0d, o_irq at %0d): %s", offset,
+               u_sb.first_cycle_of(index), ended, outcome_name(outcome));
+      if (started != planned || ended != irq_planned) begin
+        fail($sformatf(
+             "load from cycle %0d ended at %0d, planned %0d to %0d",
+             started,
+             ended,
+             planned,
+             irq_planned
+             ));
+      end
+
+      // The load ends and the ingest opens two cycles before o_irq, and LOAD_DONE shows
+      // one cycle after that
+      if (offset <= -3 && outcome != OUTCOME_REJECTED) begin
+        fail($sformatf(
+             "event starting %0d cycles before o_irq, with MODEL_VALID 0, was %s",
+             -offset,
+             outcome_name(
+               outcome
+             )
+             ));
+      end
+      if (offset >= -2 && outcome != OUTCOME_ACCEPTED) begin
+        fail($sformatf(
+             "event starting %0d cycles from o_irq, after the load ended, was %s",
+             offset,
+             outcome_name(
+               outcome
+             )
+             ));
+      end
+      if (outcome != OUTCOME_ACCEPTED && outcome != OUTCOME_REJECTED) begin
+        fail($sformatf("event %0d has no single outcome", index));
+      end
+      if (last_accepted && outcome != OUTCOME_ACCEPTED) begin
+        fail("an event starting later than an accepted one was rejected");
+      end
+      if (outcome == OUTCOME_ACCEPTED) last_accepted = 1;
+    end
+
+    // Second start with its BVALID from 3 cycles before the end report to 2 after
+    offsets = int'(mf("start_offsets"));
+    first_offset = int'(mf("start_first_offset"));
+    for (int i = 0; i < offsets; i++) begin
+      int offset;
+      bit accepted;
+      offset = first_offset + i;
+      wait_cycles(10);
+      bursts = u_dram.bursts;
+      planned = cycle + 20 + latency;
+      irq_planned = planned + duration;
+      load_start(0, started, planned - latency);
+      reg_write("LOAD_CTRL", field("LOAD_CTRL.START"), -1, -1, irq_planned - 1 + offset - latency);
+      second = last_bvalid;
+      while (cycle < irq_planned + 20) @(posedge clk);
+      if (started != planned || second != irq_planned - 1 + offset || irq_rise != irq_planned) begin
+        fail($sformatf(
+             "starts at %0d and %0d, o_irq at %0d, planned %0d, %0d and %0d",
+             started,
+             second,
+             irq_rise,
+             planned,
+             irq_planned - 1 + offset,
+             irq_planned
+             ));
+      end
+      u_sb.note_load_end(irq_rise);
+      reg_read("STATUS", status);
+      reg_read("LOAD_STATUS", data);
+      accepted = field_get(status, "STATUS.LOAD_BUSY") == 1;
+      $display("tb: start %0d cycles from the end report: %s, STATUS 0x%08h, LOAD_STATUS 0x%08h",
+               offset, accepted ? "accepted" : "ignored", status, data);
+      if (accepted == (field_get(data, "LOAD_STATUS.START_IGNORED") == 1)) begin
+        fail($sformatf(
+             "start %0d cycles from the end: LOAD_BUSY %0d and START_IGNORED %0d",
+             offset,
+             accepted,
+             field_get(
+               data, "LOAD_STATUS.START_IGNORED"
+             )
+             ));
+      end
+      // The load ends one cycle before the end report, and a start from then on is taken
+      if (offset >= -1 && !accepted)
+        fail($sformatf("start %0d cycles from the end report ignored", offset));
+      if (offset < -1 && accepted)
+        fail($sformatf("start %0d cycles before the end report accepted", -offset));
+      reg_write("IRQ_STATUS", field("IRQ.LOAD_DONE") | field("IRQ.LOAD_ERR"));
+      reg_write("LOAD_STATUS", field("LOAD_STATUS.START_IGNORED"));
+      if (accepted) begin
+        u_sb.note_load_start(second);
+        while (irq === 1'b1) @(posedge clk);
+        load_wait(0, 0, ended);
+        if (u_dram.bursts - bursts != 2 * int'(mf("image_bursts"))) begin
+          fail($sformatf("two loads read %0d bursts", u_dram.bursts - bursts));
+        end
+      end else begin
+        wait_cycles(500);
+        if (u_dram.bursts - bursts != int'(mf("image_bursts"))) begin
+          fail($sformatf("one load and an ignored start read %0d bursts", u_dram.bursts - bursts));
+        end
+        reg_expect("STATUS", field("STATUS.MODEL_VALID"));
+      end
+    end
+    reg_expect("LOAD_STATUS", field("LOAD_STATUS.DONE"));
+    load_end_view(duration, latency);
+    reject_irq_delay(latency);
+    play(int'(mf("reopen_offsets")) + 1);
+    final_checks();
+  endtask
+
+  // STATUS and IRQ_STATUS read around the end of a load, the read completing at a planned cycle
+  task automatic load_end_view(input longint duration, input int write_latency);
+    logic [31:0] data;
+    logic [1:0] response;
+    longint rvalid_cycle;
+    longint started;
+    longint ended;
+    longint planned;
+    longint launch;
+    int read_latency;
+    int valid_from;
+    int done_from;
+    int idle_from;
+    int open_from;
+    launch = cycle + 3;
+    u_host.read(reg_address("ID"), data, response, rvalid_cycle, launch);
+    read_latency = int'(rvalid_cycle - launch);
+    valid_from = 99;
+    done_from = 99;
+    idle_from = 99;
+    open_from = 99;
+    for (int offset = 3; offset >= -4; offset--) begin
+      for (int view = 0; view < 2; view++) begin
+        wait_cycles(10);
+        planned = cycle + 20 + write_latency;
+        load_start(0, started, planned - write_latency);
+        u_host.read(reg_address(view ? "IRQ_STATUS" : "STATUS"), data, response, rvalid_cycle,
+                    planned + duration + offset - read_latency);
+        load_wait(0, 0, ended);
+        if (rvalid_cycle != irq_rise + offset || irq_rise != planned + duration) begin
+          fail($sformatf(
+               "read completed at %0d and o_irq rose at %0d, planned %0d and %0d",
+               rvalid_cycle,
+               irq_rise,
+               planned + duration + offset,
+               planned + duration
+               ));
+        end
+        $display("tb: %s read completing %0d cycles from o_irq: 0x%08h",
+                 view ? "IRQ_STATUS" : "STATUS", offset, data);
+        if (view == 0 && field_get(data, "STATUS.MODEL_VALID")) valid_from = offset;
+        if (view == 0 && !field_get(data, "STATUS.LOAD_BUSY")) idle_from = offset;
+        if (view == 0 && !field_get(data, "STATUS.INGEST_CLOSED")) open_from = offset;
+        if (view == 1 && field_get(data, "IRQ.LOAD_DONE")) done_from = offset;
+      end
+    end
+    $display(
+      "tb: reads from o_irq: MODEL_VALID %0d, LOAD_BUSY low %0d, INGEST_CLOSED low %0d, LOAD_DONE %0d",
+      valid_from, idle_from, open_from, done_from);
+    if (valid_from != done_from - 1 || idle_from != done_from - 1 || open_from != done_from - 1)
+    begin
+      fail("MODEL_VALID, LOAD_BUSY and INGEST_CLOSED do not change one cycle before LOAD_DONE");
+    end
+  endtask
+
+  // o_irq rises one cycle after the REJECT cause shows, which is the second cycle after the beat
+  task automatic reject_irq_delay(input int write_latency);
+    longint first;
+    int segment;
+    segment = int'(mf("reopen_offsets"));
+    hold(1);
+    reg_write("IRQ_STATUS", 32'h7F);
+    enable_irq(field("IRQ.REJECT"));
+    wait_cycles(10);
+    first = cycle + 20;
+    irq_rise = -1;
+    u_stream.play_segment(segment, first);
+    wait_cycles(20);
+    $display("tb: rejected event from cycle %0d, eighth beat %0d, o_irq rose at %0d", first,
+             first + 7, irq_rise);
+    if (irq_rise != first + 7 + 3) begin
+      fail($sformatf("o_irq rose %0d cycles after the eighth beat, expected 3", irq_rise - first - 7
+           ));
+    end
+    reg_write("IRQ_STATUS", 32'h7F);
+    enable_irq(field("IRQ.LOAD_DONE") | field("IRQ.LOAD_ERR"));
+    hold(0);
+  endtask
+
+  // THRESH written at every phase of the trigger slot under back-to-back traffic
+  task automatic test_thresh_race();
+    int latency;
+    int writes;
+    int old_variant;
+    int new_variant;
+    longint planned;
+    longint value;
+    bringup();
+    program_config(0);
+    load(0);
+    measure_write_latency(latency);
+    writes = int'(mf("race_writes"));
+    fork
+      play(0);
+      begin
+        wait_cycles(100);
+        for (int k = 0; k < writes; k++) begin
+          old_variant = k % 2;
+          new_variant = 1 - old_variant;
+          planned = ((cycle + 100) & ~longint'(7)) + k % EVENT_SLOT_CYCLES;
+          value = new_variant ? mf("thresh_high") : mf("thresh_low");
+
+          // Triggers from 8 cycles after BVALID use the new value
+          u_sb.set_variant(new_variant, planned + EVENT_SLOT_CYCLES - LATENCY);
+          u_sb.config_switch(planned, old_variant, new_variant);
+          reg_write("THRESH", 32'(value), 0, 0, planned - latency);
+          if (last_bvalid != planned) begin
+            fail($sformatf("THRESH write BVALID at cycle %0d, planned %0d", last_bvalid, planned));
+          end
+          wait_cycles(100);
+        end
+      end
+    join
+    final_checks();
+    $display("tb: %0d decisions within 8 cycles of a THRESH write, %0d low, %0d high",
+             u_sb.switch_window, u_sb.accepted_with(0), u_sb.accepted_with(1));
+    if (u_sb.switch_window == 0 || u_sb.accepted_with(0) == 0 || u_sb.accepted_with(1) == 0) begin
+      fail("THRESH writes did not race any decision");
+    end
+  endtask
+
+  // Let the stopped sink take a number of beats
+  task automatic sink_credit(input int beats);
+    int waited;
+    u_sink.credit = beats;
+    u_sink.set_mode(4);
+    waited = 0;
+    while (u_sink.credit > 0 && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (u_sink.credit > 0)
+      fail($sformatf("sink took %0d of %0d beats", beats - u_sink.credit, beats));
+    wait_cycles(4);
+  endtask
+
+  // Record FIFO filled to its last free beats with single beats taken between records
+  task automatic test_rec_fill();
+    longint records;
+    longint drops;
+    int fifo_records;
+    bit kept[5];
+    bringup();
+    program_config(0);
+    load(0);
+    enable_irq(field("IRQ.LOAD_DONE") | field("IRQ.LOAD_ERR"));
+    fifo_records = int'(mf("fifo_records"));
+    wait_idle();
+    records = u_sb.records;
+    drops   = u_sb.drops;
+    reg_write("IRQ_STATUS", 32'h7F);
+    u_sink.set_mode(3);
+    wait_cycles(2);
+
+    // Fill with 42 records: 126 of 128 beats
+    play(0);
+    wait_decided();
+    wait_cycles(40);
+    reg_expect("IRQ_STATUS", 0, -1, -1, field("IRQ.REC_DROP"));
+
+    // One beat out leaves room for one record, which fills the FIFO
+    sink_credit(1);
+    play(1);
+    wait_decided();
+    wait_cycles(40);
+
+    // Full, then two beats out: no room
+    play(2);
+    wait_decided();
+    wait_cycles(40);
+    sink_credit(2);
+    play(3);
+    wait_decided();
+    wait_cycles(40);
+
+    // A third beat out makes room again
+    sink_credit(1);
+    play(4);
+    wait_decided();
+    wait_cycles(40);
+    u_sink.set_mode(0);
+    wait_idle();
+    u_sb.settle_drops();
+    kept = '{1, 1, 0, 0, 1};
+    for (int segment = 1; segment <= 4; segment++) begin
+      longint seq;
+      seq = u_sb.seq_of(segment_first(segment));
+      $display("tb: record of seq %0d %s", seq, record_seen.exists(seq) ? "sent" : "dropped");
+      if (seq < 0) fail($sformatf("event of segment %0d was not accepted", segment));
+      else if (record_seen.exists(seq) != kept[segment]) begin
+        fail($sformatf(
+             "record of seq %0d %s, expected %s",
+             seq,
+             record_seen.exists(
+               seq
+             ) ? "sent" : "dropped",
+             kept[segment] ? "sent" : "dropped"
+             ));
+      end
+    end
+    $display("tb: %0d records sent, %0d dropped", u_sb.records - records, u_sb.drops - drops);
+    if (u_sb.records - records != fifo_records + 2 || u_sb.drops - drops != 2) begin
+      fail($sformatf(
+           "%0d records sent and %0d dropped, expected %0d and 2",
+           u_sb.records - records,
+           u_sb.drops - drops,
+           fifo_records + 2
+           ));
+    end
+    reg_expect("IRQ_STATUS", field("IRQ.REC_DROP"), -1, -1, field("IRQ.REC_DROP"));
+    play(5);
+    final_checks();
+  endtask
+
+  // One-cycle resets with the stream running, and during a load
+  task automatic test_reset_short();
+    longint started;
+    int bursts;
+    int reset_cycles;
+    reset_cycles = 1;
+    void'($value$plusargs("RESET_CYCLES=%d", reset_cycles));
+    bringup();
+    program_config(0);
+    load(0);
+    compare_generator_totals = 0;
+    u_sink.ready_percent = 50;
+    u_sink.set_mode(1);
+    fork
+      play(0);
+      begin
+        wait_index(int'(mf("reset_event")));
+        wait_cycles($urandom_range(7));
+        $display("tb: %0d-cycle reset with the stream running, cycle %0d", reset_cycles, cycle);
+        rst_n <= 1'b0;
+        wait_cycles(reset_cycles);
+        rst_n <= 1'b1;
+      end
+    join
+    u_sink.set_mode(0);
+    wait_idle();
+    reg_expect("STATUS", 0);
+    reg_expect("COUNTER", 0, COUNTER_ACCEPTED);
+    check_counters();
+    reset_with_transfers(1, reset_cycles);
+    wait_idle();
+    reg_expect("COUNTER", segment_events(1), COUNTER_REJECTED);
+
+    // One-cycle reset during a load
+    program_config(0);
+    load(0);
+    play(2);
+    wait_idle();
+    load_start(1, started);
+    u_sb.set_variant(1, started);
+    wait_cycles(int'(mf("reset_after_cycles")));
+    $display("tb: %0d-cycle reset during a load at cycle %0d, %0d bursts issued", reset_cycles,
+             cycle, u_dram.bursts);
+    reset_with_transfers(3, reset_cycles);
+    bursts = u_dram.bursts;
+    wait_idle();
+    wait_cycles(500);
+    if (u_dram.bursts != bursts) fail("reads issued after a one-cycle reset without a start");
+    reg_expect("STATUS", 0);
+    reg_expect("LOAD_STATUS", 0);
+    reg_expect("COUNTER", segment_events(3), COUNTER_REJECTED);
+    program_config(0);
+    load(1);
+    play(4);
+    final_checks();
+    if (u_sb.accepted_with(1) == 0) fail("no events decided after the load following reset");
+  endtask
+
+  // Framing corners, then HOLD pulses within single events
+  task automatic test_framing_edges();
+    int latency;
+    longint first;
+    longint set_at;
+    longint clear_at;
+    int index;
+    bringup();
+    program_config(0);
+    load(0);
+    play(0);
+    wait_idle();
+    measure_write_latency(latency);
+    for (int segment = 1; segment <= 3; segment++) begin
+      index = segment_first(segment);
+      if (segment == 3) hold(1);
+      set_at = last_bvalid;
+      wait_cycles(10);
+      first = cycle + 20 + latency;
+      fork
+        u_stream.play_segment(segment, first);
+        begin
+          if (segment == 1) hold(1, first + 1 - latency);
+          if (segment == 2) hold(1, first + 6 - latency);
+          if (segment != 3) set_at = last_bvalid;
+          hold(0, (segment == 3) ? first + 7 - latency : (segment == 1) ? first + 5 - latency : -1);
+          clear_at = last_bvalid;
+        end
+      join
+      wait_idle();
+      $display("tb: HOLD from %0d to %0d, event %0d from cycle %0d: %s", set_at, clear_at, index,
+               first, outcome_name(u_sb.outcome_of(index)));
+      if (segment == 1 && (set_at != first + 1 || clear_at != first + 5)) begin
+        fail("HOLD pulse not inside the event");
+      end
+      if (segment == 2 && set_at != first + 6) fail("HOLD not set on the seventh beat");
+      if (segment == 3 && clear_at != first + 7) fail("HOLD not cleared on the eighth beat");
+      if (u_sb.outcome_of(index) != OUTCOME_REJECTED) begin
+        fail($sformatf(
+             "event %0d with HOLD set during its beats was %s",
+             index,
+             outcome_name(
+               u_sb.outcome_of(index)
+             )
+             ));
+      end
+    end
+    play(4);
+    final_checks();
+  endtask
+
+  // Register window: holes, address bits 1:0 and writes that must change nothing
+  function automatic bit csr_mapped(input int address);
+    int word;
+    word = address & ~3;
+    return word <= 'h014 || (word >= 'h020 && word <= 'h034) || word == 'h040 || word == 'h044
+        || word == 'h050 || word == 'h054 || word == 'h058 || word == 'h060
+        || (word >= 'h080 && word <= 'h098) || (word >= 'h100 && word <= 'h10C)
+        || (word >= 'h140 && word <= 'h14C) || (word >= 'h200 && word <= 'h27C);
+  endfunction
+
+  function automatic logic [31:0] csr_idle_value(input int address);
+    int word;
+    word = address & ~3;
+    case (word)
+      'h000: return 32'h4F50_4842;
+      'h004: return 32'h0001_0000;
+      'h008:
+      return 32'(NUM_LANES) | (32'(NUM_SLOTS) << 8) | (32'(DEPTH) << 16) | (32'(NUM_CLASSES) << 24)
+          | (32'(NUM_REGIONS) << 28);
+      'h00C: return 32'd64;
+      'h044: return field("IRQ.LOAD_DONE") | field("IRQ.LOAD_ERR");
+      default: return (word >= 'h100 && word <= 'h10C) ? 32'hFF : 32'h0;
+    endcase
+  endfunction
+
+  task automatic csr_sweep(input string when);
+    logic [31:0] data;
+    logic [1:0] response;
+    longint at;
+    int wrong;
+    wrong = 0;
+    for (int address = 0; address < 4096; address++) begin
+      u_host.read(CSR_ADDR_W'(address), data, response, at);
+      if (csr_mapped(address) && (response !== RESP_OKAY || data !== csr_idle_value(address))) begin
+        if (wrong < 10) begin
+          fail($sformatf(
+               "%s: read of 0x%03h gave 0x%08h response %0d, expected 0x%08h",
+               when,
+               address,
+               data,
+               response,
+               csr_idle_value(
+                 address
+               )
+               ));
+        end
+        wrong++;
+      end
+      if (!csr_mapped(address) && (response !== RESP_SLVERR || data !== 0)) begin
+        if (wrong < 10) begin
+          fail($sformatf(
+               "%s: read of hole 0x%03h gave 0x%08h response %0d", when, address, data, response));
+        end
+        wrong++;
+      end
+    end
+    $display("tb: %s: 4096 byte addresses read, %0d wrong", when, wrong);
+  endtask
+
+  task automatic test_csr_map();
+    logic [1:0] response;
+    longint at;
+    int word;
+    bringup();
+    csr_sweep("after bring-up");
+
+    // Holes answer SLVERR, read-only and W1C registers ignore the writes
+    for (int address = 0; address < 4096; address += 4) begin
+      word = address + $urandom_range(3);
+      if (address == 'h010 || address == 'h028 || address == 'h020 || address == 'h024
+          || address == 'h044 || address >= 'h100 && csr_mapped(
+          address
+        )) begin
+        continue;
+      end
+      u_host.write(CSR_ADDR_W'(word), 32'hFFFF_FFFF, 4'hF, response, at);
+      if (response !== (csr_mapped(address) ? RESP_OKAY : RESP_SLVERR)) begin
+        fail($sformatf("write of 0x%03h answered %0d", word, response));
+      end
+    end
+    csr_sweep("after writes to holes and read-only registers");
+
+    // Byte addresses and empty strobes on writable registers
+    u_host.write(12'h147, 32'h1234_5678, 4'hF, response, at);
+    reg_expect("CODE", 32'h1234_5678, 1);
+    u_host.write(12'h145, 32'hFFFF_FFFF, 4'h0, response, at);
+    if (response !== RESP_OKAY) fail("write with no strobes not answered with OKAY");
+    reg_expect("CODE", 32'h1234_5678, 1);
+    u_host.write(12'h26E, 32'h0100_0000, 4'hF, response, at);
+    reg_expect("THRESH", 32'hFF00_0000, 3, 3);
+    u_host.write(12'h011, field("CTRL.HOLD"), 4'hF, response, at);
+    reg_expect("CTRL", field("CTRL.HOLD"));
+    reg_expect("STATUS", field("STATUS.INGEST_CLOSED"), -1, -1, field("STATUS.INGEST_CLOSED"));
+    u_host.write(12'h013, 0, 4'hF, response, at);
+    reg_expect("CTRL", 0);
+    reg_write("CODE", 0, 1);
+    reg_write("THRESH", 0, 3, 3);
+    program_config(0);
+    load(0);
+
+    // HOLD with a model loaded
+    hold(1);
+    reg_expect("STATUS", field("STATUS.MODEL_VALID") | field("STATUS.INGEST_CLOSED"));
+    hold(0);
+    reg_expect("STATUS", field("STATUS.MODEL_VALID"));
+    play(0);
     final_checks();
   endtask
 
@@ -1864,6 +2489,16 @@ module oph_tb_top
       "races": test_races();
       "load_time": test_load_time();
       "stress": test_stress();
+      "load_edges": test_load_edges();
+      "thresh_race": test_thresh_race();
+      "rec_fill": test_rec_fill();
+      "reset_short": test_reset_short();
+      "framing_edges": test_framing_edges();
+      "csr_map": test_csr_map();
+      "corners_1", "corners_5": test_corners();
+      "reload_1", "reload_5": test_reload();
+      "parity_5": test_parity();
+      "smoke_17": test_smoke();
       default: $fatal(1, "tb: unknown test %s", test_name);
     endcase
     $finish;
