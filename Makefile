@@ -26,7 +26,7 @@ STD_CELL_LIBS := \
 	$(PLATFORM_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
 DONT_USE_CELLS := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-.PHONY: all lint elab test simulation model-test synth clean
+.PHONY: all lint elab test simulation model-test synth pnr coverage formal mutants clean
 
 all: lint test elab
 
@@ -45,5 +45,6 @@ clean:
 
 include tools/flow.mk
 
-# Mutation runs, outside CI
--include dv/mutants/mutants.mk
+# Mutation runs and formal proofs
+include dv/mutants/mutants.mk
+include dv/formal/formal.mk

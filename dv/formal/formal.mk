@@ -1,0 +1,25 @@
+# Formal proofs and their assertion runs in simulation
+
+FORMAL_SRC := dv/formal
+FORMAL_DIR := $(BUILD)/formal
+FORMAL_UNITS := fifo merge ingest decide rec csr load
+FORMAL_TESTS := $(addprefix formal_,$(FORMAL_UNITS))
+
+.PHONY: formal formal-proofs formal-simulation $(addprefix formal-,$(FORMAL_UNITS))
+
+formal: formal-proofs formal-simulation
+
+formal-proofs: $(addprefix formal-,$(FORMAL_UNITS))
+
+# Run every task of a unit's proof; sby exits nonzero on a failed, unknown or timed-out task
+$(addprefix formal-,$(FORMAL_UNITS)): formal-%:
+	@echo "formal: sby, oph_formal_$*"
+	@mkdir -p $(FORMAL_DIR)
+	cd $(FORMAL_SRC) && sby --sequential -f oph_formal_$*.sby --prefix $(CURDIR)/$(FORMAL_DIR)/$*
+
+# Run the same properties as concurrent assertions in the simulator
+formal-simulation:
+	@set -e; for test in $(FORMAL_TESTS); do \
+		echo "formal: simulation test $$test"; \
+		$(MAKE) --no-print-directory simulation TEST=$$test SEED=$(SEED); \
+	done

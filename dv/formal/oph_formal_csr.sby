@@ -1,0 +1,23 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 12
+timeout 900
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -D FORMAL oph_pkg.sv oph_csr_counter.sv oph_csr.sv oph_formal_csr.sv --top oph_formal_csr
+prep -top oph_formal_csr
+
+[files]
+../../rtl/oph_pkg.sv
+../../rtl/oph_csr_counter.sv
+../../rtl/oph_csr.sv
+oph_formal_csr.sv

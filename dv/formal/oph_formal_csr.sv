@@ -1,0 +1,291 @@
+// Register block proof wrapper
+
+module oph_formal_csr
+  import oph_pkg::*;
+(
+  input  logic                             i_clk,
+  input  logic                             i_rst_n,
+  input  logic                             i_csr_awvalid,
+  input  logic           [ CSR_ADDR_W-1:0] i_csr_awaddr,
+  input  logic                             i_csr_wvalid,
+  input  logic           [ CSR_DATA_W-1:0] i_csr_wdata,
+  input  logic           [            3:0] i_csr_wstrb,
+  input  logic                             i_csr_bready,
+  input  logic                             i_csr_arvalid,
+  input  logic           [ CSR_ADDR_W-1:0] i_csr_araddr,
+  input  logic                             i_csr_rready,
+  input  logic                             i_model_valid,
+  input  logic                             i_load_busy,
+  input  logic                             i_ingest_closed,
+  input  logic                             i_load_done,
+  input  logic                             i_load_error,
+  input  load_error_e                      i_load_error_code,
+  input  logic           [           31:0] i_load_crc,
+  input  logic           [           31:0] i_load_cycles,
+  input  logic                             i_load_start_ignored,
+  input  logic                             i_count_accepted,
+  input  logic                             i_count_overrun,
+  input  logic                             i_count_rejected,
+  input  logic                             i_count_framing,
+  input  logic                             i_count_rec_sent,
+  input  logic                             i_count_rec_dropped,
+  input  logic                             i_count_parity,
+  input  logic           [NUM_ENGINES-1:0] i_perr_valid,
+  input  parity_report_t                   i_perr              [NUM_ENGINES],
+  output logic                             o_csr_awready,
+  output logic                             o_csr_wready,
+  output logic                             o_csr_bvalid,
+  output logic                             o_csr_arready,
+  output logic                             o_csr_rvalid
+);
+
+  localparam int READ_STEPS = 3;
+
+  logic [1:0] bresp;
+  logic [CSR_DATA_W-1:0] rdata;
+  logic [1:0] rresp;
+  logic hold;
+  logic load_start;
+  logic [AXI_ADDR_W-1:0] load_addr;
+  logic [NUM_REGIONS-1:0][NUM_CLASSES-1:0] class_en;
+  score_t [NUM_REGIONS-1:0][NUM_CLASSES-1:0] thresh;
+  code_t [NUM_REGIONS-1:0][NUM_CLASSES-1:0] code;
+  logic irq;
+
+  oph_csr #(
+    .NUM_LANES(NUM_LANES_REDUCED)
+  ) u_csr (
+    .i_clk               (i_clk),
+    .i_rst_n             (i_rst_n),
+    .i_csr_awvalid       (i_csr_awvalid),
+    .o_csr_awready       (o_csr_awready),
+    .i_csr_awaddr        (i_csr_awaddr),
+    .i_csr_wvalid        (i_csr_wvalid),
+    .o_csr_wready        (o_csr_wready),
+    .i_csr_wdata         (i_csr_wdata),
+    .i_csr_wstrb         (i_csr_wstrb),
+    .o_csr_bvalid        (o_csr_bvalid),
+    .i_csr_bready        (i_csr_bready),
+    .o_csr_bresp         (bresp),
+    .i_csr_arvalid       (i_csr_arvalid),
+    .o_csr_arready       (o_csr_arready),
+    .i_csr_araddr        (i_csr_araddr),
+    .o_csr_rvalid        (o_csr_rvalid),
+    .i_csr_rready        (i_csr_rready),
+    .o_csr_rdata         (rdata),
+    .o_csr_rresp         (rresp),
+    .o_hold              (hold),
+    .o_load_start        (load_start),
+    .o_load_addr         (load_addr),
+    .i_model_valid       (i_model_valid),
+    .i_load_busy         (i_load_busy),
+    .i_ingest_closed     (i_ingest_closed),
+    .i_load_done         (i_load_done),
+    .i_load_error        (i_load_error),
+    .i_load_error_code   (i_load_error_code),
+    .i_load_crc          (i_load_crc),
+    .i_load_cycles       (i_load_cycles),
+    .i_load_start_ignored(i_load_start_ignored),
+    .i_count_accepted    (i_count_accepted),
+    .i_count_overrun     (i_count_overrun),
+    .i_count_rejected    (i_count_rejected),
+    .i_count_framing     (i_count_framing),
+    .i_count_rec_sent    (i_count_rec_sent),
+    .i_count_rec_dropped (i_count_rec_dropped),
+    .i_count_parity      (i_count_parity),
+    .i_perr_valid        (i_perr_valid),
+    .i_perr              (i_perr),
+    .o_class_en          (class_en),
+    .o_thresh            (thresh),
+    .o_code              (code),
+    .o_irq               (irq)
+  );
+
+  // Handshakes
+  logic aw_fire;
+  logic w_fire;
+  logic b_fire;
+  logic ar_fire;
+  logic r_fire;
+
+  assign aw_fire = i_csr_awvalid && o_csr_awready;
+  assign w_fire  = i_csr_wvalid && o_csr_wready;
+  assign b_fire  = o_csr_bvalid && i_csr_bready;
+  assign ar_fire = i_csr_arvalid && o_csr_arready;
+  assign r_fire  = o_csr_rvalid && i_csr_rready;
+
+  // Requests without a response
+  logic [1:0] writes_open_r;
+  logic [1:0] data_open_r;
+  logic [1:0] reads_open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      writes_open_r <= '0;
+      data_open_r   <= '0;
+      reads_open_r  <= '0;
+    end else begin
+      writes_open_r <= writes_open_r + 2'(aw_fire) - 2'(b_fire);
+      data_open_r   <= data_open_r + 2'(w_fire) - 2'(b_fire);
+      reads_open_r  <= reads_open_r + 2'(ar_fire) - 2'(r_fire);
+    end
+  end
+
+  // Response state a cycle back
+  logic reset_r;
+  logic b_stalled_r;
+  logic r_stalled_r;
+  logic [1:0] bresp_r;
+  logic [CSR_DATA_W-1:0] rdata_r;
+  logic [1:0] rresp_r;
+  logic [READ_STEPS-1:0] read_line_r;
+  logic write_ready_r;
+
+  always_ff @(posedge i_clk) begin
+    reset_r <= !i_rst_n;
+    bresp_r <= bresp;
+    rdata_r <= rdata;
+    rresp_r <= rresp;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_stalled_r   <= 1'b0;
+      r_stalled_r   <= 1'b0;
+      read_line_r   <= '0;
+      write_ready_r <= 1'b0;
+    end else begin
+      b_stalled_r   <= o_csr_bvalid && !i_csr_bready;
+      r_stalled_r   <= o_csr_rvalid && !i_csr_rready;
+      read_line_r   <= {read_line_r[READ_STEPS-2:0], ar_fire};
+      write_ready_r <= writes_open_r != '0 && data_open_r != '0 && !o_csr_bvalid;
+    end
+  end
+
+`ifdef FORMAL
+  // Start in reset
+  logic init_r = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+  end
+
+  reset_first_m :
+  assume property (@(posedge i_clk) !init_r || !i_rst_n);
+
+  // A load ends either done or in error
+  load_end_m :
+  assume property (@(posedge i_clk) !(i_load_done && i_load_error));
+
+  // Every response answers a request, and no request waits on a second one
+  b_request_p :
+  assert property (@(posedge i_clk) !i_rst_n || !o_csr_bvalid ||
+                   (writes_open_r != '0 && data_open_r != '0));
+
+  write_open_p :
+  assert property (@(posedge i_clk) !i_rst_n || (writes_open_r <= 2'd2 && data_open_r <= 2'd2));
+
+  r_request_p :
+  assert property (@(posedge i_clk) !i_rst_n || !o_csr_rvalid || reads_open_r == 2'd1);
+
+  read_open_p :
+  assert property (@(posedge i_clk) !i_rst_n || reads_open_r <= 2'd1);
+
+  // Responses hold until taken
+  b_held_p :
+  assert property (@(posedge i_clk) !i_rst_n || !b_stalled_r || (o_csr_bvalid && bresp == bresp_r));
+
+  r_held_p :
+  assert property (@(posedge i_clk) !i_rst_n || !r_stalled_r ||
+                   (o_csr_rvalid && rdata == rdata_r && rresp == rresp_r));
+
+  // No transfer is accepted or offered in the cycle after a reset cycle
+  reset_quiet_p :
+  assert property (@(posedge i_clk) init_r || !reset_r ||
+                   !(o_csr_awready || o_csr_wready || o_csr_arready || o_csr_bvalid ||
+                     o_csr_rvalid));
+
+  // A read answers READ_STEPS cycles after its address, a complete write in the next cycle
+  read_latency_p :
+  assert property (@(posedge i_clk) !i_rst_n || !read_line_r[READ_STEPS-1] || o_csr_rvalid);
+
+  write_latency_p :
+  assert property (@(posedge i_clk) !i_rst_n || !write_ready_r || o_csr_bvalid);
+
+  // Strengthen the induction
+  write_match_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   (writes_open_r == 2'(u_csr.aw_full_r) + 2'(u_csr.bvalid_r) &&
+                    data_open_r == 2'(u_csr.w_full_r) + 2'(u_csr.bvalid_r)));
+
+  read_match_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   (reads_open_r == 2'(u_csr.read_busy_r) &&
+                    u_csr.read_step1_r == read_line_r[0] && u_csr.read_step2_r == read_line_r[1] &&
+                    (!read_line_r[2] || u_csr.rvalid_r) &&
+                    2'(read_line_r[0]) + 2'(read_line_r[1]) + 2'(u_csr.rvalid_r) ==
+                    2'(u_csr.read_busy_r)));
+
+  // Reachability of the checked events
+  read_c :
+  cover property (@(posedge i_clk) i_rst_n && r_fire && !reset_r);
+
+  write_c :
+  cover property (@(posedge i_clk) i_rst_n && b_fire && writes_open_r == 2'd2);
+`else
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
+  // A load ends either done or in error
+  load_end_m :
+  assume property (!(i_load_done && i_load_error));
+
+  // Every response answers a request, and no request waits on a second one
+  b_request_p :
+  assert property (o_csr_bvalid |-> writes_open_r != '0 && data_open_r != '0)
+  else $error("oph_formal_csr: write response without a request");
+
+  write_open_p :
+  assert property (writes_open_r <= 2'd2 && data_open_r <= 2'd2)
+  else $error("oph_formal_csr: %0d addresses and %0d data open", writes_open_r, data_open_r);
+
+  r_request_p :
+  assert property (o_csr_rvalid |-> reads_open_r == 2'd1)
+  else $error("oph_formal_csr: read response with %0d reads open", reads_open_r);
+
+  read_open_p :
+  assert property (ar_fire |-> reads_open_r == '0)
+  else $error("oph_formal_csr: second read taken before the first was answered");
+
+  // Responses hold until taken
+  b_held_p :
+  assert property (i_rst_n && (o_csr_bvalid && !i_csr_bready) |=> o_csr_bvalid && $stable(bresp))
+  else $error("oph_formal_csr: BVALID or BRESP moved before BREADY");
+
+  r_held_p :
+  assert property (i_rst_n && (o_csr_rvalid && !i_csr_rready) |=> o_csr_rvalid && $stable(
+      rdata
+  ) && $stable(
+      rresp
+  ))
+  else $error("oph_formal_csr: RVALID, RDATA or RRESP moved before RREADY");
+
+  // No transfer is accepted or offered in the cycle after a reset cycle
+  reset_quiet_p :
+  assert property (disable iff (1'b0) !i_rst_n |=>
+                   !(o_csr_awready || o_csr_wready || o_csr_arready || o_csr_bvalid ||
+                     o_csr_rvalid))
+  else $error("oph_formal_csr: port active after a reset cycle");
+
+  // A read answers READ_STEPS cycles after its address, a complete write in the next cycle
+  read_latency_p :
+  assert property (i_rst_n && ar_fire |-> ##READ_STEPS o_csr_rvalid)
+  else $error("oph_formal_csr: read not answered %0d cycles after its address", READ_STEPS);
+
+  write_latency_p :
+  assert property (write_ready_r |-> o_csr_bvalid)
+  else $error("oph_formal_csr: complete write not answered");
+`endif
+
+endmodule

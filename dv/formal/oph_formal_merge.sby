@@ -1,0 +1,24 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 3
+cover: mode cover
+cover: depth 72
+timeout 900
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D SYNTHESIS -D FORMAL oph_pkg.sv oph_fifo.sv oph_merge.sv oph_formal_storage.sv oph_formal_merge.sv --top oph_formal_merge
+prep -top oph_formal_merge
+
+[files]
+../../rtl/oph_pkg.sv
+../../rtl/oph_fifo.sv
+../../rtl/oph_merge.sv
+oph_formal_storage.sv
+oph_formal_merge.sv

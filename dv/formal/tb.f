@@ -1,0 +1,22 @@
+rtl/oph_pkg.sv
+rtl/oph_ram_flops.sv
+rtl/oph_ram_1r1w.sv
+rtl/macros/fakeregfile_128x64.sv
+rtl/oph_fifo.sv
+rtl/oph_merge.sv
+rtl/oph_ingest.sv
+rtl/oph_decide.sv
+rtl/oph_rec.sv
+rtl/oph_csr_counter.sv
+rtl/oph_csr.sv
+rtl/oph_crc32.sv
+rtl/oph_load.sv
+dv/formal/oph_formal_storage.sv
+dv/formal/oph_formal_fifo.sv
+dv/formal/oph_formal_merge.sv
+dv/formal/oph_formal_ingest.sv
+dv/formal/oph_formal_decide.sv
+dv/formal/oph_formal_rec.sv
+dv/formal/oph_formal_csr.sv
+dv/formal/oph_formal_load.sv
+dv/formal/oph_tb_formal.sv
