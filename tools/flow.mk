@@ -1,4 +1,4 @@
-# Tool rules for lint, elab, simulation and synthesis
+# Tool rules for lint, elab, simulation, synthesis, layout, netlist checks and coverage
 
 SHELL := /bin/bash
 .SHELLFLAGS := -o pipefail -c
@@ -55,3 +55,217 @@ synth:
 	@grep -E "^(cells|registers|area|worst slack|total negative slack)" $(SYNTH_DIR)/summary.rpt
 	@grep -h "FLOW-040" $(SYNTH_DIR)/synth.log
 	@grep -E "fake(ram|regfile)" $(SYNTH_DIR)/cells.rpt
+
+# Netlist checks at the reduced lane count
+GATES_LANES ?= 2
+GATES_DIR := $(BUILD)/gates
+GATES_SYNTH_DIR := $(GATES_DIR)/synth
+GATES_NETLIST := $(GATES_SYNTH_DIR)/$(TOP).v
+NETLIST ?= $(GATES_NETLIST)
+NETLIST_NAME := $(basename $(notdir $(NETLIST)))
+EQUIV_DIR := $(GATES_DIR)/equiv/$(NETLIST_NAME)
+EQUIV_WALL_S ?= 3000
+EQUIV_LIBS := $(STD_CELL_LIBS)
+ifeq ($(NETLIST),$(GATES_NETLIST))
+EQUIV_HINTS ?= $(GATES_SYNTH_DIR)/stages
+endif
+RTL_FILES := $(shell grep -v '^\s*\#' $(RTL_LIST))
+
+.PHONY: gates-synth equiv gates
+
+# Synthesize the reduced build and keep the stages for the equivalence checker
+gates-synth: $(GATES_NETLIST)
+
+$(GATES_NETLIST): $(RTL_FILES) $(SDC) tools/synth.tcl tools/synth_stages.tcl
+	@echo "gates-synth: gatesyn with stages, NUM_LANES=$(GATES_LANES), into $(GATES_SYNTH_DIR)"
+	@mkdir -p $(GATES_SYNTH_DIR)
+	@rm -rf $(GATES_SYNTH_DIR)/run.json $(GATES_SYNTH_DIR)/stages $@
+	SYNTH_TOP=$(TOP) SYNTH_LANES=$(GATES_LANES) SYNTH_RTL_LIST=$(RTL_LIST) SYNTH_SDC=$(SDC) \
+	SYNTH_LIBS="$(STD_CELL_LIBS) $(MACRO_LIBS)" SYNTH_DONT_USE="$(DONT_USE_CELLS)" \
+	SYNTH_OUT=$(GATES_SYNTH_DIR) SYNTH_STAGES=$(GATES_SYNTH_DIR)/stages \
+	SYNTH_THREADS=$(or $(SYNTH_THREADS),4) \
+	gatesyn --run-record $(GATES_SYNTH_DIR)/run.json tools/synth_stages.tcl 2>&1 \
+		| tee $(GATES_SYNTH_DIR)/synth.log; \
+	status=$${PIPESTATUS[0]}; \
+	python3 tools/run_record.py $(GATES_SYNTH_DIR)/run.json $$status \
+		"gates-synth NUM_LANES=$(GATES_LANES)" || { rm -f $@; exit 1; }
+	@grep -E "^(cells|registers|area)" $(GATES_SYNTH_DIR)/summary.rpt
+
+# Prove a netlist equal to the RTL, macros compared at their pins
+# The equivalence checker refuses inputs in its working folder and paths through symbolic
+# links, so the inputs are copied one folder below the job and it runs in the real folder.
+# The stages of synthesis name the macros as library cells, which the boxes file shadows, so
+# each stage gets the boxes appended. Without them the checker leaves the stages out.
+equiv: $(if $(filter $(GATES_NETLIST),$(NETLIST)),$(GATES_NETLIST))
+	@echo "equiv: eqcheck, $(NETLIST) against the RTL at NUM_LANES=$(GATES_LANES)"
+	@test -f $(NETLIST) || { echo "FAIL  equiv: no netlist $(NETLIST)"; exit 1; }
+	@rm -rf $(EQUIV_DIR)
+	@mkdir -p $(EQUIV_DIR)/in/lib
+
+	@echo "equiv: writing the reference"
+	gatesyn --run-record $(EQUIV_DIR)/ref.json ref --top $(TOP) -G NUM_LANES=$(GATES_LANES) \
+		$(foreach macro,$(MACRO_NAMES),--blackbox $(macro)) \
+		--findings $(EQUIV_DIR)/in/ref.findings -o $(EQUIV_DIR)/in/ref.v \
+		$(RTL_FILES) $(MACRO_FILES) 2>&1 | tee $(EQUIV_DIR)/ref.log; \
+	status=$${PIPESTATUS[0]}; \
+	python3 tools/run_record.py $(EQUIV_DIR)/ref.json $$status "equiv reference NUM_LANES=$(GATES_LANES)"
+	@grep -E "^(x|z|undriven|full_case|parallel_case|latch|async|init) " $(EQUIV_DIR)/in/ref.findings || true
+
+	@echo "equiv: copying the netlist, hints and libraries"
+	cp $(NETLIST) $(EQUIV_DIR)/in/net.v
+	$(if $(EQUIV_HINTS),cp -r $(EQUIV_HINTS) $(EQUIV_DIR)/in/hints)
+	$(if $(EQUIV_HINTS),for stage in $(EQUIV_DIR)/in/hints/*.v; do cat $(EQUIV_DIR)/in/ref.v.boxes >> $$stage; done)
+	@for lib in $(EQUIV_LIBS); do \
+		name=$$(basename $$lib .gz); \
+		case $$lib in *.gz) gunzip -c $$lib > $(EQUIV_DIR)/in/lib/$$name ;; *) cp $$lib $(EQUIV_DIR)/in/lib/$$name ;; esac; \
+	done
+	sed -e "s|@TOP@|$(TOP)|" -e "s|@WALL@|$(EQUIV_WALL_S)|" \
+		-e "s|@HINTS@|[$(if $(EQUIV_HINTS),'in/hints')]|" \
+		-e "s|@LIBS@|[$$(cd $(EQUIV_DIR) && ls in/lib/*.lib | sed "s/.*/'&'/" | paste -sd, | sed 's/,/, /g')]|" \
+		tools/equiv_job.yaml > $(EQUIV_DIR)/job.yaml
+
+	@echo "equiv: proving, at most $(EQUIV_WALL_S) s"
+	cd $$(realpath $(EQUIV_DIR)) && { time eqcheck --config job.yaml; } 2>&1 | tee equiv.log; \
+	status=$${PIPESTATUS[0]}; \
+	case $$status in \
+		0) echo "PASS  equiv: $(NETLIST) equals the RTL at NUM_LANES=$(GATES_LANES)" ;; \
+		1) echo "FAIL  equiv: not equivalent, see $(EQUIV_DIR)/report.json" ;; \
+		2) echo "FAIL  equiv: no answer within the budget" ;; \
+		3) echo "FAIL  equiv: the netlist was refused" ;; \
+		4) echo "FAIL  equiv: the job, a library or the reference was refused" ;; \
+		*) echo "FAIL  equiv: the checker could not run (exit $$status)" ;; \
+	esac; \
+	exit $$status
+
+# Run one top-level test on a netlist from X, with the cell models of the platform
+GATES_SIM_DIR := $(GATES_DIR)/sim/$(NETLIST_NAME)
+GATES_TEST ?= smoke
+GATES_SEED ?= 1
+GATES_RUN := $(GATES_SIM_DIR)/$(GATES_TEST)_$(GATES_SEED)
+CELL_MODEL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+CELL_MODELS := $(sort $(wildcard $(CELL_MODEL_DIR)/*RVT*.v)) $(CELL_MODEL_DIR)/empty.v
+
+gates: $(if $(filter $(GATES_NETLIST),$(NETLIST)),$(GATES_NETLIST))
+	@echo "gates: Poppy, test $(GATES_TEST) seed $(GATES_SEED) on $(NETLIST), NUM_LANES=$(GATES_LANES), four states"
+	@test -f $(NETLIST) || { echo "FAIL  gates: no netlist $(NETLIST)"; exit 1; }
+	@test -f $(CELL_MODEL_DIR)/empty.v || { echo "FAIL  gates: no cell models in $(CELL_MODEL_DIR)"; exit 1; }
+	@rm -rf $(GATES_RUN)
+	@mkdir -p $(GATES_RUN)
+	python3 dv/top/gen.py --test $(GATES_TEST) --seed $(GATES_SEED) --lanes $(GATES_LANES) --out $(GATES_RUN)
+
+	@echo "gates: renaming the netlist top to oph_gates_netlist"
+	sed -E 's/^module $(TOP)\b/module oph_gates_netlist/' $(NETLIST) > $(GATES_SIM_DIR)/netlist.v
+	@test $$(grep -c '^module oph_gates_netlist\b' $(GATES_SIM_DIR)/netlist.v) -eq 1 \
+		|| { echo "FAIL  gates: no module $(TOP) in $(NETLIST)"; exit 1; }
+
+	@echo "gates: taking the top bench's file list without the RTL"
+	grep -v '^-f $(RTL_LIST)$$' dv/top/tb.f > $(GATES_SIM_DIR)/top.f
+	@test $$(grep -c '^-f $(RTL_LIST)$$' dv/top/tb.f) -eq 1 \
+		|| { echo "FAIL  gates: dv/top/tb.f does not name $(RTL_LIST) once"; exit 1; }
+
+	@echo "gates: simulating, log in $(GATES_RUN)/sim.log"
+	{ time poppy sim -nospecify -f dv/gates/tb.f -f $(GATES_SIM_DIR)/top.f $(CELL_MODELS) \
+		$(GATES_SIM_DIR)/netlist.v $(sort $(wildcard dv/top/*.c)) \
+		--top oph_tb_top --seed $(GATES_SEED) -G NUM_LANES=$(GATES_LANES) \
+		+TEST=$(GATES_TEST) +SEED=$(GATES_SEED) +DIR=$(GATES_RUN); } 2>&1 | tee $(GATES_RUN)/sim.log; \
+	status=$${PIPESTATUS[0]}; \
+	if [ $$status -eq 0 ] && grep -q "^TEST PASSED" $(GATES_RUN)/sim.log \
+		&& ! grep -q "TEST FAILED" $(GATES_RUN)/sim.log \
+		&& grep -q "^X CHECK PASSED" $(GATES_RUN)/sim.log; then \
+		echo "PASS  gates: $(GATES_TEST) on $(NETLIST), control outputs known after reset"; \
+	else \
+		grep -E "^(TEST|X CHECK) " $(GATES_RUN)/sim.log; \
+		echo "FAIL  gates: $(GATES_TEST) on $(NETLIST) (exit $$status), see $(GATES_RUN)/sim.log"; \
+		exit 1; \
+	fi
+
+# Lay out the reduced build with laypnr under OpenROAD-flow-scripts
+# The flow copies in the gatesyn netlist as its own synthesis result (SYNTH_NETLIST_FILES). The
+# later stages then run with that result marked as current (-o), so the flow never redoes it.
+PNR_LANES := 2
+PNR_CORES ?= 4
+PNR_DIR := $(BUILD)/pnr
+PNR_WORK := $(abspath $(PNR_DIR))
+PNR_RESULTS := $(PNR_WORK)/results/asap7/$(TOP)/base
+PNR_REPORTS := $(PNR_WORK)/reports/asap7/$(TOP)/base
+PNR_LOGS := $(PNR_WORK)/logs/asap7/$(TOP)/base
+PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_WORK) \
+	OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(PNR_CORES) \
+	SYNTH_NETLIST_FILES=$(PNR_WORK)/synth/$(TOP).v
+
+.PHONY: pnr
+
+pnr:
+	@command -v laypnr > /dev/null || { echo "FAIL  pnr: laypnr is not on PATH"; exit 1; }
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "FAIL  pnr: no flow in FLOW_HOME"; exit 1; }
+	@echo "pnr: gatesyn, NUM_LANES=$(PNR_LANES), into $(PNR_DIR)/synth"
+	$(MAKE) --no-print-directory synth SYNTH_LANES=$(PNR_LANES) SYNTH_DIR=$(PNR_DIR)/synth
+	@echo "pnr: laypnr under OpenROAD-flow-scripts, NUM_CORES=$(PNR_CORES), into $(PNR_DIR)"
+	rm -rf $(addprefix $(PNR_DIR)/,logs objects reports results runtime.txt)
+	start=$$(date +%s); \
+	$(PNR_FLOW) synth && \
+	$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish \
+		2>&1 | tee $(PNR_DIR)/flow.log; \
+	status=$$?; \
+	echo "$$(( $$(date +%s) - start ))" > $(PNR_DIR)/runtime.txt; \
+	echo "pnr: the flow took $$(cat $(PNR_DIR)/runtime.txt) s"; \
+	exit $$status
+	@echo "pnr: checking $(PNR_REPORTS)"
+	@status=0; \
+	signoff=$(PNR_REPORTS)/signoff.rpt; \
+	drc=$(PNR_REPORTS)/5_route_drc.rpt; \
+	route=$(PNR_LOGS)/5_2_route.json; \
+	for file in $$signoff $$drc $$route; do \
+		if [ ! -f $$file ]; then echo "FAIL  pnr: $$file is missing"; status=1; fi; \
+	done; \
+	number='^-?[0-9]+([.][0-9]+)?$$'; \
+	if [ $$status -eq 0 ]; then \
+		for corner in WC BC; do \
+			for check in setup hold; do \
+				slack=$$(awk -v key=$${check}_slack -v corner=$$corner \
+					'$$1 == key && $$2 == corner {print $$3}' $$signoff); \
+				if [[ ! "$$slack" =~ $$number ]]; then \
+					echo "FAIL  pnr: worst $$check slack at $$corner not found"; status=1; \
+				elif awk -v slack=$$slack 'BEGIN {exit !(slack < 0)}'; then \
+					echo "FAIL  pnr: worst $$check slack at $$corner is $$slack ps"; status=1; \
+				else \
+					echo "pass  pnr: worst $$check slack at $$corner is $$slack ps"; \
+				fi; \
+			done; \
+		done; \
+		nets=$$(awk '$$1 == "signal_nets" {print $$2}' $$signoff); \
+		routed=$$(awk '$$1 == "routed_nets" {print $$2}' $$signoff); \
+		joined=$$(awk '$$1 == "design_is_routed" {print $$2}' $$signoff); \
+		if [[ ! "$$nets" =~ ^[0-9]+$$ || ! "$$routed" =~ ^[0-9]+$$ || "$$nets" -eq 0 ]]; then \
+			echo "FAIL  pnr: routed net count not found"; status=1; \
+		elif [ "$$routed" -ne "$$nets" ] || [ "$$joined" != 1 ]; then \
+			echo "FAIL  pnr: $$routed of $$nets nets routed, design_is_routed $$joined"; status=1; \
+		else \
+			echo "pass  pnr: $$routed of $$nets nets routed"; \
+		fi; \
+		listed=$$(grep -c '^ *violation type' $$drc); \
+		counted=$$(grep -oE '"detailedroute__route__drc_errors": *[0-9]+' $$route \
+			| grep -oE '[0-9]+$$'); \
+		if [[ ! "$$counted" =~ ^[0-9]+$$ ]]; then \
+			echo "FAIL  pnr: router DRC count not found in $$route"; status=1; \
+		elif [ "$$listed" -ne 0 ] || [ "$$counted" -ne 0 ]; then \
+			echo "FAIL  pnr: router DRC violations, $$counted counted, $$listed listed"; status=1; \
+		else \
+			echo "pass  pnr: no router DRC violations"; \
+		fi; \
+		grep -E '^(cells|macros|cell_area|macro_area|die_um|core_area|utilisation)' $$signoff; \
+	fi; \
+	exit $$status
+
+# Measure line and branch coverage of the RTL with the CI tests in Verilator
+COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_WAIVERS := dv/coverage_waivers.txt
+COVERAGE_JOBS ?= 3
+
+.PHONY: coverage
+
+coverage:
+	@echo "coverage: Verilator models of the CI tests, results in $(COVERAGE_DIR)"
+	python3 tools/coverage.py --list $(TEST_LIST) --seed $(SEED) --build $(COVERAGE_DIR) \
+		--waivers $(COVERAGE_WAIVERS) --jobs $(COVERAGE_JOBS)
