@@ -54,7 +54,7 @@ Under ``FORMAL`` it holds:
 
 Without ``FORMAL`` the same wrapper holds the properties and assumptions as
 concurrent SVA, and ``dv/formal/oph_tb_formal.sv`` drives it at random for
-20,000 cycles with a reset in mid-traffic. That testbench also requires a
+60,000 cycles with a reset in mid-traffic. That testbench also requires a
 minimum count of each checked event and prints ``TEST PASSED``. The units'
 own assertions are active in these runs as well.
 

@@ -7,7 +7,7 @@ module oph_tb_formal
   parameter int NUM_LANES = NUM_LANES_REDUCED
 );
 
-  localparam int CYCLES = 20000;
+  localparam int CYCLES = 60000;
   localparam int RESET_AT = CYCLES / 2;
   localparam int FIFO_WIDTH = 4;
 
