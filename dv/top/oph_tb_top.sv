@@ -1459,12 +1459,45 @@ module oph_tb_top
     final_checks();
   endtask
 
-  task automatic test_parity();
+  // Flip the parity bit of a word read by one event only, restore it after the event, and
+  // check the log, the interrupt and the parity counter
+  task automatic parity_case(input string name, input int event_index, input int lane,
+                             input int memory, input int address, input int bit_index,
+                             input int count);
     logic [31:0] data;
-    int node_event;
-    int leaf_event;
     longint first;
     longint seq;
+    while (u_sb.first_cycle_of(event_index) < 0) @(posedge clk);
+    first = u_sb.first_cycle_of(event_index);
+    backdoor_flip_both(lane, memory, address, bit_index);
+    while (cycle < first + 7 + 60) @(posedge clk);
+    backdoor_flip_both(lane, memory, address, bit_index);
+    while (u_sb.seq_of(event_index) < 0) @(posedge clk);
+    wait_cycles(4);
+    seq = u_sb.seq_of(event_index);
+    if (irq !== 1'b1) fail($sformatf("o_irq not raised by the %s parity error", name));
+    reg_expect("PERR_STATUS", field("PERR_STATUS.VALID"));
+    reg_expect("PERR_SEQ", 32'(seq));
+    reg_read("PERR_WHERE", data);
+    if (field_get(
+        data, "PERR_WHERE.LANE"
+      ) != lane || field_get(
+        data, "PERR_WHERE.MEMORY"
+      ) != memory || field_get(
+        data, "PERR_WHERE.ADDRESS"
+      ) != address) begin
+      fail(
+        $sformatf(
+        "PERR_WHERE 0x%08h, expected lane %0d memory %0d address %0d", data, lane, memory, address
+        ));
+    end
+    reg_expect("COUNTER", count, COUNTER_PARITY);
+    $display("tb: %s parity error logged for seq %0d", name, seq);
+  endtask
+
+  task automatic test_parity();
+    int node_event;
+    int leaf_event;
     bringup();
     program_config(0);
     load(0);
@@ -1476,94 +1509,17 @@ module oph_tb_top
     fork
       play(0);
       begin
-        // Node word read by one event only
-        while (u_sb.first_cycle_of(node_event) < 0) @(posedge clk);
-        first = u_sb.first_cycle_of(node_event);
-        backdoor_flip_both(int'(mf("node_lane")), int'(mf("node_level")), int'(mf("node_address")),
-                           NODE_W - 1);
-        while (cycle < first + 7 + 60) @(posedge clk);
-        backdoor_flip_both(int'(mf("node_lane")), int'(mf("node_level")), int'(mf("node_address")),
-                           NODE_W - 1);
-        while (u_sb.seq_of(node_event) < 0) @(posedge clk);
-        wait_cycles(4);
-        seq = u_sb.seq_of(node_event);
-        if (irq !== 1'b1) fail("o_irq not raised by the parity error");
-        reg_expect("PERR_STATUS", field("PERR_STATUS.VALID"));
-        reg_expect("PERR_SEQ", 32'(seq));
-        reg_read("PERR_WHERE", data);
-        if (field_get(
-            data, "PERR_WHERE.LANE"
-          ) != mf(
-            "node_lane"
-          ) || field_get(
-            data, "PERR_WHERE.MEMORY"
-          ) != mf(
-            "node_level"
-          ) || field_get(
-            data, "PERR_WHERE.ADDRESS"
-          ) != mf(
-            "node_address"
-          )) begin
-          fail($sformatf(
-               "PERR_WHERE 0x%08h, expected lane %0d memory %0d address %0d",
-               data,
-               mf(
-                 "node_lane"
-               ),
-               mf(
-                 "node_level"
-               ),
-               mf(
-                 "node_address"
-               )
-               ));
-        end
+        // Node word, then clear the log and the cause
+        parity_case("node", node_event, int'(mf("node_lane")), int'(mf("node_level")), int'(mf(
+                    "node_address")), NODE_W - 1, 1);
         reg_expect("IRQ_STATUS", field("IRQ.PARITY"), -1, -1, field("IRQ.PARITY"));
-        reg_expect("COUNTER", 1, COUNTER_PARITY);
         reg_write("PERR_STATUS", field("PERR_STATUS.VALID"));
         reg_write("IRQ_STATUS", field("IRQ.PARITY"));
         reg_expect("PERR_STATUS", 0);
-        $display("tb: node parity error logged for seq %0d", seq);
 
-        // Leaf word read by one event only
-        while (u_sb.first_cycle_of(leaf_event) < 0) @(posedge clk);
-        first = u_sb.first_cycle_of(leaf_event);
-        backdoor_flip_both(int'(mf("leaf_lane")), MEMORY_LEAF, int'(mf("leaf_address")),
-                           LEAF_WORD_W - 1);
-        while (cycle < first + 7 + 60) @(posedge clk);
-        backdoor_flip_both(int'(mf("leaf_lane")), MEMORY_LEAF, int'(mf("leaf_address")),
-                           LEAF_WORD_W - 1);
-        while (u_sb.seq_of(leaf_event) < 0) @(posedge clk);
-        wait_cycles(4);
-        seq = u_sb.seq_of(leaf_event);
-        if (irq !== 1'b1) fail("o_irq not raised by the leaf parity error");
-        reg_expect("PERR_STATUS", field("PERR_STATUS.VALID"));
-        reg_expect("PERR_SEQ", 32'(seq));
-        reg_read("PERR_WHERE", data);
-        if (field_get(
-            data, "PERR_WHERE.LANE"
-          ) != mf(
-            "leaf_lane"
-          ) || field_get(
-            data, "PERR_WHERE.MEMORY"
-          ) != MEMORY_LEAF || field_get(
-            data, "PERR_WHERE.ADDRESS"
-          ) != mf(
-            "leaf_address"
-          )) begin
-          fail($sformatf(
-               "PERR_WHERE 0x%08h, expected lane %0d leaf address %0d",
-               data,
-               mf(
-                 "leaf_lane"
-               ),
-               mf(
-                 "leaf_address"
-               )
-               ));
-        end
-        reg_expect("COUNTER", 2, COUNTER_PARITY);
-        $display("tb: leaf parity error logged for seq %0d", seq);
+        // Leaf word
+        parity_case("leaf", leaf_event, int'(mf("leaf_lane")), MEMORY_LEAF, int'(mf("leaf_address"
+                    )), LEAF_WORD_W - 1, 2);
       end
     join
     final_checks();
