@@ -303,8 +303,9 @@ decides. The four counters therefore add up to the events seen.
        previous event, whatever that event's outcome.
      - ``OVERRUN``
    * - Rejected
-     - At the first beat ``STATUS.MODEL_VALID`` is 0, or in any cycle from the
-       first beat to the eighth the ingest is closed.
+     - In any cycle from the first beat to the deciding beat the ingest is
+       closed, or at the deciding beat the bank that the event would use is
+       not valid (see Model banks).
      - ``REJECTED``, ``REJECT``
    * - Framing error
      - ``TLAST`` on a beat before the eighth, or no ``TLAST`` on the eighth beat.
@@ -319,12 +320,14 @@ a beat with ``TLAST``, and the next event starts after it.
 
 The outcome of a short event is decided at its ``TLAST`` beat, that of an
 overrun at its first beat and that of every other event at its eighth beat.
+This beat is the event's deciding beat.
 Its counter and interrupt cause show it from the second cycle after that beat.
 A clear of the counter or cause whose ``BVALID`` rises in that same cycle
 leaves the counter at 1 and the cause set.
 
-The ingest is closed while ``CTRL.HOLD`` is 1 and while a load is requested,
-pending or running. A ``CTRL`` write or a ``LOAD_CTRL.START`` write takes effect
+The ingest is closed while ``CTRL.HOLD`` is 1 and while a direct load is
+requested, pending or running. A background load leaves it open. A ``CTRL``
+write or a ``LOAD_CTRL.START`` write takes effect
 in the cycle in which its ``BVALID`` first rises. An event whose eighth beat
 arrives in that cycle or later is rejected. An event whose eighth beat arrived
 earlier completes normally. A misaligned start (see Model load) does not close
@@ -377,7 +380,8 @@ Decision
 ~~~~~~~~
 
 The candidates of an event of region ``r`` are the classes whose bit is set in
-``CLASS_EN[r]``. The winner is the candidate with the highest score, and the
+``CLASS_EN[r]``. The decision registers ``CLASS_EN``, ``THRESH`` and ``CODE``
+are those of the event's bank (see Model banks). The winner is the candidate with the highest score, and the
 lowest class index wins a tie. The decision passes when the winner's score is
 equal to or greater than ``THRESH[r][winner]``. The trigger code is
 ``CODE[r][winner]`` when the decision passes and 0 otherwise. When no class is
@@ -392,11 +396,11 @@ Trigger port
 ------------
 
 For every accepted event, ``o_trig_valid`` is high for exactly one cycle,
-``L = 64`` cycles after the event's eighth beat: when the eighth beat happens
-in cycle n, ``o_trig_valid`` is high in cycle n + 64. The other trigger outputs
+``L = 72`` cycles after the event's eighth beat: when the eighth beat happens
+in cycle n, ``o_trig_valid`` is high in cycle n + 72. The other trigger outputs
 are valid in that cycle and hold no meaning in others. ``L`` is the same for
-every event, region, model, tree depth, register setting and record
-backpressure. Triggers leave in event order. The trigger port has no ready, and
+every event, region, model, tree depth, model bank, swap, register setting
+and record backpressure. Triggers leave in event order. The trigger port has no ready, and
 nothing at any other port can delay or suppress a trigger.
 
 ``o_trig_score`` is the winner's score, also when the decision does not pass.
@@ -431,7 +435,7 @@ are kept and every later one is dropped until the sink takes beats again.
    * - 86:84
      - Class
    * - 87
-     - 0
+     - Bank of the event
    * - 91:88
      - Trigger code
    * - 92
@@ -445,8 +449,8 @@ are kept and every later one is dropped until the sink takes beats again.
 
 Beat 1 carries the scores of classes 0 to 3 and beat 2 those of classes 4 to
 7, class ``c`` of the beat in bits ``32(c mod 4)+31`` to ``32(c mod 4)``, each
-sign-extended to 32 bits. Every field of a record equals the same field of the
-event's trigger.
+sign-extended to 32 bits. Every field of a record but the bank equals the same
+field of the event's trigger.
 
 Model image
 -----------
@@ -551,6 +555,11 @@ and the padding beats are read but ignored.
 Model load
 ----------
 
+This section describes the direct load, which replaces the model of the
+active bank while the ingest is closed. The background load, which fills the
+other bank while events are decided, is described under Model banks. Both
+read and check the image in the same way.
+
 You load a model as follows:
 
 1. Write the image's byte address to ``LOAD_ADDR_LO`` and ``LOAD_ADDR_HI``. It
@@ -568,11 +577,12 @@ waits until every accepted event has left the trigger port, which takes at most
 every cycle (``RREADY`` is high whenever a read is outstanding). It checks the
 header, computes the CRC over every beat before the trailer, writes the model
 into both engines as it arrives, and compares the CRC. It then reads back
-every model memory and table of both engines and checks parity and a
-signature of the data. On success ``STATUS.MODEL_VALID`` rises, ``LOAD_DONE``
+every model memory and table of the bank in both engines and checks parity
+and a signature of the data. On success ``STATUS.MODEL_VALID`` rises, ``LOAD_DONE``
 is set and the ingest opens again for the next event that starts. A full
 image at 32 lanes is loaded and verified within 24,000 cycles of the start
-write's ``BVALID`` at a DRAM read latency of 300 cycles.
+write's ``BVALID`` at a DRAM read latency of 300 cycles. This holds for a
+background load under events at full rate too.
 
 A load ends in one cycle, E. From cycle E, ``STATUS.LOAD_BUSY`` and
 ``STATUS.INGEST_CLOSED`` (unless ``CTRL.HOLD`` is 1) are 0, ``STATUS.MODEL_VALID``
@@ -622,10 +632,11 @@ outstanding.
      - The start address has one of bits 7:0 set
 
 The header is checked first and an image with a bad header is not written.
-A misaligned start issues no read, does not close the ingest and leaves
-``STATUS.MODEL_VALID`` as it was. It sets ``ERR_CODE`` and ``LOAD_ERR`` at once.
-A start while a load is pending or running is ignored and sets
-``LOAD_STATUS.START_IGNORED``. A start in the cycle in which a load reports its
+A misaligned start of either kind issues no read, does not close the ingest and
+leaves every bank and ``STATUS.MODEL_VALID`` as they were. It sets ``ERR_CODE`` and ``LOAD_ERR`` at once.
+A start of either kind while a load is pending or running or a swap is
+armed, and a ``LOAD_CTRL`` write with both ``START`` and ``SHADOW`` set, is
+ignored whatever its address and sets ``LOAD_STATUS.START_IGNORED``. A start in the cycle in which a load reports its
 end is accepted. When several errors occur in one load, the first in image
 order is reported, and the readback errors come last. A readback with both a
 parity error and a mismatch reports ``PARITY``. A read error on a padding beat
@@ -646,6 +657,123 @@ after the start, and clear ``CTRL.HOLD`` after ``LOAD_DONE``. While
 ``CTRL.HOLD`` is 1 every event is rejected. Events already accepted before
 the hold are decided with the registers as they were when each decision was
 made (see Decision).
+
+Model banks
+-----------
+
+Every engine holds two banks of the model, 0 and 1. A bank is a whole model
+image: the node levels and leaves of every lane, the slot tags and the bias
+table. ``CLASS_EN``, ``THRESH`` and ``CODE`` also exist once per bank, and a
+bank together with its decision registers is a recipe. Every accepted event
+is computed with one bank and decided with that bank's registers from start
+to end, whatever happens to the other bank or to ``ACTIVE_BANK`` while it is
+in flight. An event is in flight from the cycle after its deciding beat up to
+and including its trigger cycle.
+
+``STATUS.ACTIVE_BANK`` names the bank that the next accepted event uses unless
+a swap is due. ``STATUS.BANK_VALID`` has one bit per bank, set when the bank
+was loaded, checked and read back without error. ``STATUS.MODEL_VALID`` is
+``BANK_VALID`` of the active bank. After reset ``ACTIVE_BANK`` is 0, no bank
+is valid and no swap is armed. Software that never swaps uses bank 0 alone at
+the release-1 register offsets and sees the behaviour of release 1.
+
+The bank that an event would use is the armed swap's new bank when a swap is
+armed and the event's sequence number equals ``SWAP_SEQ``, and ``ACTIVE_BANK``
+otherwise, both taken at its deciding beat. An event whose bank is not valid
+at its deciding beat is rejected. An accepted event carries its bank in bit 87
+of its record's beat 0 and, for a parity error, in ``PERR_WHERE``.
+
+Background load
+~~~~~~~~~~~~~~~
+
+A write of 1 to ``LOAD_CTRL.SHADOW`` starts a background load into the bank
+that is not active. It leaves the ingest open and events keep being decided
+with the active bank, so none is rejected because of it. From the cycle after
+its ``BVALID``, ``STATUS.LOAD_BUSY`` is 1 and ``BANK_VALID`` of the target bank
+is 0. The loader then waits until no event of the target bank is in flight,
+which matters only right after a swap and takes at most ``L + 8`` cycles. It
+then reads, checks, writes and reads back the image exactly as a direct load
+does, in the target bank of both engines. A success sets ``BANK_VALID`` of the
+target bank and ``LOAD_DONE``, and changes no other bank and no
+``ACTIVE_BANK``. A failure leaves the target bank invalid and sets
+``LOAD_ERR``. Readback parity errors of a background load go only to its
+result, as ``PARITY`` in ``LOAD_STATUS.ERR_CODE``. They never mark an event
+or reach the parity log. ``LOAD_STATUS.BANK`` names the bank that the last
+load wrote.
+
+A direct load (``LOAD_CTRL.START``) always writes the active bank in place, as
+described under Model load. It leaves ``ACTIVE_BANK``, the other bank and the
+other bank's decision registers alone.
+
+Swap
+~~~~
+
+To swap to a new recipe without stopping traffic:
+
+1. Load the inactive bank with a background load and wait for ``LOAD_DONE``.
+2. Write the inactive bank's decision registers.
+3. Write the sequence number of the first event that must use the new bank to
+   ``SWAP_SEQ``. ``NEXT_SEQ`` reads the sequence number that the next
+   accepted event will get.
+4. Write 1 to ``SWAP_CTRL.ARM``.
+5. Wait for the ``SWAP_DONE`` cause, or poll ``SWAP_STATUS``.
+
+While a swap is armed, the accepted event whose sequence number equals
+``SWAP_SEQ`` is the first to use the new bank, and every later event uses it
+too. Sequence numbers advance by one per accepted event, so the swap happens
+at an event boundary with no event rejected and no change to ``L``. When that
+event's deciding beat happens in cycle m, ``ACTIVE_BANK`` changes and the
+swap disarms from cycle m + 1. ``STATUS.ACTIVE_BANK``, ``SWAP_STATUS.ARMED``,
+``SWAP_STATUS.DONE``, ``SWAP_LAST_SEQ`` and the ``SWAP_DONE`` cause show the
+swap from cycle m + 2. The old bank stays valid, so you can swap back later
+without a load.
+
+A ``SWAP_SEQ`` write, an arm and a cancel whose ``BVALID`` rises in cycle n are
+each checked in cycle n + 1 against the state of that cycle. ``NEXT_SEQ`` in
+cycle n + 1 counts every event accepted up to cycle n.
+
+* An arm is refused when in cycle n + 1 a swap is already armed, the inactive
+  bank is not valid, a load is pending or running, or ``SWAP_SEQ`` is behind,
+  that is when ``SWAP_SEQ - NEXT_SEQ`` taken as a signed 32-bit number is
+  negative. An arm that is not refused applies to every event whose deciding
+  beat is in cycle n + 1 or later. An arm for the very next event
+  (``SWAP_SEQ`` equal to ``NEXT_SEQ``) is therefore taken by that event even
+  when its deciding beat is in cycle n + 1.
+* When the event with ``SWAP_SEQ`` is accepted in cycle n, before the arm is
+  checked, ``SWAP_SEQ`` is behind in cycle n + 1 and the arm is refused.
+* A ``SWAP_SEQ`` write is refused while a swap is armed in cycle n + 1.
+  Otherwise ``SWAP_SEQ`` takes the new value in cycle n + 1.
+* A cancel disarms from cycle n + 1: an event whose deciding beat is in cycle
+  n + 1 or later does not swap. A swap already done in cycle n or earlier
+  stays done. A cancel with no swap armed does nothing.
+* A ``SWAP_CTRL`` write with both ``ARM`` and ``CANCEL`` set is refused.
+
+A refused request changes nothing but ``SWAP_STATUS.REFUSED`` and the
+``SWAP_ERR`` cause, which it sets from cycle n + 3. An armed swap stays armed
+with the ``SWAP_SEQ`` that was checked at its arm.
+
+Because an armed swap blocks every load start and a running load blocks every
+arm, a load start and an arm never both take effect. Whichever has its
+``BVALID`` first wins, and the other is refused.
+
+Decision registers of a bank in flight
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Bank 0's decision registers are at the release-1 offsets and bank 1's are
+0x400 above them. Both sets can be read at any time. The active bank's
+registers are live, as in release 1. A write to a decision register of the
+bank that is not active completes at once when no event of that bank is in
+flight. Otherwise its ``BVALID`` is held back until no event of that bank is
+in flight or the bank has become active again, and the write takes effect in
+the cycle its ``BVALID`` rises. No event is therefore decided with one
+bank's model and a mix of two recipes. After a swap at event S the events of
+the old bank leave within ``L + 8`` cycles, and a write to the old bank
+waits at most that long. The write channel holds no other write meanwhile,
+and reads go on.
+
+A write to the registers of the bank that an armed swap will activate
+completes at once, since no event of that bank is in flight. The events of
+the swap are decided with those registers as they stand at each decision.
 
 Registers
 ---------
@@ -672,7 +800,7 @@ and answered with ``OKAY``. The C header ``sw/oph_regs.h`` holds the same map.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010000
+     - 0x00010001
      - [31:16] major, [15:0] minor
    * - 0x008
      - ``GEOMETRY``
@@ -683,7 +811,7 @@ and answered with ``OKAY``. The C header ``sw/oph_regs.h`` holds the same map.
    * - 0x00C
      - ``LATENCY``
      - RO
-     - 64
+     - 72
      - [7:0] ``L`` in cycles
    * - 0x010
      - ``CTRL``
@@ -695,7 +823,8 @@ and answered with ``OKAY``. The C header ``sw/oph_regs.h`` holds the same map.
      - RO
      - 0
      - [0] ``MODEL_VALID``, [1] ``LOAD_BUSY``, [2] ``INGEST_CLOSED`` (1 while
-       ``CTRL.HOLD`` is 1 or a load is requested, pending or running)
+       ``CTRL.HOLD`` is 1 or a direct load is requested, pending or running),
+       [3] ``ACTIVE_BANK``, [5:4] ``BANK_VALID``, one bit per bank
    * - 0x020
      - ``LOAD_ADDR_LO``
      - RW
@@ -710,14 +839,15 @@ and answered with ``OKAY``. The C header ``sw/oph_regs.h`` holds the same map.
      - ``LOAD_CTRL``
      - WO
      - 0
-     - [0] ``START``: write 1 to start a load, reads 0
+     - [0] ``START``: write 1 to start a direct load, [1] ``SHADOW``: write 1 to
+       start a background load, both read 0
    * - 0x02C
      - ``LOAD_STATUS``
      - RO, W1C
      - 0
      - [3:0] ``ERR_CODE`` of the last load, [8] ``DONE`` (last load ended
        without error), [9] ``ERROR`` (last load ended with an error),
-       [16] ``START_IGNORED`` (W1C)
+       [12] ``BANK`` written by the last load, [16] ``START_IGNORED`` (W1C)
    * - 0x030
      - ``LOAD_CRC``
      - RO
@@ -747,8 +877,8 @@ and answered with ``OKAY``. The C header ``sw/oph_regs.h`` holds the same map.
      - ``PERR_WHERE``
      - RO
      - 0
-     - [0] engine, [12:8] lane, [18:16] memory (0 to 6 node level, 7 leaf),
-       [30:20] address within the memory
+     - [0] engine, [1] bank, [12:8] lane, [18:16] memory (0 to 6 node level,
+       7 leaf), [30:20] address within the memory
    * - 0x058
      - ``PERR_SEQ``
      - RO
@@ -759,6 +889,34 @@ and answered with ``OKAY``. The C header ``sw/oph_regs.h`` holds the same map.
      - WO
      - 0
      - Write 1 to bit ``i`` to clear counter ``i`` of the counter table
+   * - 0x068
+     - ``NEXT_SEQ``
+     - RO
+     - 0
+     - Sequence number of the next accepted event
+   * - 0x070
+     - ``SWAP_SEQ``
+     - RW
+     - 0
+     - Sequence number of the first event of the new bank. A write while a
+       swap is armed is refused.
+   * - 0x074
+     - ``SWAP_CTRL``
+     - WO
+     - 0
+     - [0] ``ARM``, [1] ``CANCEL``: write 1 to arm or cancel a swap, both
+       read 0
+   * - 0x078
+     - ``SWAP_STATUS``
+     - RO, W1C
+     - 0
+     - [0] ``ARMED``, [1] ``DONE`` (a swap happened, W1C), [2] ``REFUSED``
+       (a swap request was refused, W1C)
+   * - 0x07C
+     - ``SWAP_LAST_SEQ``
+     - RO
+     - 0
+     - Sequence number of the first event of the last swap
    * - 0x080 + 4i
      - Counters
      - RO
@@ -779,6 +937,12 @@ and answered with ``OKAY``. The C header ``sw/oph_regs.h`` holds the same map.
      - RW
      - 0
      - [24:0] signed threshold, read back sign-extended to 32 bits
+   * - 0x400 + the offset of bank 0
+     - ``CLASS_EN``, ``CODE`` and ``THRESH`` of bank 1
+     - RW
+     - as bank 0
+     - As bank 0. A write to the registers of a bank that is not active can
+       wait (see Model banks).
 
 .. list-table:: Counters
    :header-rows: 1
@@ -869,6 +1033,12 @@ Interrupt
    * - 6
      - ``REJECT``
      - An event is rejected
+   * - 7
+     - ``SWAP_DONE``
+     - A swap happened
+   * - 8
+     - ``SWAP_ERR``
+     - An arm, cancel or ``SWAP_SEQ`` write was refused
 
 ``o_irq`` is the registered OR of the causes that are both pending and
 enabled, so it follows a change of either by one cycle. When hardware sets a
@@ -909,6 +1079,15 @@ Requests that meet
      - The error is captured, ``VALID`` reads 1
    * - Errors from both engines in one cycle
      - Engine 0 is captured, ``OVERFLOW`` is set
+   * - An arm, cancel or ``SWAP_SEQ`` write and the event with ``SWAP_SEQ``
+     - See Swap under Model banks
+   * - An arm and a load start, either order
+     - The first to raise ``BVALID`` takes effect, the other is refused
+   * - A decision register write to the inactive bank and events of that bank
+       in flight
+     - ``BVALID`` waits until they have left or the bank is active
+   * - A background load start and events of its target bank in flight
+     - The load writes nothing until they have left
 
 Reset
 -----
@@ -919,9 +1098,11 @@ block holds ``o_feat_tready``, ``o_csr_awready``,
 ``o_trig_valid``, ``o_rec_tvalid``, ``o_dram_arvalid``, ``o_csr_bvalid``,
 ``o_csr_rvalid`` and ``o_irq`` low. Reset clears every register to its reset
 value, every counter, the sequence number, the engine alternation, the
-metadata queue and the record FIFO, and it drops ``STATUS.MODEL_VALID``. The
-model memories keep their contents but every event is rejected until the next
-successful load. Events, triggers and records in flight at reset are lost and
+metadata queue and the record FIFO. It sets ``ACTIVE_BANK`` to 0, clears
+``BANK_VALID`` of both banks, the armed swap and ``SWAP_SEQ``, and so drops
+``STATUS.MODEL_VALID``. The model memories keep their contents but every
+event is rejected until a load succeeds, or until a background load
+succeeds and a swap to its bank is armed for the next event. Events, triggers and records in flight at reset are lost and
 not counted. Reads outstanding on the DRAM port are abandoned, so the DRAM
 side must be reset together with the block. A transfer on any port in the
 first cycle after reset is handled normally.

@@ -7,6 +7,7 @@ rtl/oph_signature.sv
 rtl/oph_crc32.sv
 rtl/oph_csr_counter.sv
 rtl/oph_ingest.sv
+rtl/oph_inflight.sv
 rtl/oph_fbuf.sv
 rtl/oph_lane.sv
 rtl/oph_leaf.sv

@@ -30,6 +30,10 @@ package oph_pkg;
   localparam int SEQ_W = 32;
   localparam int COORD_W = 48;
 
+  // Model banks
+  localparam int NUM_BANKS = 2;
+  localparam int INFLIGHT_W = 5;
+
   // Arithmetic widths
   localparam int THRESHOLD_W = 16;
   localparam int LEAF_W = 16;
@@ -83,8 +87,8 @@ package oph_pkg;
   // Stage counts, in cycles
   localparam int INGEST_STAGES = 1;
   localparam int ISSUE_STAGES = 2;
-  localparam int LEVEL_STAGES = 4;
-  localparam int LEAF_STAGES = 4;
+  localparam int LEVEL_STAGES = 5;
+  localparam int LEAF_STAGES = 5;
   localparam int REDUCE_STAGES = 7;
   localparam int MERGE_STAGES = 1;
   localparam int DECIDE_STAGES = 6;
@@ -142,6 +146,7 @@ package oph_pkg;
   typedef logic [CODE_W-1:0] code_t;
   typedef logic [SEQ_W-1:0] seq_t;
   typedef logic [COORD_W-1:0] coord_t;
+  typedef logic bank_t;
   typedef logic [LANE_W-1:0] lane_index_t;
   typedef logic [MEMORY_W-1:0] memory_t;
   typedef logic [LEAF_ADDR_W-1:0] model_addr_t;
@@ -176,6 +181,7 @@ package oph_pkg;
   // Event metadata from ingest to merge
   typedef struct packed {
     logic engine;
+    bank_t bank;
     region_t region;
     coord_t coord;
     seq_t seq;
@@ -184,6 +190,7 @@ package oph_pkg;
   // Engine result at the merge
   typedef struct packed {
     logic parity_error;
+    bank_t bank;
     region_t region;
     seq_t seq;
     scores_t scores;
@@ -199,6 +206,7 @@ package oph_pkg;
   // Decision, also the record payload
   typedef struct packed {
     logic parity_error;
+    bank_t bank;
     logic pass;
     code_t code;
     score_t score;
@@ -212,6 +220,7 @@ package oph_pkg;
   // Parity error report for the log
   typedef struct packed {
     logic engine;
+    bank_t bank;
     lane_index_t lane;
     memory_t memory;
     model_addr_t address;
@@ -246,7 +255,9 @@ package oph_pkg;
   localparam int IRQ_OVERRUN = 4;
   localparam int IRQ_FRAMING = 5;
   localparam int IRQ_REJECT = 6;
-  localparam int NUM_IRQ = 7;
+  localparam int IRQ_SWAP_DONE = 7;
+  localparam int IRQ_SWAP_ERR = 8;
+  localparam int NUM_IRQ = 9;
 
   // Parity helpers
   function automatic node_word_t node_with_parity(input node_word_t word);

@@ -69,8 +69,24 @@ module oph_top
   logic [NUM_ENGINES-1:0] start;
   region_t start_region;
   seq_t start_seq;
+  bank_t start_bank;
   logic meta_valid;
   event_meta_t meta;
+
+  // Banks and swap
+  bank_t active_bank;
+  logic [NUM_BANKS-1:0] bank_valid;
+  logic [NUM_BANKS-1:0] bank_busy;
+  logic swap_armed;
+  seq_t swap_seq;
+  seq_t next_seq;
+  logic swap_done;
+  seq_t swap_done_seq;
+  logic swap_refused;
+  logic csr_swap_seq_write;
+  seq_t csr_swap_seq_data;
+  logic csr_swap_arm;
+  logic csr_swap_cancel;
 
   // Engine results and parity reports
   logic [NUM_ENGINES-1:0] result_valid;
@@ -90,8 +106,8 @@ module oph_top
 
   // Model load bus
   logic load_request;
-  logic model_valid;
   logic load_busy;
+  bank_t load_bank;
   logic load_done;
   logic load_error;
   load_error_e load_error_code;
@@ -112,10 +128,11 @@ module oph_top
   // Registers
   logic hold;
   logic csr_load_start;
+  logic csr_load_shadow;
   logic [AXI_ADDR_W-1:0] csr_load_addr;
-  logic [NUM_REGIONS-1:0][NUM_CLASSES-1:0] class_en;
-  score_t [NUM_REGIONS-1:0][NUM_CLASSES-1:0] thresh;
-  code_t [NUM_REGIONS-1:0][NUM_CLASSES-1:0] code;
+  logic [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] class_en;
+  score_t [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] thresh;
+  code_t [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] code;
 
   // Event counters
   logic count_accepted;
@@ -135,9 +152,14 @@ module oph_top
     .i_feat_tdata    (i_feat_tdata),
     .i_feat_tuser    (i_feat_tuser),
     .i_feat_tlast    (i_feat_tlast),
-    .i_model_valid   (model_valid),
+    .i_bank_valid    (bank_valid),
     .i_hold          (hold),
     .i_load_request  (load_request),
+    .i_load_busy     (load_busy),
+    .i_swap_seq_write(csr_swap_seq_write),
+    .i_swap_seq_data (csr_swap_seq_data),
+    .i_swap_arm      (csr_swap_arm),
+    .i_swap_cancel   (csr_swap_cancel),
     .o_closed        (ingest_closed),
     .o_stage_we      (stage_we),
     .o_stage_beat    (stage_beat),
@@ -146,12 +168,31 @@ module oph_top
     .o_start         (start),
     .o_start_region  (start_region),
     .o_start_seq     (start_seq),
+    .o_start_bank    (start_bank),
     .o_meta_valid    (meta_valid),
     .o_meta          (meta),
+    .o_active_bank   (active_bank),
+    .o_swap_armed    (swap_armed),
+    .o_swap_seq      (swap_seq),
+    .o_next_seq      (next_seq),
+    .o_swap_done     (swap_done),
+    .o_swap_done_seq (swap_done_seq),
+    .o_swap_refused  (swap_refused),
     .o_count_accepted(count_accepted),
     .o_count_overrun (count_overrun),
     .o_count_rejected(count_rejected),
     .o_count_framing (count_framing)
+  );
+
+  // Events in flight per bank
+  oph_inflight u_inflight (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_accept     (meta_valid),
+    .i_accept_bank(meta.bank),
+    .i_retire     (decision_valid),
+    .i_retire_bank(decision.bank),
+    .o_bank_busy  (bank_busy)
   );
 
   // Engines
@@ -169,10 +210,12 @@ module oph_top
       .i_start              (start[e]),
       .i_start_region       (start_region),
       .i_start_seq          (start_seq),
+      .i_start_bank         (start_bank),
       .o_result_valid       (result_valid[e]),
       .o_result             (result[e]),
       .o_perr_valid         (perr_valid[e]),
       .o_perr               (perr[e]),
+      .i_load_bank          (load_bank),
       .i_load_clear         (load_clear),
       .i_load_we            (load_we),
       .i_load_section       (load_section),
@@ -247,11 +290,16 @@ module oph_top
     .i_clk                (i_clk),
     .i_rst_n              (i_rst_n),
     .i_start              (csr_load_start),
+    .i_start_shadow       (csr_load_shadow),
     .i_start_addr         (csr_load_addr),
     .o_load_request       (load_request),
     .i_ingest_closed      (ingest_closed),
     .i_pipe_idle          (merge_idle && decide_idle),
-    .o_model_valid        (model_valid),
+    .i_active_bank        (active_bank),
+    .i_swap_armed         (swap_armed),
+    .i_bank_busy          (bank_busy),
+    .o_bank_valid         (bank_valid),
+    .o_load_bank          (load_bank),
     .o_busy               (load_busy),
     .o_done               (load_done),
     .o_error              (load_error),
@@ -309,8 +357,22 @@ module oph_top
     .o_csr_rresp         (o_csr_rresp),
     .o_hold              (hold),
     .o_load_start        (csr_load_start),
+    .o_load_shadow       (csr_load_shadow),
     .o_load_addr         (csr_load_addr),
-    .i_model_valid       (model_valid),
+    .o_swap_seq_write    (csr_swap_seq_write),
+    .o_swap_seq_data     (csr_swap_seq_data),
+    .o_swap_arm          (csr_swap_arm),
+    .o_swap_cancel       (csr_swap_cancel),
+    .i_bank_valid        (bank_valid),
+    .i_active_bank       (active_bank),
+    .i_bank_busy         (bank_busy),
+    .i_load_bank         (load_bank),
+    .i_swap_armed        (swap_armed),
+    .i_swap_seq          (swap_seq),
+    .i_next_seq          (next_seq),
+    .i_swap_done         (swap_done),
+    .i_swap_done_seq     (swap_done_seq),
+    .i_swap_refused      (swap_refused),
     .i_load_busy         (load_busy),
     .i_ingest_closed     (hold || load_request),
     .i_load_done         (load_done),

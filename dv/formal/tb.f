@@ -5,6 +5,7 @@ rtl/macros/fakeregfile_128x64.sv
 rtl/oph_fifo.sv
 rtl/oph_merge.sv
 rtl/oph_ingest.sv
+rtl/oph_inflight.sv
 rtl/oph_decide.sv
 rtl/oph_rec.sv
 rtl/oph_csr_counter.sv
