@@ -15,10 +15,12 @@ module oph_engine
   input  logic                                            i_start,
   input  region_t                                         i_start_region,
   input  seq_t                                            i_start_seq,
+  input  bank_t                                           i_start_bank,
   output logic                                            o_result_valid,
   output engine_result_t                                  o_result,
   output logic                                            o_perr_valid,
   output parity_report_t                                  o_perr,
+  input  bank_t                                           i_load_bank,
   input  logic                                            i_load_clear,
   input  logic                                            i_load_we,
   input  load_section_e                                   i_load_section,
@@ -43,11 +45,13 @@ module oph_engine
   localparam int NUM_REPORT_GROUPS = (NUM_LANES + REPORT_GROUP_SIZE - 1) / REPORT_GROUP_SIZE;
 
   // Control stage p holds a slot in the cycle before the slot is p cycles past its issue. A
-  // register fed from stage p therefore acts in the cycle p after issue.
+  // register fed from stage p therefore acts in the cycle p after issue. Every RAM read takes
+  // two cycles, the read and the register after the bank select, before its word is used.
+  localparam int READ_STAGES = 2;
   localparam int LEAF_READ = DEPTH * LEVEL_STAGES;
-  localparam int LEAF_GATE = LEAF_READ + 1;
-  localparam int LEAF_ACCUMULATE = LEAF_READ + 2;
-  localparam int LEAF_RESULT = LEAF_READ + 3;
+  localparam int LEAF_GATE = LEAF_READ + READ_STAGES;
+  localparam int LEAF_ACCUMULATE = LEAF_GATE + 1;
+  localparam int LEAF_RESULT = LEAF_GATE + 2;
   localparam int SUMS_READY = LEAF_READ + LEAF_STAGES + 1;
   localparam int CONTROL_STAGES = SUMS_READY + 1;
 
@@ -62,14 +66,15 @@ module oph_engine
   localparam logic [BIAS_BEAT_W-1:0] LAST_BIAS_BEAT = BIAS_BEAT_W'(BIAS_BEATS - 1);
   localparam logic [LEVEL_W-1:0] LAST_LEVEL = LEVEL_W'(DEPTH - 1);
 
-  if (ISSUE_STAGES != 2 || LEVEL_STAGES != 4 || LEAF_STAGES != 4) begin : gen_stage_check
-    $error("oph_engine: built for 2 issue, 4 level and 4 leaf stages");
+  if (ISSUE_STAGES != 2 || LEVEL_STAGES != 5 || LEAF_STAGES != 5) begin : gen_stage_check
+    $error("oph_engine: built for 2 issue, 5 level and 5 leaf stages");
   end
 
   typedef struct packed {
     slot_t slot;
     logic first;
     logic last;
+    bank_t bank;
     region_t region;
     seq_t seq;
   } control_t;
@@ -82,8 +87,10 @@ module oph_engine
 
   // Walk control per lane group
   logic [DEPTH-1:0] read_next_r[NUM_LANE_GROUPS];
+  bank_t [DEPTH-1:0] read_bank_r[NUM_LANE_GROUPS];
   slot_t issue_slot_r[NUM_LANE_GROUPS];
   logic leaf_read_next_r[NUM_LANE_GROUPS];
+  bank_t leaf_read_bank_r[NUM_LANE_GROUPS];
   region_t region_r[NUM_LANE_GROUPS];
   logic accumulate_r[NUM_LANE_GROUPS];
   logic first_r[NUM_LANE_GROUPS];
@@ -91,6 +98,7 @@ module oph_engine
   logic [DEPTH-1:0] copy_load;
 
   // Load and readback commands per lane group
+  bank_t load_bank_r[NUM_LANE_GROUPS];
   logic node_write_r[NUM_LANE_GROUPS];
   logic node_read_r[NUM_LANE_GROUPS];
   logic [LEVEL_W-1:0] node_level_r[NUM_LANE_GROUPS];
@@ -104,6 +112,7 @@ module oph_engine
   logic [NUM_LANES-1:0] tag_write_r;
   logic [LOAD_DATA_W-1:0] load_data_r;
   logic bias_write_r;
+  bank_t bias_bank_r;
   logic [BIAS_BEAT_W-1:0] bias_beat_r;
   slot_tag_t [NUM_SLOTS-1:0] tag_data;
   logic [BIAS_READ_W-1:0] bias_write_data;
@@ -159,6 +168,7 @@ module oph_engine
       issue_valid_nxt = 1'b1;
       issue_nxt.slot = '0;
       issue_nxt.first = 1'b1;
+      issue_nxt.bank = i_start_bank;
       issue_nxt.region = i_start_region;
       issue_nxt.seq = i_start_seq;
     end else if (control_valid_r[0] && (control_r[0].slot != LAST_SLOT)) begin
@@ -200,20 +210,27 @@ module oph_engine
         end
         leaf_read_next_r[g] <= control_valid_r[LEAF_READ-1];
         accumulate_r[g] <= control_valid_r[LEAF_ACCUMULATE];
-        first_r[g] <= control_valid_r[LEAF_ACCUMULATE] && control_r[LEAF_ACCUMULATE].first;
+        first_r[g] <= control_valid_r[LEAF_GATE] && control_r[LEAF_GATE].first;
         result_load_r[g] <= control_valid_r[LEAF_RESULT] && control_r[LEAF_RESULT].last;
       end
     end
 
     always_ff @(posedge i_clk) begin
-      issue_slot_r[g] <= issue_nxt.slot;
+      issue_slot_r[g]   <= issue_nxt.slot;
+      read_bank_r[g][0] <= issue_nxt.bank;
+      for (int k = 1; k < DEPTH; k++) begin
+        read_bank_r[g][k] <= control_r[LEVEL_STAGES*k-1].bank;
+      end
+      leaf_read_bank_r[g] <= control_r[LEAF_READ-1].bank;
       region_r[g] <= control_r[LEAF_GATE].region;
     end
   end
 
   // Load each level copy in the cycle before slot 0 selects from it
   for (genvar k = 0; k < DEPTH; k++) begin : gen_copy_load
-    assign copy_load[k] = control_valid_r[LEVEL_STAGES*k] && control_r[LEVEL_STAGES*k].first;
+    localparam int STAGE = LEVEL_STAGES * k + READ_STAGES - 1;
+
+    assign copy_load[k] = control_valid_r[STAGE] && control_r[STAGE].first;
   end
 
   // Feature buffer
@@ -257,6 +274,7 @@ module oph_engine
     end
 
     always_ff @(posedge i_clk) begin
+      load_bank_r[g]  <= i_load_bank;
       node_level_r[g] <= node_active_r ? readback_level_r : i_load_level;
       node_addr_r[g]  <= node_active_r ? readback_node_addr_r : NODE_ADDR_W'(i_load_addr);
       leaf_addr_r[g]  <= leaf_active_r ? readback_leaf_addr_r : i_load_addr;
@@ -279,6 +297,7 @@ module oph_engine
 
   always_ff @(posedge i_clk) begin
     load_data_r <= i_load_data;
+    bias_bank_r <= i_load_bank;
     bias_beat_r <= BIAS_BEAT_W'(i_load_addr);
   end
 
@@ -303,12 +322,14 @@ module oph_engine
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
       .i_read_next          (read_next_r[G]),
+      .i_read_bank          (read_bank_r[G]),
       .i_issue_slot         (issue_slot_r[G]),
       .o_index              (lane_index[l]),
       .i_feature            (lane_feature[l]),
       .o_leaf_addr          (leaf_addr),
       .o_error              (walk_error),
       .o_error_memory       (walk_error_memory),
+      .i_load_bank          (load_bank_r[G]),
       .i_node_write         (node_write_r[G]),
       .i_node_read          (node_read_r[G]),
       .i_node_level         (node_level_r[G]),
@@ -324,18 +345,20 @@ module oph_engine
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
       .i_read_next          (leaf_read_next_r[G]),
+      .i_read_bank          (leaf_read_bank_r[G]),
       .i_walk_addr          (leaf_addr),
       .i_walk_error         (walk_error),
       .i_walk_error_memory  (walk_error_memory),
       .i_region             (region_r[G]),
       .i_accumulate         (accumulate_r[G]),
-      .i_first              (first_r[G]),
+      .i_first_next         (first_r[G]),
       .i_result_load        (result_load_r[G]),
       .o_sums               (lane_sums[l]),
       .o_parity_error       (lane_parity_error[l]),
       .o_slot_error         (slot_error[l]),
       .o_slot_error_memory  (slot_error_memory[l]),
       .o_slot_error_address (slot_error_address[l]),
+      .i_load_bank          (load_bank_r[G]),
       .i_leaf_write         (leaf_write_r[G]),
       .i_leaf_read          (leaf_read_r[G]),
       .i_leaf_addr          (leaf_addr_r[G]),
@@ -360,10 +383,12 @@ module oph_engine
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
     .i_valid         (control_valid_r[SUMS_READY] && control_r[SUMS_READY].last),
+    .i_bank          (control_r[SUMS_READY].bank),
     .i_region        (control_r[SUMS_READY].region),
     .i_seq           (control_r[SUMS_READY].seq),
     .i_sums          (lane_sums),
     .i_parity_error  (lane_parity_error),
+    .i_load_bank     (bias_bank_r),
     .i_bias_write    (bias_write_r),
     .i_bias_beat     (bias_beat_r),
     .i_bias_data     (load_data_r[AXI_DATA_W-1:0]),
@@ -410,6 +435,7 @@ module oph_engine
 
   always_ff @(posedge i_clk) begin
     perr_r.engine <= ENGINE_ID;
+    perr_r.bank <= control_r[SUMS_READY].bank;
     perr_r.seq <= control_r[SUMS_READY].seq;
     perr_r.lane <= report_lane_r[0];
     perr_r.memory <= report_memory_r[0];
@@ -542,21 +568,50 @@ module oph_engine
   // Antecedents also test the sampled reset, because disable iff sees the current value and would
   // keep an attempt that starts on the edge where reset ends.
 `ifndef SYNTHESIS
-  int events_in_flight;
+  int events_in_flight[NUM_BANKS];
   int readback_cycles;
   logic [ENGINE_STAGES-1:0] start_history_r;
+  bank_t [ENGINE_STAGES-1:0] start_bank_history_r;
+  bank_t result_bank;
+  logic clear_seen_r;
+  bank_t clear_bank_r;
+  logic load_bank_active;
+  logic load_bank_walked;
+
+  // Count events per bank from the start to the result
+  assign result_bank = start_bank_history_r[ENGINE_STAGES-1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      events_in_flight <= 0;
-      readback_cycles  <= 0;
-      start_history_r  <= '0;
+      events_in_flight <= '{default: 0};
+      readback_cycles <= 0;
+      start_history_r <= '0;
+      clear_seen_r <= 1'b0;
     end else begin
-      start_history_r  <= {start_history_r[ENGINE_STAGES-2:0], i_start};
-      events_in_flight <= events_in_flight + int'(i_start) - int'(o_result_valid);
-      readback_cycles  <= i_readback_start ? 1 : (readback_busy_r ? readback_cycles + 1 : 0);
+      start_history_r <= {start_history_r[ENGINE_STAGES-2:0], i_start};
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        events_in_flight[b] <= events_in_flight[b]
+            + int'(i_start && (i_start_bank == bank_t'(b)))
+            - int'(o_result_valid && (result_bank == bank_t'(b)));
+      end
+      readback_cycles <= i_readback_start ? 1 : (readback_busy_r ? readback_cycles + 1 : 0);
+      if (i_load_clear) begin
+        clear_seen_r <= 1'b1;
+      end
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    start_bank_history_r <= {start_bank_history_r[ENGINE_STAGES-2:0], i_start_bank};
+    if (i_load_clear) begin
+      clear_bank_r <= i_load_bank;
+    end
+  end
+
+  // The loader's bank is busy while it is written or read back
+  assign load_bank_active = i_load_we || i_readback_start || readback_busy_r;
+  assign load_bank_walked = (events_in_flight[i_load_bank] != 0)
+      || (i_start && (i_start_bank == i_load_bank));
 
   a_start_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -578,25 +633,41 @@ module oph_engine
       i_rst_n && o_result_valid |-> start_history_r[ENGINE_STAGES-1])
   else $error("oph_engine: result without a start %0d cycles before", ENGINE_STAGES);
 
+  a_result_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && o_result_valid |-> o_result.bank == result_bank)
+  else $error("oph_engine: result of bank %0d, started with bank %0d", o_result.bank, result_bank);
+
   a_last_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && control_valid_r[SUMS_READY] && control_r[SUMS_READY].last
       |-> control_r[SUMS_READY].slot == LAST_SLOT)
   else $error("oph_engine: last flag on slot %0d", control_r[SUMS_READY].slot);
 
-  a_load_while_idle :
+  a_load_bank_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && i_load_we |-> (events_in_flight == 0) && !i_start && !readback_busy_r)
-  else $error("oph_engine: load write while events are in flight or readback runs");
+      i_rst_n && load_bank_active |-> !load_bank_walked)
+  else
+    $error(
+      "oph_engine: bank %0d written or read back while an event of it is in flight", i_load_bank
+    );
 
-  a_start_while_loading :
+  a_load_bank_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && i_start |-> !readback_busy_r && !i_load_we)
-  else $error("oph_engine: start during a load");
+      i_rst_n && clear_seen_r && load_bank_active |-> i_load_bank == clear_bank_r)
+  else
+    $error(
+      "oph_engine: load bank changed from %0d to %0d after the clear", clear_bank_r, i_load_bank
+    );
+
+  a_write_outside_readback :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && i_load_we |-> !readback_busy_r)
+  else $error("oph_engine: load write while readback runs");
 
   a_readback_after_writes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && i_readback_start |-> !i_load_we && !readback_busy_r && (events_in_flight == 0))
+      i_rst_n && i_readback_start |-> !i_load_we && !readback_busy_r)
   else $error("oph_engine: readback start with a write or readback in progress");
 
   a_clear_before_writes :

@@ -11,10 +11,12 @@ module oph_reduce
   input  logic                             i_clk,
   input  logic                             i_rst_n,
   input  logic                             i_valid,
+  input  bank_t                            i_bank,
   input  region_t                          i_region,
   input  seq_t                             i_seq,
   input  lane_sums_t     [  NUM_LANES-1:0] i_sums,
   input  logic           [  NUM_LANES-1:0] i_parity_error,
+  input  bank_t                            i_load_bank,
   input  logic                             i_bias_write,
   input  logic           [BIAS_BEAT_W-1:0] i_bias_beat,
   /* verilator lint_off UNUSEDSIGNAL */
@@ -35,11 +37,12 @@ module oph_reduce
     $error("oph_reduce: %0d stages built, REDUCE_STAGES is %0d", STAGES, REDUCE_STAGES);
   end
 
-  // Bias table, entry 8r + c
-  score_t bias_r[NUM_REGIONS*NUM_CLASSES];
+  // Bias table per bank, entry 8r + c
+  score_t bias_r[NUM_BANKS][NUM_REGIONS*NUM_CLASSES];
 
   // Event beside the trees, stage s holds the event s cycles after the input
   logic [STAGES:1] valid_r;
+  bank_t bank_r[1:STAGES];
   region_t region_r[1:STAGES];
   seq_t seq_r[1:STAGES];
   logic parity_r[1:STAGES];
@@ -49,17 +52,20 @@ module oph_reduce
   logic signed [SCORE_SUM_W-1:0] total_r[NUM_CLASSES];
   scores_t score_r;
 
-  // Write four bias fields per beat
+  // Write four bias fields per beat into the loaded bank
   always_ff @(posedge i_clk) begin
     if (i_bias_write) begin
       for (int f = 0; f < BIAS_FIELDS_PER_BEAT; f++) begin
-        bias_r[BIAS_FIELDS_PER_BEAT*i_bias_beat+f] <= i_bias_data[f*BIAS_FIELD_W+:SCORE_W];
+        bias_r[i_load_bank][BIAS_FIELDS_PER_BEAT*i_bias_beat+f] <=
+            i_bias_data[f*BIAS_FIELD_W+:SCORE_W];
       end
     end
   end
 
+  // Read back the loaded bank
   for (genvar f = 0; f < BIAS_FIELDS_PER_BEAT; f++) begin : gen_bias_read
-    assign o_bias_read_data[f*SCORE_W+:SCORE_W] = bias_r[BIAS_FIELDS_PER_BEAT*i_bias_read_beat+f];
+    assign o_bias_read_data[f*SCORE_W+:SCORE_W] =
+        bias_r[i_load_bank][BIAS_FIELDS_PER_BEAT*i_bias_read_beat+f];
   end
 
   // Carry the event down the stages
@@ -75,10 +81,12 @@ module oph_reduce
   end
 
   always_ff @(posedge i_clk) begin
+    bank_r[1] <= i_bank;
     region_r[1] <= i_region;
     seq_r[1] <= i_seq;
     parity_r[1] <= |i_parity_error;
     for (int s = 2; s <= STAGES; s++) begin
+      bank_r[s] <= bank_r[s-1];
       region_r[s] <= region_r[s-1];
       seq_r[s] <= seq_r[s-1];
       parity_r[s] <= parity_r[s-1];
@@ -112,9 +120,9 @@ module oph_reduce
       end
     end
 
-    // Pick the region's bias during the last tree level
+    // Pick the bias of the event's bank and region during the last tree level
     always_ff @(posedge i_clk) begin
-      bias_select_r[c] <= bias_r[NUM_CLASSES*region_r[TREE_LEVELS-1]+c];
+      bias_select_r[c] <= bias_r[bank_r[TREE_LEVELS-1]][NUM_CLASSES*region_r[TREE_LEVELS-1]+c];
     end
 
     // Add the bias wide enough that it cannot wrap
@@ -137,6 +145,7 @@ module oph_reduce
   // Result
   assign o_valid = valid_r[STAGES];
   assign o_result.parity_error = parity_r[STAGES];
+  assign o_result.bank = bank_r[STAGES];
   assign o_result.region = region_r[STAGES];
   assign o_result.seq = seq_r[STAGES];
   assign o_result.scores = score_r;
@@ -147,10 +156,22 @@ module oph_reduce
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_valid |-> ##REDUCE_STAGES o_valid)
   else $error("oph_reduce: result missing %0d cycles after its sums", REDUCE_STAGES);
 
+  logic [STAGES:0] load_bank_in_trees;
+
+  always_comb begin
+    load_bank_in_trees[0] = i_valid && (i_bank == i_load_bank);
+    for (int s = 1; s <= STAGES; s++) begin
+      load_bank_in_trees[s] = valid_r[s] && (bank_r[s] == i_load_bank);
+    end
+  end
+
   a_no_bias_write_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && i_bias_write |-> !(i_valid || (|valid_r)))
-  else $error("oph_reduce: bias written while an event is in the trees");
+      i_rst_n && i_bias_write |-> !(|load_bank_in_trees))
+  else
+    $error(
+      "oph_reduce: bias of bank %0d written while an event of it is in the trees", i_load_bank
+    );
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : gen_class_check
     c_saturate_high :

@@ -25,10 +25,12 @@ module oph_tb_engine
   logic i_start;
   region_t i_start_region;
   seq_t i_start_seq;
+  bank_t i_start_bank;
   logic o_result_valid;
   engine_result_t o_result;
   logic o_perr_valid;
   parity_report_t o_perr;
+  bank_t i_load_bank;
   logic i_load_clear;
   logic i_load_we;
   load_section_e i_load_section;
@@ -53,10 +55,12 @@ module oph_tb_engine
     .i_start              (i_start),
     .i_start_region       (i_start_region),
     .i_start_seq          (i_start_seq),
+    .i_start_bank         (i_start_bank),
     .o_result_valid       (o_result_valid),
     .o_result             (o_result),
     .o_perr_valid         (o_perr_valid),
     .o_perr               (o_perr),
+    .i_load_bank          (i_load_bank),
     .i_load_clear         (i_load_clear),
     .i_load_we            (i_load_we),
     .i_load_section       (i_load_section),
@@ -83,11 +87,13 @@ module oph_tb_engine
   int events_lost;
   longint cycle;
   longint watchdog_limit;
+  bank_t test_bank;
 
   // Expected results in start order
   typedef struct packed {
     logic parity;
     logic check_scores;
+    bank_t bank;
     region_t region;
     seq_t seq;
     scores_t scores;
@@ -102,6 +108,7 @@ module oph_tb_engine
   // Event plan of one stream
   typedef struct packed {
     event_t data;
+    bank_t bank;
     logic [31:0] start;
     logic parity;
     logic check_scores;
@@ -115,6 +122,7 @@ module oph_tb_engine
 
   typedef struct packed {
     logic [31:0] cycle;
+    bank_t bank;
     logic [31:0] lane;
     logic [31:0] memory;
     logic [31:0] address;
@@ -127,13 +135,16 @@ module oph_tb_engine
     logic [31:0] address;
   } word_ref_t;
 
+  // One model per bank; the release-1 tests work through model, the bank under test
+  oph_tb_engine_model models[NUM_BANKS];
   oph_tb_engine_model model;
   plan_t plan[$];
   stage_write_t write_at[int];
   int start_at[int];
   flip_t flip_queue[$];
 
-  // Readback observation
+  // Stream and readback observation
+  longint last_start_cycle;
   bit readback_active;
   longint readback_start_cycle;
   int readback_done_count;
@@ -152,8 +163,9 @@ module oph_tb_engine
 
   function automatic string report_text(input parity_report_t report);
     return $sformatf(
-      "engine %0d lane %0d memory %0d address %0d seq 0x%08h",
+      "engine %0d bank %0d lane %0d memory %0d address %0d seq 0x%08h",
       report.engine,
+      report.bank,
       report.lane,
       report.memory,
       report.address,
@@ -162,6 +174,7 @@ module oph_tb_engine
   endfunction
 
   // Backdoor access to the model RAMs
+  int backdoor_bank;
   int backdoor_lane;
   int backdoor_memory;
   int backdoor_address;
@@ -172,41 +185,47 @@ module oph_tb_engine
   event backdoor_read_request;
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : gen_backdoor
-    for (genvar level = 0; level < DEPTH; level++) begin : gen_level
+    for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_bank
+      for (genvar level = 0; level < DEPTH; level++) begin : gen_level
+        always @(backdoor_flip_request) begin
+          if (backdoor_bank == bank && backdoor_lane == lane && backdoor_memory == level) begin
+            u_dut.gen_lane[lane].u_lane.gen_level[level].gen_bank[bank].u_ram.backdoor_flip(
+              backdoor_address, backdoor_bit);
+            backdoor_ack = 1'b1;
+          end
+        end
+
+        always @(backdoor_read_request) begin
+          if (backdoor_bank == bank && backdoor_lane == lane && backdoor_memory == level) begin
+            backdoor_word =
+              u_dut.gen_lane[lane].u_lane.gen_level[level].gen_bank[bank].u_ram.backdoor_read(
+              backdoor_address);
+            backdoor_ack = 1'b1;
+          end
+        end
+      end
+
       always @(backdoor_flip_request) begin
-        if (backdoor_lane == lane && backdoor_memory == level) begin
-          u_dut.gen_lane[lane].u_lane.gen_level[level].u_ram.backdoor_flip(backdoor_address,
-                                                                           backdoor_bit);
+        if (backdoor_bank == bank && backdoor_lane == lane && backdoor_memory == MEMORY_LEAF) begin
+          u_dut.gen_lane[lane].u_leaf.gen_bank[bank].u_ram.backdoor_flip(backdoor_address,
+                                                                         backdoor_bit);
           backdoor_ack = 1'b1;
         end
       end
 
       always @(backdoor_read_request) begin
-        if (backdoor_lane == lane && backdoor_memory == level) begin
+        if (backdoor_bank == bank && backdoor_lane == lane && backdoor_memory == MEMORY_LEAF) begin
           backdoor_word =
-            u_dut.gen_lane[lane].u_lane.gen_level[level].u_ram.backdoor_read(backdoor_address);
+            u_dut.gen_lane[lane].u_leaf.gen_bank[bank].u_ram.backdoor_read(backdoor_address);
           backdoor_ack = 1'b1;
         end
       end
     end
-
-    always @(backdoor_flip_request) begin
-      if (backdoor_lane == lane && backdoor_memory == MEMORY_LEAF) begin
-        u_dut.gen_lane[lane].u_leaf.u_ram.backdoor_flip(backdoor_address, backdoor_bit);
-        backdoor_ack = 1'b1;
-      end
-    end
-
-    always @(backdoor_read_request) begin
-      if (backdoor_lane == lane && backdoor_memory == MEMORY_LEAF) begin
-        backdoor_word = u_dut.gen_lane[lane].u_leaf.u_ram.backdoor_read(backdoor_address);
-        backdoor_ack  = 1'b1;
-      end
-    end
   end
 
-  task automatic backdoor_flip(input int lane, input int memory, input int address,
+  task automatic backdoor_flip(input int bank, input int lane, input int memory, input int address,
                                input int bit_index);
+    backdoor_bank = bank;
     backdoor_lane = lane;
     backdoor_memory = memory;
     backdoor_address = address;
@@ -216,8 +235,9 @@ module oph_tb_engine
     wait (backdoor_ack == 1'b1);
   endtask
 
-  task automatic backdoor_read(input int lane, input int memory, input int address,
+  task automatic backdoor_read(input int bank, input int lane, input int memory, input int address,
                                output logic [NODE_W-1:0] word);
+    backdoor_bank = bank;
     backdoor_lane = lane;
     backdoor_memory = memory;
     backdoor_address = address;
@@ -246,6 +266,10 @@ module oph_tb_engine
            ENGINE_STAGES
            ));
     end
+    if (o_result.bank !== expected.bank) begin
+      fail($sformatf(
+           "event %0d: bank %0d, expected %0d", expected.index, o_result.bank, expected.bank));
+    end
     if (o_result.region !== expected.region) begin
       fail($sformatf(
            "event %0d: region %0d, expected %0d", expected.index, o_result.region, expected.region
@@ -265,8 +289,13 @@ module oph_tb_engine
            ));
     end
     if (expected.check_scores && o_result.scores !== expected.scores) begin
-      message =
-        $sformatf("event %0d seq 0x%08h region %0d", expected.index, expected.seq, expected.region);
+      message = $sformatf(
+        "event %0d seq 0x%08h bank %0d region %0d",
+        expected.index,
+        expected.seq,
+        expected.bank,
+        expected.region
+      );
       fail({
            message,
            ": scores",
@@ -339,7 +368,8 @@ module oph_tb_engine
   end
 
   // Drive every input to its idle value
-  task automatic idle_inputs();
+  // The load bank keeps its value, because a load may still run beside the events.
+  task automatic idle_event_inputs();
     i_stage_we = 1'b0;
     i_stage_beat = '0;
     i_stage_data = '0;
@@ -347,6 +377,10 @@ module oph_tb_engine
     i_start = 1'b0;
     i_start_region = '0;
     i_start_seq = '0;
+    i_start_bank = '0;
+  endtask
+
+  task automatic idle_load_inputs();
     i_load_clear = 1'b0;
     i_load_we = 1'b0;
     i_load_section = SECTION_BIAS;
@@ -354,6 +388,11 @@ module oph_tb_engine
     i_load_addr = '0;
     i_load_data = '0;
     i_readback_start = 1'b0;
+  endtask
+
+  task automatic idle_inputs();
+    idle_event_inputs();
+    idle_load_inputs();
   endtask
 
   task automatic apply_reset();
@@ -382,15 +421,18 @@ module oph_tb_engine
     @(negedge i_clk);
   endtask
 
-  task automatic load_model(input string label, input int gap_percent);
+  task automatic load_model(input int bank, input string label, input int gap_percent);
     logic [LOAD_W-1:0] data;
     int field;
     int writes;
     longint first_cycle;
-    $display("[cycle %0d] load %s: %0d lanes, write gaps %0d%%", cycle, label, NUM_LANES,
-             gap_percent);
+    oph_tb_engine_model source;
+    source = models[bank];
+    $display("[cycle %0d] load %s into bank %0d: %0d lanes, write gaps %0d%%", cycle, label, bank,
+             NUM_LANES, gap_percent);
     first_cycle = cycle;
     writes = 0;
+    i_load_bank = bank_t'(bank);
     i_load_clear = 1'b1;
     @(negedge i_clk);
     i_load_clear = 1'b0;
@@ -401,7 +443,7 @@ module oph_tb_engine
       data = '0;
       for (int position = 0; position < 4; position++) begin
         field = 4 * beat + position;
-        data[32*position+:32] = model.bias_table[field/NUM_CLASSES][field%NUM_CLASSES];
+        data[32*position+:32] = source.bias_table[field/NUM_CLASSES][field%NUM_CLASSES];
       end
       load_write(SECTION_BIAS, 0, beat, data, gap_percent);
       writes++;
@@ -411,7 +453,7 @@ module oph_tb_engine
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       data = '0;
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-        data[8*slot+:8] = model.tag_table[lane][slot];
+        data[8*slot+:8] = source.tag_table[lane][slot];
       end
       load_write(SECTION_TAG, 0, lane, data, gap_percent);
       writes++;
@@ -422,7 +464,7 @@ module oph_tb_engine
       for (int address = 0; address < level_words(level); address++) begin
         data = '0;
         for (int lane = 0; lane < NUM_LANES; lane++) begin
-          data[NODE_W*lane+:NODE_W] = node_with_parity(model.node_table[lane][level][address]);
+          data[NODE_W*lane+:NODE_W] = node_with_parity(source.node_table[lane][level][address]);
         end
         load_write(SECTION_NODE, level, address, data, gap_percent);
         writes++;
@@ -433,7 +475,7 @@ module oph_tb_engine
     for (int address = 0; address < LEAF_WORDS; address++) begin
       data = '0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        data[NODE_W*lane+:LEAF_WORD_W] = leaf_with_parity(model.leaf_table[lane][address]);
+        data[NODE_W*lane+:LEAF_WORD_W] = leaf_with_parity(source.leaf_table[lane][address]);
       end
       load_write(SECTION_LEAF, 0, address, data, gap_percent);
       writes++;
@@ -444,16 +486,18 @@ module oph_tb_engine
     i_load_addr = '0;
     i_load_level = '0;
     @(negedge i_clk);
-    $display("[cycle %0d] load %s: %0d writes in %0d cycles", cycle, label, writes,
-             cycle - first_cycle);
+    $display("[cycle %0d] load %s into bank %0d: %0d writes in %0d cycles", cycle, label, bank,
+             writes, cycle - first_cycle);
   endtask
 
   // Readback with expected flags (0 or 1, -1 for either)
-  task automatic readback(input string label, input int expect_mismatch, input int expect_parity);
+  task automatic readback(input int bank, input string label, input int expect_mismatch,
+                          input int expect_parity);
     int done_before;
     int waited;
     done_before = readback_done_count;
     @(negedge i_clk);
+    i_load_bank = bank_t'(bank);
     i_readback_start = 1'b1;
     @(negedge i_clk);
     i_readback_start = 1'b0;
@@ -467,8 +511,9 @@ module oph_tb_engine
       readback_active = 1'b0;
       return;
     end
-    $display("[cycle %0d] readback %s: done after %0d cycles, mismatch %b, parity error %b", cycle,
-             label, waited + 1, readback_mismatch_seen, readback_parity_seen);
+    $display(
+      "[cycle %0d] readback %s of bank %0d: done after %0d cycles, mismatch %b, parity error %b",
+      cycle, label, bank, waited + 1, readback_mismatch_seen, readback_parity_seen);
     if (expect_mismatch >= 0 && readback_mismatch_seen != expect_mismatch[0]) begin
       fail($sformatf(
            "readback %s: o_readback_mismatch %b, expected %0d",
@@ -489,9 +534,9 @@ module oph_tb_engine
     repeat (2) @(negedge i_clk);
   endtask
 
-  task automatic load_and_verify(input string label, input int gap_percent);
-    load_model(label, gap_percent);
-    readback(label, 0, 0);
+  task automatic load_and_verify(input int bank, input string label, input int gap_percent);
+    load_model(bank, label, gap_percent);
+    readback(bank, label, 0, 0);
   endtask
 
   seq_t next_seq;
@@ -508,9 +553,11 @@ module oph_tb_engine
     flip_queue.delete();
   endtask
 
-  task automatic plan_add(input event_t event_data, input int gap);
+  // Events go to the bank under test unless a bank is given
+  task automatic plan_add(input event_t event_data, input int gap, input int bank = -1);
     plan_t entry;
     entry.data = event_data;
+    entry.bank = (bank < 0) ? test_bank : bank_t'(bank);
     entry.data.seq = next_seq;
     next_seq = next_seq + 2;
     entry.start = (plan.size() == 0) ? 32'(gap) : plan[$].start + 32'(gap);
@@ -587,10 +634,11 @@ module oph_tb_engine
   endtask
 
   // Flip scheduling: flip at the event's start, restore once its result is out
-  task automatic schedule_flip(input int index, input int lane, input int memory, input int address,
-                               input int bit_index);
+  task automatic schedule_flip(input int index, input int bank, input int lane, input int memory,
+                               input int address, input int bit_index);
     flip_t flip;
     int position;
+    flip.bank = bank_t'(bank);
     flip.lane = lane;
     flip.memory = memory;
     flip.address = address;
@@ -603,14 +651,16 @@ module oph_tb_engine
     end
   endtask
 
-  // Tell whether no event near the target reads a word
-  function automatic bit word_private(input int index, input int lane, input int memory,
-                                      input int address);
+  // Tell whether no other event of the bank near the target reads a word of that bank
+  function automatic bit word_private_in(input int index, input int bank, input int lane,
+                                         input int memory, input int address);
     longint distance;
     for (int other = 0; other < plan.size(); other++) begin
       distance = longint'(plan[other].start) - longint'(plan[index].start);
       if (distance < 0) distance = -distance;
-      if (other != index && distance <= ENGINE_STAGES + FLIP_MARGIN && model.reads_word(
+      if (other != index && int'(plan[other].bank) == bank
+          && distance <= ENGINE_STAGES + FLIP_MARGIN
+          && models[bank].reads_word(
           plan[other].data, lane, memory, address
         )) begin
         return 1'b0;
@@ -619,9 +669,14 @@ module oph_tb_engine
     return 1'b1;
   endfunction
 
+  function automatic bit word_private(input int index, input int lane, input int memory,
+                                      input int address);
+    return word_private_in(index, int'(plan[index].bank), lane, memory, address);
+  endfunction
+
   function automatic int read_address(input int index, input int lane, input int slot,
                                       input int memory);
-    return model.read_address(plan[index].data, lane, slot, memory);
+    return models[plan[index].bank].read_address(plan[index].data, lane, slot, memory);
   endfunction
 
   // Find a slot whose word the target alone reads, -1 when there is none
@@ -656,6 +711,7 @@ module oph_tb_engine
       end
       if (best >= 0) begin
         report.engine = ENGINE_ID;
+        report.bank = plan[index].bank;
         report.lane = lane_index_t'(words[best].lane);
         report.memory = memory_t'(words[best].memory);
         report.address = model_addr_t'(words[best].address);
@@ -705,11 +761,14 @@ module oph_tb_engine
         i_start = 1'b1;
         i_start_region = plan[index].data.region;
         i_start_seq = plan[index].data.seq;
+        i_start_bank = plan[index].bank;
+        last_start_cycle = cycle;
         expected.parity = plan[index].parity;
         expected.check_scores = plan[index].check_scores;
+        expected.bank = plan[index].bank;
         expected.region = plan[index].data.region;
         expected.seq = plan[index].data.seq;
-        expected.scores = model.expected_scores(plan[index].data);
+        expected.scores = models[plan[index].bank].expected_scores(plan[index].data);
         expected.index = 32'(index);
         expect_queue.push_back(expected);
         events_started++;
@@ -721,14 +780,15 @@ module oph_tb_engine
         i_start = 1'b0;
         i_start_region = region_t'($urandom);
         i_start_seq = seq_t'($urandom);
+        i_start_bank = bank_t'($urandom);
       end
       while (flip_queue.size() > 0 && int'(flip_queue[0].cycle) == step) begin
         flip = flip_queue.pop_front();
-        backdoor_flip(flip.lane, flip.memory, flip.address, flip.bit_index);
+        backdoor_flip(flip.bank, flip.lane, flip.memory, flip.address, flip.bit_index);
       end
     end
     @(negedge i_clk);
-    idle_inputs();
+    idle_event_inputs();
 
     // Wait for the last results
     waited = 0;
@@ -786,7 +846,7 @@ module oph_tb_engine
     watchdog_limit = cycle + 100_000 + 64 * longint'(count);
     start_sequence_numbers();
     model.make_random_model(85, 50, 4);
-    load_and_verify("random model", 10);
+    load_and_verify(test_bank, "random model", 10);
     plan_clear();
     for (int index = 0; index < count; index++) begin
       gap = chance(70) ? 16 : random_range(17, 48);
@@ -801,7 +861,7 @@ module oph_tb_engine
     longint decisions;
     start_sequence_numbers();
     model.make_random_model(85, 100, 2);
-    load_and_verify("pooled thresholds", 0);
+    load_and_verify(test_bank, "pooled thresholds", 0);
     plan_clear();
     equal_count = 0;
     for (int index = 0; index < count; index++) begin
@@ -821,7 +881,7 @@ module oph_tb_engine
     event_t event_data;
     start_sequence_numbers();
     model.make_random_model(85, 50, 4);
-    load_and_verify("random model", 0);
+    load_and_verify(test_bank, "random model", 0);
     plan_clear();
     for (int index = 0; index < count; index++) begin
       event_data = model.random_event(random_range(0, NUM_REGIONS - 1), 0, 0, 4, 0);
@@ -833,7 +893,7 @@ module oph_tb_engine
   endtask
 
   task automatic saturate_phase(input string label, input int count);
-    load_and_verify(label, 0);
+    load_and_verify(test_bank, label, 0);
     plan_clear();
     for (int index = 0; index < count; index++) begin
       plan_add(model.random_event(index % NUM_REGIONS, 8, 30, 4, 20), 16);
@@ -943,7 +1003,7 @@ module oph_tb_engine
     for (int region = 0; region < NUM_REGIONS; region++) begin
       $display("region %0d: %0d enabled slots", region, contributing[region]);
     end
-    load_and_verify("regions model", 0);
+    load_and_verify(test_bank, "regions model", 0);
     plan_clear();
     for (int index = 0; index < count; index++) begin
       plan_add(model.random_event(
@@ -972,7 +1032,7 @@ module oph_tb_engine
         default: model.tag_table[lane][0] = tag_byte(chance(50), random_range(1, 3), 0, 2'b11);
       endcase
     end
-    load_and_verify("back to back model", 0);
+    load_and_verify(test_bank, "back to back model", 0);
     plan_clear();
     previous = -1;
     pairs_all_differ = 0;
@@ -1002,7 +1062,7 @@ module oph_tb_engine
     int gap;
     start_sequence_numbers();
     model.make_random_model(85, 50, 4);
-    load_and_verify("sparse model", 30);
+    load_and_verify(test_bank, "sparse model", 30);
     plan_clear();
     for (int index = 0; index < count; index++) begin
       gap = chance(20) ? 16 : random_range(17, chance(10) ? 400 : 60);
@@ -1035,7 +1095,7 @@ module oph_tb_engine
     end
     $display("parity %s: event %0d seq 0x%08h, lane %0d memory %0d slot %0d address %0d bit %0d",
              label, index, plan[index].data.seq, lane, memory, slot, address, bit_index);
-    schedule_flip(index, lane, memory, address, bit_index);
+    schedule_flip(index, plan[index].bank, lane, memory, address, bit_index);
     words.push_back('{lane: lane, memory: memory, address: address});
     expect_reports(index, words);
 
@@ -1072,7 +1132,8 @@ module oph_tb_engine
     foreach (words[word]) begin
       $display("parity %s: event %0d seq 0x%08h, lane %0d memory %0d address %0d", label, index,
                plan[index].data.seq, words[word].lane, words[word].memory, words[word].address);
-      schedule_flip(index, words[word].lane, words[word].memory, words[word].address,
+      schedule_flip(index, plan[index].bank, words[word].lane, words[word].memory,
+                    words[word].address,
                     (words[word].memory == MEMORY_LEAF) ? LEAF_PARITY_BIT : NODE_PARITY_BIT);
     end
     expect_reports(index, words);
@@ -1092,7 +1153,7 @@ module oph_tb_engine
     int alone[$];
     start_sequence_numbers();
     model.make_random_model(85, 50, 4);
-    load_and_verify("parity model", 0);
+    load_and_verify(test_bank, "parity model", 0);
 
     // Plan a full-rate stream with two events alone in the pipeline
     alone = '{count - 12, count - 5};
@@ -1166,30 +1227,35 @@ module oph_tb_engine
   endtask
 
   // Compare every model RAM word with the table through the backdoor
-  task automatic backdoor_compare();
+  task automatic backdoor_compare(input int bank);
     logic [NODE_W-1:0] word;
     int mismatches;
     mismatches = 0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       for (int level = 0; level < DEPTH; level++) begin
         for (int address = 0; address < level_words(level); address++) begin
-          backdoor_read(lane, level, address, word);
-          if (word !== node_with_parity(model.node_table[lane][level][address])) mismatches++;
+          backdoor_read(bank, lane, level, address, word);
+          if (word !== node_with_parity(models[bank].node_table[lane][level][address]))
+            mismatches++;
         end
       end
       for (int address = 0; address < LEAF_WORDS; address++) begin
-        backdoor_read(lane, MEMORY_LEAF, address, word);
-        if (word[LEAF_WORD_W-1:0] !== leaf_with_parity(model.leaf_table[lane][address]))
+        backdoor_read(bank, lane, MEMORY_LEAF, address, word);
+        if (word[LEAF_WORD_W-1:0] !== leaf_with_parity(models[bank].leaf_table[lane][address]))
           mismatches++;
       end
+
+      // Let time pass once per lane, because Verilator limits the backdoor calls of one time step
+      @(negedge i_clk);
     end
-    $display("backdoor compare: %0d words differ from the loaded model", mismatches);
+    $display("backdoor compare: %0d words of bank %0d differ from its model", mismatches, bank);
     if (mismatches > 0) fail("model RAM contents differ from the image at the specified addresses");
   endtask
 
-  task automatic flip_now(input int lane, input int memory, input int address, input int bit_index);
+  task automatic flip_now(input int bank, input int lane, input int memory, input int address,
+                          input int bit_index);
     @(negedge i_clk);
-    backdoor_flip(lane, memory, address, bit_index);
+    backdoor_flip(bank, lane, memory, address, bit_index);
   endtask
 
   task automatic test_readback(input int count);
@@ -1200,8 +1266,8 @@ module oph_tb_engine
     int second_bit;
     start_sequence_numbers();
     model.make_random_model(85, 50, 4);
-    load_and_verify("readback model", 20);
-    backdoor_compare();
+    load_and_verify(test_bank, "readback model", 20);
+    backdoor_compare(test_bank);
 
     // Two bits of a node word keep parity
     lane = random_range(0, NUM_LANES - 1);
@@ -1211,12 +1277,12 @@ module oph_tb_engine
     second_bit = random_range(THRESHOLD_W, NODE_W - 2);
     $display("readback: lane %0d level %0d address %0d, bits %0d and %0d", lane, level, address,
              first_bit, second_bit);
-    flip_now(lane, level, address, first_bit);
-    flip_now(lane, level, address, second_bit);
-    readback("node two bits", 1, 0);
-    flip_now(lane, level, address, first_bit);
-    flip_now(lane, level, address, second_bit);
-    readback("node restored", 0, 0);
+    flip_now(test_bank, lane, level, address, first_bit);
+    flip_now(test_bank, lane, level, address, second_bit);
+    readback(test_bank, "node two bits", 1, 0);
+    flip_now(test_bank, lane, level, address, first_bit);
+    flip_now(test_bank, lane, level, address, second_bit);
+    readback(test_bank, "node restored", 0, 0);
 
     // Two bits of a leaf word
     lane = random_range(0, NUM_LANES - 1);
@@ -1225,12 +1291,12 @@ module oph_tb_engine
     second_bit = random_range(8, LEAF_W - 1);
     $display("readback: lane %0d leaf address %0d, bits %0d and %0d", lane, address, first_bit,
              second_bit);
-    flip_now(lane, MEMORY_LEAF, address, first_bit);
-    flip_now(lane, MEMORY_LEAF, address, second_bit);
-    readback("leaf two bits", 1, 0);
-    flip_now(lane, MEMORY_LEAF, address, first_bit);
-    flip_now(lane, MEMORY_LEAF, address, second_bit);
-    readback("leaf restored", 0, 0);
+    flip_now(test_bank, lane, MEMORY_LEAF, address, first_bit);
+    flip_now(test_bank, lane, MEMORY_LEAF, address, second_bit);
+    readback(test_bank, "leaf two bits", 1, 0);
+    flip_now(test_bank, lane, MEMORY_LEAF, address, first_bit);
+    flip_now(test_bank, lane, MEMORY_LEAF, address, second_bit);
+    readback(test_bank, "leaf restored", 0, 0);
 
     // One bit of a node word
     lane = random_range(0, NUM_LANES - 1);
@@ -1238,20 +1304,20 @@ module oph_tb_engine
     address = random_range(0, level_words(level) - 1);
     first_bit = random_range(0, NODE_W - 1);
     $display("readback: lane %0d level %0d address %0d, bit %0d", lane, level, address, first_bit);
-    flip_now(lane, level, address, first_bit);
-    readback("node one bit", -1, 1);
-    flip_now(lane, level, address, first_bit);
-    readback("node one bit restored", 0, 0);
+    flip_now(test_bank, lane, level, address, first_bit);
+    readback(test_bank, "node one bit", -1, 1);
+    flip_now(test_bank, lane, level, address, first_bit);
+    readback(test_bank, "node one bit restored", 0, 0);
 
     // One bit of a leaf word
     lane = random_range(0, NUM_LANES - 1);
     address = random_range(0, LEAF_WORDS - 1);
     first_bit = random_range(0, LEAF_WORD_W - 1);
     $display("readback: lane %0d leaf address %0d, bit %0d", lane, address, first_bit);
-    flip_now(lane, MEMORY_LEAF, address, first_bit);
-    readback("leaf one bit", -1, 1);
-    flip_now(lane, MEMORY_LEAF, address, first_bit);
-    readback("leaf one bit restored", 0, 0);
+    flip_now(test_bank, lane, MEMORY_LEAF, address, first_bit);
+    readback(test_bank, "leaf one bit", -1, 1);
+    flip_now(test_bank, lane, MEMORY_LEAF, address, first_bit);
+    readback(test_bank, "leaf one bit restored", 0, 0);
 
     // Events still see the loaded model
     plan_clear();
@@ -1261,8 +1327,8 @@ module oph_tb_engine
 
     // A second model replaces the first
     model.make_random_model(85, 50, 4);
-    load_and_verify("second model", 0);
-    backdoor_compare();
+    load_and_verify(test_bank, "second model", 0);
+    backdoor_compare(test_bank);
     plan_clear();
     plan_fixed_gap(count, 16, 8);
     plan_schedule(1'b0, 0);
@@ -1275,7 +1341,7 @@ module oph_tb_engine
     int lost_before;
     start_sequence_numbers();
     model.make_random_model(85, 50, 4);
-    load_and_verify("reset model", 0);
+    load_and_verify(test_bank, "reset model", 0);
     plan_clear();
     plan_fixed_gap(count, 16, 8);
     plan_schedule(1'b0, 0);
@@ -1294,11 +1360,223 @@ module oph_tb_engine
     // Release reset and clear in the same cycle
     i_rst_n = 1'b1;
     model.make_random_model(85, 50, 4);
-    load_and_verify("after reset", 0);
+    load_and_verify(test_bank, "after reset", 0);
     plan_clear();
     plan_fixed_gap(count, 16, 8);
     plan_schedule(1'b0, 0);
     run_stream("after reset", -1);
+  endtask
+
+  // Model banks
+
+  // Plan events of one bank, or of either bank at random when bank is -1
+  task automatic plan_bank_stream(input int count, input int bank, input int full_rate_percent);
+    int event_bank;
+    int gap;
+    for (int index = 0; index < count; index++) begin
+      event_bank = (bank < 0) ? random_range(0, NUM_BANKS - 1) : bank;
+      gap = (index == 0 || chance(full_rate_percent)) ? NUM_SLOTS : random_range(17, 40);
+      plan_add(models[event_bank].random_event(random_range(0, NUM_REGIONS - 1), 8, 30, 4, 20), gap,
+               event_bank);
+    end
+  endtask
+
+  // Count planned events that the two banks' models score differently
+  function automatic int bank_differences();
+    int count;
+    scores_t bank_0_scores;
+    scores_t bank_1_scores;
+    count = 0;
+    foreach (plan[index]) begin
+      bank_0_scores = models[0].expected_scores(plan[index].data);
+      bank_1_scores = models[1].expected_scores(plan[index].data);
+      if (bank_0_scores != bank_1_scores) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int load_cycles();
+    return BIAS_BEATS + NUM_LANES + NODE_WORDS_TOTAL + LEAF_WORDS + 4;
+  endfunction
+
+  // Load and read back one bank while events of the other start at full rate
+  task automatic load_beside_traffic(input int bank, input string label);
+    int count;
+    longint load_first;
+    longint load_last;
+    int started_before;
+    int started;
+    count = (load_cycles() + READBACK_LIMIT) / NUM_SLOTS + 16;
+    plan_clear();
+    plan_bank_stream(count, 1 - bank, 100);
+    plan_schedule(1'b0, 0);
+    started_before = events_started;
+    load_first = 0;
+    load_last = 0;
+    fork
+      run_stream(label, -1);
+      begin
+        repeat (2 * NUM_SLOTS + 3) @(negedge i_clk);
+        load_first = cycle;
+        load_and_verify(bank, label, 0);
+        load_last = cycle;
+      end
+    join
+    $display("[cycle %0d] %s: bank %0d loaded and read back in cycles %0d to %0d", cycle, label,
+             bank, load_first, load_last);
+    $display("[cycle %0d] %s: last event of bank %0d started in cycle %0d", cycle, label, 1 - bank,
+             last_start_cycle);
+    if (last_start_cycle < load_last) begin
+      fail($sformatf("%s: events of bank %0d stopped before the load ended", label, 1 - bank));
+    end
+    started = events_started - started_before;
+    if (started != count) begin
+      fail($sformatf("%s: %0d of %0d events started", label, started, count));
+    end
+  endtask
+
+  // Load one bank beside traffic, then plant a parity error in it at a word that events of the
+  // other bank read, and read it back with the error and without
+  task automatic readback_parity_beside_traffic(input int bank, input string label);
+    int count;
+    int index;
+    int lane;
+    int memory;
+    int slot;
+    int address;
+    int bit_index;
+    longint readback_last;
+    count = (load_cycles() + 2 * READBACK_LIMIT + 64) / NUM_SLOTS + 16;
+    plan_clear();
+    plan_bank_stream(count, 1 - bank, 100);
+    plan_schedule(1'b0, 0);
+    index = random_range(2, 10);
+    lane = random_range(0, NUM_LANES - 1);
+    memory = random_range(0, MEMORY_LEAF);
+    slot = random_range(0, NUM_SLOTS - 1);
+    address = read_address(index, lane, slot, memory);
+    bit_index = (memory == MEMORY_LEAF) ? LEAF_PARITY_BIT : NODE_PARITY_BIT;
+    $display("%s: bank %0d lane %0d memory %0d address %0d bit %0d, read in bank %0d by event %0d",
+             label, bank, lane, memory, address, bit_index, 1 - bank, index);
+    readback_last = 0;
+    fork
+      run_stream(label, -1);
+      begin
+        repeat (NUM_SLOTS + 5) @(negedge i_clk);
+        load_model(bank, label, 0);
+        flip_now(bank, lane, memory, address, bit_index);
+        readback(bank, {label, ", planted"}, -1, 1);
+        flip_now(bank, lane, memory, address, bit_index);
+        readback(bank, {label, ", restored"}, 0, 0);
+        readback_last = cycle;
+      end
+    join
+    if (last_start_cycle < readback_last) begin
+      fail($sformatf("%s: events of bank %0d stopped before the readbacks ended", label, 1 - bank));
+    end
+  endtask
+
+  // Flip the word that an event reads in the other bank, which the event must not see
+  task automatic inject_other_bank(input int index, input int lane, input int memory,
+                                   input string label);
+    int other;
+    int first;
+    int slot;
+    int address;
+    other = 1 - int'(plan[index].bank);
+    first = random_range(0, NUM_SLOTS - 1);
+    for (int step = 0; step < NUM_SLOTS; step++) begin
+      slot = (first + step) % NUM_SLOTS;
+      address = read_address(index, lane, slot, memory);
+      if (word_private_in(index, other, lane, memory, address)) begin
+        $display("parity %s: event %0d seq 0x%08h bank %0d, flip in bank %0d", label, index,
+                 plan[index].data.seq, plan[index].bank, other);
+        $display("parity %s: lane %0d memory %0d address %0d, expect no report", label, lane,
+                 memory, address);
+        schedule_flip(index, other, lane, memory, address,
+                      (memory == MEMORY_LEAF) ? LEAF_PARITY_BIT : NODE_PARITY_BIT);
+        return;
+      end
+    end
+    fail($sformatf("parity %s: no word of bank %0d private around event %0d", label, other, index));
+  endtask
+
+  // Find the first planned event of a bank from an index on
+  function automatic int event_of_bank(input int first, input int bank);
+    for (int index = first; index < plan.size(); index++) begin
+      if (int'(plan[index].bank) == bank) return index;
+    end
+    return -1;
+  endfunction
+
+  task automatic bank_parity(input int count);
+    int index;
+    int lane_high;
+    string name;
+    plan_clear();
+    plan_bank_stream(count, -1, 100);
+    plan_schedule(1'b0, 0);
+    lane_high = NUM_LANES - 1;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      name  = $sformatf("bank %0d", bank);
+      index = event_of_bank(10 + 30 * bank, bank);
+      if (index >= 0) begin
+        inject_single(index, random_range(0, lane_high), random_range(2, DEPTH - 1), 1'b0, {
+                      name, " node parity bit"});
+      end
+      index = event_of_bank(20 + 30 * bank, bank);
+      if (index >= 0) begin
+        inject_single(index, random_range(0, lane_high), MEMORY_LEAF, 1'b0, {
+                      name, " leaf parity bit"});
+      end
+      index = event_of_bank(30 + 30 * bank, bank);
+      if (index >= 0) begin
+        inject_other_bank(index, random_range(0, lane_high), random_range(3, MEMORY_LEAF), {
+                          name, " word of the other bank"});
+      end
+      if (index < 0) fail($sformatf("bank parity: too few events of bank %0d", bank));
+    end
+    run_stream("parity in both banks", -1);
+  endtask
+
+  task automatic test_banks(input int count);
+    int bank;
+    int differ;
+    watchdog_limit = cycle + 200_000 + 64 * longint'(count);
+    start_sequence_numbers();
+
+    // Two models, one per bank
+    models[0].make_random_model(85, 50, 4);
+    models[1].make_random_model(85, 50, 4);
+    load_and_verify(0, "first model", 10);
+    load_and_verify(1, "second model", 10);
+    backdoor_compare(0);
+    backdoor_compare(1);
+
+    // Events of either bank
+    plan_clear();
+    plan_bank_stream(count, -1, 80);
+    differ = bank_differences();
+    $display("events scored differently by the two models: %0d of %0d", differ, count);
+    if (differ * 2 < count) fail("too few events that the two models score differently");
+    plan_schedule(1'b1, 10);
+    run_stream("either bank", -1);
+
+    // Replace one bank's model while the other decides at full rate
+    bank = random_range(0, NUM_BANKS - 1);
+    models[bank].make_random_model(85, 50, 4);
+    load_beside_traffic(bank, "load beside traffic");
+    backdoor_compare(bank);
+    plan_clear();
+    plan_bank_stream(count / 2, -1, 100);
+    plan_schedule(1'b0, 0);
+    run_stream("either bank after the load", -1);
+
+    // A readback parity error of one bank stays out of the other bank's events
+    readback_parity_beside_traffic(random_range(0, NUM_BANKS - 1), "readback parity");
+
+    // Parity errors of events in both banks
+    bank_parity(100);
   endtask
 
   // Test selection and summary
@@ -1313,7 +1591,10 @@ module oph_tb_engine
     readback_done_count = 0;
     readback_active = 1'b0;
     cycle = 0;
-    model = new(NUM_LANES);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      models[bank] = new(NUM_LANES);
+    end
+    last_start_cycle = 0;
     watchdog_limit = 400_000;
     i_rst_n = 1'b0;
     idle_inputs();
@@ -1329,8 +1610,11 @@ module oph_tb_engine
       test_name = test_name.substr(0, test_name.len() - 2);
     end
     void'($urandom(seed));
-    $display("oph_tb_engine: test %s, seed %0d, %0d lanes, ENGINE_STAGES %0d", test_name, seed,
-             NUM_LANES, ENGINE_STAGES);
+    test_bank = bank_t'($urandom_range(NUM_BANKS - 1, 0));
+    model = models[test_bank];
+    i_load_bank = test_bank;
+    $display("oph_tb_engine: test %s, seed %0d, %0d lanes, ENGINE_STAGES %0d, bank %0d", test_name,
+             seed, NUM_LANES, ENGINE_STAGES, test_bank);
     apply_reset();
 
     case (test_name)
@@ -1348,6 +1632,7 @@ module oph_tb_engine
       "parity": test_parity(80);
       "readback": test_readback(40);
       "reset": test_reset(60);
+      "banks": test_banks((NUM_LANES > 8) ? 300 : 600);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
