@@ -3,16 +3,16 @@
 module oph_decide
   import oph_pkg::*;
 (
-  input  logic                                             i_clk,
-  input  logic                                             i_rst_n,
-  input  logic                                             i_event_valid,
-  input  merged_event_t                                    i_event,
-  input  logic          [NUM_REGIONS-1:0][NUM_CLASSES-1:0] i_class_en,
-  input  score_t        [NUM_REGIONS-1:0][NUM_CLASSES-1:0] i_thresh,
-  input  code_t         [NUM_REGIONS-1:0][NUM_CLASSES-1:0] i_code,
-  output logic                                             o_decision_valid,
-  output decision_t                                        o_decision,
-  output logic                                             o_idle
+  input  logic                                                            i_clk,
+  input  logic                                                            i_rst_n,
+  input  logic                                                            i_event_valid,
+  input  merged_event_t                                                   i_event,
+  input  logic          [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] i_class_en,
+  input  score_t        [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] i_thresh,
+  input  code_t         [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] i_code,
+  output logic                                                            o_decision_valid,
+  output decision_t                                                       o_decision,
+  output logic                                                            o_idle
 );
 
   // Configuration, threshold, three argmax levels and the trigger register
@@ -32,6 +32,7 @@ module oph_decide
   // Event fields carried beside the tree
   typedef struct packed {
     logic    parity_error;
+    bank_t   bank;
     region_t region;
     coord_t  coord;
     seq_t    seq;
@@ -46,7 +47,7 @@ module oph_decide
     return lower;
   endfunction
 
-  // Stage 1, configuration of the event's region
+  // Stage 1, configuration of the event's bank and region
   logic s1_valid_r;
   payload_t s1_payload_r;
   logic [NUM_CLASSES-1:0] s1_class_en_r;
@@ -101,17 +102,18 @@ module oph_decide
     end
   end
 
-  // Sample the region's enables, thresholds and codes in one cycle
+  // Sample the enables, thresholds and codes of the bank and region in one cycle
   always_ff @(posedge i_clk) begin
     if (i_event_valid) begin
       s1_payload_r.parity_error <= i_event.parity_error;
+      s1_payload_r.bank <= i_event.meta.bank;
       s1_payload_r.region <= i_event.meta.region;
       s1_payload_r.coord <= i_event.meta.coord;
       s1_payload_r.seq <= i_event.meta.seq;
       s1_payload_r.scores <= i_event.scores;
-      s1_class_en_r <= i_class_en[i_event.meta.region];
-      s1_thresh_r <= i_thresh[i_event.meta.region];
-      s1_code_r <= i_code[i_event.meta.region];
+      s1_class_en_r <= i_class_en[i_event.meta.bank][i_event.meta.region];
+      s1_thresh_r <= i_thresh[i_event.meta.bank][i_event.meta.region];
+      s1_code_r <= i_code[i_event.meta.bank][i_event.meta.region];
     end
   end
 
@@ -159,6 +161,7 @@ module oph_decide
   always_ff @(posedge i_clk) begin
     if (s5_valid_r) begin
       decision_r.parity_error <= s5_payload_r.parity_error;
+      decision_r.bank <= s5_payload_r.bank;
       decision_r.pass <= s5_winner_r.enable && s5_winner_r.pass;
       decision_r.code <= (s5_winner_r.enable && s5_winner_r.pass) ? s5_winner_r.code : '0;
       decision_r.score <= s5_winner_r.enable ? s5_winner_r.score : '0;

@@ -10,9 +10,14 @@ module oph_ingest
   input  logic        [      AXIS_DATA_W-1:0] i_feat_tdata,
   input  logic        [      FEAT_USER_W-1:0] i_feat_tuser,
   input  logic                                i_feat_tlast,
-  input  logic                                i_model_valid,
+  input  logic        [        NUM_BANKS-1:0] i_bank_valid,
   input  logic                                i_hold,
   input  logic                                i_load_request,
+  input  logic                                i_load_busy,
+  input  logic                                i_swap_seq_write,
+  input  seq_t                                i_swap_seq_data,
+  input  logic                                i_swap_arm,
+  input  logic                                i_swap_cancel,
   output logic                                o_closed,
   output logic        [      NUM_ENGINES-1:0] o_stage_we,
   output logic        [           BEAT_W-1:0] o_stage_beat,
@@ -21,8 +26,16 @@ module oph_ingest
   output logic        [      NUM_ENGINES-1:0] o_start,
   output region_t                             o_start_region,
   output seq_t                                o_start_seq,
+  output bank_t                               o_start_bank,
   output logic                                o_meta_valid,
   output event_meta_t                         o_meta,
+  output bank_t                               o_active_bank,
+  output logic                                o_swap_armed,
+  output seq_t                                o_swap_seq,
+  output seq_t                                o_next_seq,
+  output logic                                o_swap_done,
+  output seq_t                                o_swap_done_seq,
+  output logic                                o_swap_refused,
   output logic                                o_count_accepted,
   output logic                                o_count_overrun,
   output logic                                o_count_rejected,
@@ -55,6 +68,42 @@ module oph_ingest
   // Acceptance state
   logic target_r;
   seq_t seq_r;
+  seq_t seq_nxt;
+  seq_t seq_inc_r;
+
+  // Swap requests, checked in the cycle after their pulse
+  logic seq_write_r;
+  seq_t seq_data_r;
+  logic arm_r;
+  logic cancel_r;
+
+  // Bank and swap state
+  bank_t active_bank_r;
+  bank_t active_bank_nxt;
+  bank_t other_bank;
+  logic armed_r;
+  logic armed_nxt;
+  seq_t swap_seq_r;
+  seq_t swap_seq_nxt;
+  logic seq_match_r;
+  logic seq_match_nxt;
+  logic seq_behind_r;
+  logic seq_behind_nxt;
+  logic match_kept;
+  logic match_advanced;
+  logic behind_kept;
+  logic behind_advanced;
+
+  // Swap decisions of this cycle
+  logic seq_write_ok;
+  logic arm_ok;
+  logic cancel_ok;
+  logic refused;
+  logic armed_now;
+  logic swap_due;
+  bank_t event_bank;
+  logic bank_ready;
+  logic swap;
 
   // Outcomes of this cycle
   logic first_beat;
@@ -72,10 +121,10 @@ module oph_ingest
   logic [AXIS_DATA_W-1:0] stage_data_r;
   logic [FEATURES_PER_BEAT-1:0] stage_invalid_r;
   logic [NUM_ENGINES-1:0] start_r;
-  region_t start_region_r;
-  seq_t start_seq_r;
   logic meta_valid_r;
   event_meta_t meta_r;
+  logic swap_done_r;
+  logic refused_r;
   logic count_accepted_r;
   logic count_overrun_r;
   logic count_rejected_r;
@@ -86,10 +135,36 @@ module oph_ingest
     $error("oph_ingest implements INGEST_STAGES = 1");
   end
 
+  if (NUM_BANKS != 2) begin : gen_bank_check
+    $error("oph_ingest swaps between exactly two banks");
+  end
+
+  // Return the sign of a - b, taken as a signed difference
+  function automatic logic seq_behind(input seq_t a, input seq_t b);
+    seq_t difference;
+    difference = a - b;
+    return difference[SEQ_W-1];
+  endfunction
+
   assign beat = i_feat_tvalid && ready_r;
   assign closed_now = i_hold || i_load_request;
   assign first_beat = beat && !active_r;
   assign overrun = first_beat && (since_first_r < SINCE_FULL);
+
+  // Check the swap requests against the state of this cycle
+  assign other_bank = !active_bank_r;
+  assign seq_write_ok = seq_write_r && !armed_r;
+  assign arm_ok = arm_r && !cancel_r && !armed_r && i_bank_valid[other_bank] && !i_load_busy
+      && !seq_behind_r;
+  assign cancel_ok = cancel_r && !arm_r;
+  assign refused = (arm_r && !arm_ok) || (seq_write_r && armed_r);
+
+  // Pick the bank that an event deciding in this cycle would use
+  // An arm or cancel checked in this cycle already applies to that event.
+  assign armed_now = arm_ok || (armed_r && !cancel_ok);
+  assign swap_due = armed_now && seq_match_r;
+  assign event_bank = swap_due ? other_bank : active_bank_r;
+  assign bank_ready = i_bank_valid[event_bank];
 
   // Frame events and decide outcomes
   always_comb begin
@@ -105,7 +180,7 @@ module oph_ingest
 
     if (first_beat) begin
       beat_index_nxt = BEAT_W'(1);
-      reject_nxt = !i_model_valid || closed_now;
+      reject_nxt = closed_now;
       active_nxt = !i_feat_tlast;
       if (overrun) begin
         discard_nxt = !i_feat_tlast;
@@ -115,8 +190,8 @@ module oph_ingest
         stage_beat  = '0;
         // A one-beat event ends here
         if (i_feat_tlast) begin
-          rejected = reject_nxt;
-          framing  = !reject_nxt;
+          rejected = reject_nxt || !bank_ready;
+          framing  = !rejected;
         end
       end
     end else if (active_r && discard_r) begin
@@ -130,14 +205,14 @@ module oph_ingest
       if (beat) begin
         stage_write = 1'b1;
         if (beat_index_r == LAST_BEAT) begin
-          rejected = reject_nxt;
-          framing = !reject_nxt && !i_feat_tlast;
-          accept = !reject_nxt && i_feat_tlast;
+          rejected = reject_nxt || !bank_ready;
+          framing = !rejected && !i_feat_tlast;
+          accept = !rejected && i_feat_tlast;
           active_nxt = !i_feat_tlast;
           discard_nxt = !i_feat_tlast;
         end else if (i_feat_tlast) begin
-          rejected = reject_nxt;
-          framing = !reject_nxt;
+          rejected = reject_nxt || !bank_ready;
+          framing = !rejected;
           active_nxt = 1'b0;
         end else begin
           beat_index_nxt = beat_index_r + 1'b1;
@@ -155,6 +230,23 @@ module oph_ingest
       since_first_nxt = since_first_r + 1'b1;
     end
   end
+
+  // Swap and advance on an acceptance
+  // The stream input reaches only the selects below. The increment comes from
+  // a register, and the SWAP_SEQ compare and the behind check for the next
+  // cycle are formed from registers for both the kept and the advanced
+  // sequence number.
+  assign swap = accept && swap_due;
+  assign active_bank_nxt = swap ? other_bank : active_bank_r;
+  assign armed_nxt = armed_now && !swap;
+  assign swap_seq_nxt = seq_write_ok ? seq_data_r : swap_seq_r;
+  assign seq_nxt = accept ? seq_inc_r : seq_r;
+  assign match_kept = (seq_r == swap_seq_nxt);
+  assign match_advanced = (seq_inc_r == swap_seq_nxt);
+  assign behind_kept = seq_behind(swap_seq_nxt, seq_r);
+  assign behind_advanced = seq_behind(swap_seq_nxt, seq_inc_r);
+  assign seq_match_nxt = accept ? match_advanced : match_kept;
+  assign seq_behind_nxt = accept ? behind_advanced : behind_kept;
 
   // Control state
   always_ff @(posedge i_clk) begin
@@ -182,6 +274,7 @@ module oph_ingest
       reject_r <= reject_nxt;
       beat_index_r <= beat_index_nxt;
       since_first_r <= since_first_nxt;
+      seq_r <= seq_nxt;
       closed_r <= i_load_request;
       stage_we_r <= stage_write ? (NUM_ENGINES'(1) << target_r) : '0;
       start_r <= accept ? (NUM_ENGINES'(1) << target_r) : '0;
@@ -192,8 +285,58 @@ module oph_ingest
       count_framing_r <= framing;
       if (accept) begin
         target_r <= !target_r;
-        seq_r <= seq_r + 1'b1;
       end
+    end
+  end
+
+  // Precompute the next increment
+  // After an acceptance the copy is one cycle stale, which is harmless because
+  // the next acceptance is an event slot away.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seq_inc_r <= seq_t'(1);
+    end else begin
+      seq_inc_r <= seq_r + 1'b1;
+    end
+  end
+
+  // Register the swap requests
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seq_write_r <= 1'b0;
+      arm_r <= 1'b0;
+      cancel_r <= 1'b0;
+    end else begin
+      seq_write_r <= i_swap_seq_write;
+      arm_r <= i_swap_arm;
+      cancel_r <= i_swap_cancel;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_swap_seq_write) begin
+      seq_data_r <= i_swap_seq_data;
+    end
+  end
+
+  // Bank and swap state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_bank_r <= '0;
+      armed_r <= 1'b0;
+      swap_seq_r <= '0;
+      seq_match_r <= 1'b1;
+      seq_behind_r <= 1'b0;
+      swap_done_r <= 1'b0;
+      refused_r <= 1'b0;
+    end else begin
+      active_bank_r <= active_bank_nxt;
+      armed_r <= armed_nxt;
+      swap_seq_r <= swap_seq_nxt;
+      seq_match_r <= seq_match_nxt;
+      seq_behind_r <= seq_behind_nxt;
+      swap_done_r <= swap;
+      refused_r <= refused;
     end
   end
 
@@ -205,25 +348,23 @@ module oph_ingest
     end
   end
 
-  // Stage the beat for the target engine
+  // Stage every beat, and let o_stage_we pick those that are written
   always_ff @(posedge i_clk) begin
-    if (stage_write) begin
-      stage_beat_r <= stage_beat;
-      stage_data_r <= i_feat_tdata;
-      stage_invalid_r <= i_feat_tuser[USER_INVALID_LSB+:FEATURES_PER_BEAT];
-    end
+    stage_beat_r <= stage_beat;
+    stage_data_r <= i_feat_tdata;
+    stage_invalid_r <= i_feat_tuser[USER_INVALID_LSB+:FEATURES_PER_BEAT];
   end
 
   // Hand the accepted event to its engine and the metadata queue
+  // The fields are captured in every cycle. They are read only with o_start
+  // and o_meta_valid, in the cycle after the acceptance, and leaving out the
+  // enable keeps the stream input off these flops.
   always_ff @(posedge i_clk) begin
-    if (accept) begin
-      start_region_r <= region_r;
-      start_seq_r <= seq_r;
-      meta_r.engine <= target_r;
-      meta_r.region <= region_r;
-      meta_r.coord <= coord_r;
-      meta_r.seq <= seq_r;
-    end
+    meta_r.engine <= target_r;
+    meta_r.bank <= event_bank;
+    meta_r.region <= region_r;
+    meta_r.coord <= coord_r;
+    meta_r.seq <= seq_r;
   end
 
   assign o_feat_tready = ready_r;
@@ -233,10 +374,18 @@ module oph_ingest
   assign o_stage_data = stage_data_r;
   assign o_stage_invalid = stage_invalid_r;
   assign o_start = start_r;
-  assign o_start_region = start_region_r;
-  assign o_start_seq = start_seq_r;
+  assign o_start_region = meta_r.region;
+  assign o_start_seq = meta_r.seq;
+  assign o_start_bank = meta_r.bank;
   assign o_meta_valid = meta_valid_r;
   assign o_meta = meta_r;
+  assign o_active_bank = active_bank_r;
+  assign o_swap_armed = armed_r;
+  assign o_swap_seq = swap_seq_nxt;
+  assign o_next_seq = seq_r;
+  assign o_swap_done = swap_done_r;
+  assign o_swap_done_seq = meta_r.seq;
+  assign o_swap_refused = refused_r;
   assign o_count_accepted = count_accepted_r;
   assign o_count_overrun = count_overrun_r;
   assign o_count_rejected = count_rejected_r;
@@ -313,6 +462,53 @@ module oph_ingest
   closed_accept_a :
   assert property (o_closed || closed_now |-> !accept)
   else $error("oph_ingest: event accepted while closed");
+
+  // The registered increment, compare and behind check are exact when used
+  seq_inc_a :
+  assert property (accept |-> seq_inc_r == seq_r + 1'b1)
+  else $error("oph_ingest: stale sequence increment at an acceptance");
+
+  seq_match_a :
+  assert property (seq_match_r == (seq_r == swap_seq_r))
+  else $error("oph_ingest: SWAP_SEQ compare differs from the registers");
+
+  seq_behind_a :
+  assert property (seq_behind_r == seq_behind(swap_seq_r, seq_r))
+  else $error("oph_ingest: behind check differs from the registers");
+
+  // One swap request per cycle, apart from an arm and a cancel written together
+  request_one_a :
+  assert property (!(i_swap_seq_write && (i_swap_arm || i_swap_cancel)))
+  else $error("oph_ingest: SWAP_SEQ write together with an arm or cancel");
+
+  // Every accepted event uses a valid bank
+  accept_bank_a :
+  assert property (accept |-> i_bank_valid[event_bank])
+  else $error("oph_ingest: event accepted with bank %0d not valid", event_bank);
+
+  // A swap flips the bank, disarms and reports the SWAP_SEQ it matched
+  swap_a :
+  assert property (i_rst_n && swap |=> o_swap_done && o_active_bank != $past(
+      active_bank_r
+  ) && !o_swap_armed && o_swap_done_seq == $past(
+      swap_seq_r
+  ) && o_start_bank == o_active_bank)
+  else $error("oph_ingest: swap not carried out");
+
+  bank_change_a :
+  assert property (after_reset_r && $changed(active_bank_r) |-> o_swap_done)
+  else $error("oph_ingest: active bank changed without a swap");
+
+  // A refused request leaves the swap state alone
+  refused_a :
+  assert property (i_rst_n && refused && !swap |=> $stable(
+      armed_r
+  ) && $stable(
+      swap_seq_r
+  ) && $stable(
+      active_bank_r
+  ))
+  else $error("oph_ingest: refused swap request changed the swap state");
 `endif
 
 endmodule

@@ -118,6 +118,10 @@ module oph_merge
   assert property (result_any && !queue_empty |-> head.region == result.region)
   else $error("oph_merge: result region %0d, head region %0d", result.region, head.region);
 
+  result_bank_a :
+  assert property (result_any && !queue_empty |-> head.bank == result.bank)
+  else $error("oph_merge: result bank %0d, head bank %0d", result.bank, head.bank);
+
   // One merged event per result
   merged_a :
   assert property (i_rst_n && result_any |-> ##MERGE_STAGES o_event_valid)

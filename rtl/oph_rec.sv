@@ -39,7 +39,7 @@ module oph_rec
     logic parity_error;
     logic pass;
     code_t code;
-    logic zero_87;
+    bank_t bank;
     class_t class_index;
     logic [1:0] zero_83;
     region_t region;
@@ -131,6 +131,7 @@ module oph_rec
     head.region = record_r.region;
     head.class_index = record_r.class_index;
     head.code = record_r.code;
+    head.bank = record_r.bank;
     head.pass = record_r.pass;
     head.parity_error = record_r.parity_error;
     head.score = SCORE_FIELD_W'(record_r.score);

@@ -3,13 +3,13 @@
 module oph_formal_decide
   import oph_pkg::*;
 (
-  input logic                                             i_clk,
-  input logic                                             i_rst_n,
-  input logic                                             i_event_valid,
-  input merged_event_t                                    i_event,
-  input logic          [NUM_REGIONS-1:0][NUM_CLASSES-1:0] i_class_en,
-  input score_t        [NUM_REGIONS-1:0][NUM_CLASSES-1:0] i_thresh,
-  input code_t         [NUM_REGIONS-1:0][NUM_CLASSES-1:0] i_code
+  input logic                                                            i_clk,
+  input logic                                                            i_rst_n,
+  input logic                                                            i_event_valid,
+  input merged_event_t                                                   i_event,
+  input logic          [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] i_class_en,
+  input score_t        [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] i_thresh,
+  input code_t         [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] i_code
 );
 
   logic decision_valid;
@@ -57,6 +57,61 @@ module oph_formal_decide
 
   assign meta_due = meta_line_r[DECIDE_STAGES-1];
 
+  // Expected decision fields
+  typedef struct packed {
+    logic   pass;
+    code_t  code;
+    score_t score;
+    class_t class_index;
+  } verdict_t;
+
+  // Scan the classes in order and keep the first highest enabled score
+  function automatic verdict_t expected(
+      input scores_t scores, input logic [NUM_CLASSES-1:0] class_en,
+      input score_t [NUM_CLASSES-1:0] thresh, input code_t [NUM_CLASSES-1:0] code);
+    verdict_t verdict;
+    logic found;
+    found   = 1'b0;
+    verdict = '0;
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      if (class_en[class_index] && (!found || $signed(
+              scores[class_index]
+          ) > $signed(
+              verdict.score
+          ))) begin
+        found = 1'b1;
+        verdict.class_index = CLASS_W'(class_index);
+        verdict.score = scores[class_index];
+      end
+    end
+    if (found) begin
+      verdict.pass = $signed(verdict.score) >= $signed(thresh[verdict.class_index]);
+      verdict.code = verdict.pass ? code[verdict.class_index] : '0;
+    end
+    return verdict;
+  endfunction
+
+  // Work out each event's decision from its own bank's registers as they stand at its entry
+  verdict_t verdict_now;
+  verdict_t [DECIDE_STAGES-1:0] verdict_line_r;
+  verdict_t verdict_due;
+
+  assign verdict_now = expected(
+      i_event.scores,
+      i_class_en[i_event.meta.bank][i_event.meta.region],
+      i_thresh[i_event.meta.bank][i_event.meta.region],
+      i_code[i_event.meta.bank][i_event.meta.region]
+  );
+
+  always_ff @(posedge i_clk) begin
+    verdict_line_r[0] <= verdict_now;
+    for (int stage = 1; stage < DECIDE_STAGES; stage++) begin
+      verdict_line_r[stage] <= verdict_line_r[stage-1];
+    end
+  end
+
+  assign verdict_due = verdict_line_r[DECIDE_STAGES-1];
+
 `ifdef FORMAL
   // Start in reset
   logic init_r = 1'b1;
@@ -76,9 +131,16 @@ module oph_formal_decide
   payload_p :
   assert property (@(posedge i_clk) !i_rst_n || !decision_valid ||
                    (decision.seq == meta_due.seq && decision.coord == meta_due.coord &&
-                    decision.region == meta_due.region &&
+                    decision.region == meta_due.region && decision.bank == meta_due.bank &&
                     decision.parity_error == parity_line_r[DECIDE_STAGES-1] &&
                     decision.scores == scores_line_r[DECIDE_STAGES-1]));
+
+  // The decision uses the registers of its event's bank, sampled in one cycle
+  verdict_p :
+  assert property (@(posedge i_clk) !i_rst_n || !decision_valid ||
+                   (decision.pass == verdict_due.pass && decision.code == verdict_due.code &&
+                    decision.score == verdict_due.score &&
+                    decision.class_index == verdict_due.class_index));
 
   idle_p :
   assert property (@(posedge i_clk) !i_rst_n || idle == (valid_line_r == '0));
@@ -108,10 +170,28 @@ module oph_formal_decide
       i_event.meta.coord, DECIDE_STAGES
   ) && decision.region == $past(
       i_event.meta.region, DECIDE_STAGES
+  ) && decision.bank == $past(
+      i_event.meta.bank, DECIDE_STAGES
   ) && decision.scores == $past(
       i_event.scores, DECIDE_STAGES
   ))
   else $error("oph_formal_decide: decision fields differ from its event");
+
+  // The decision uses the registers of its event's bank, sampled in one cycle
+  verdict_p :
+  assert property (i_rst_n && i_event_valid |-> ##DECIDE_STAGES {
+      decision.pass, decision.code, decision.score, decision.class_index} == $past(
+      verdict_now, DECIDE_STAGES
+  ))
+  else
+    $error(
+        "oph_formal_decide: class %0d score %0d pass %0d code %0d, expected %p",
+        decision.class_index,
+        decision.score,
+        decision.pass,
+        decision.code,
+        verdict_due
+    );
 
   idle_p :
   assert property (idle == (valid_line_r == '0))

@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 3
 cover: mode cover
-cover: depth 72
+cover: depth 80
 timeout 900
 
 [engines]

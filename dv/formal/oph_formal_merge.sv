@@ -61,6 +61,7 @@ module oph_formal_merge
 
   // Return each result ENGINE_STAGES cycles after its start, in start order
   logic [ENGINE_STAGES:0] flight_r;
+  logic [ENGINE_STAGES:0] flight_bank_r;
   seq_t result_seq_r;
   logic result_any;
 
@@ -74,6 +75,11 @@ module oph_formal_merge
         result_seq_r <= result_seq_r + 1'b1;
       end
     end
+  end
+
+  // Carry each event's bank beside its flight
+  always_ff @(posedge i_clk) begin
+    flight_bank_r <= {flight_bank_r[ENGINE_STAGES-1:0], i_meta.bank};
   end
 
   assign o_result_due = flight_r[ENGINE_STAGES-1];
@@ -162,8 +168,32 @@ module oph_formal_merge
     return ordered;
   endfunction
 
+  // Check every queued bank against the bank of its flight, oldest first
+  function automatic logic queue_banks(
+      input logic [META_QUEUE_DEPTH*META_W-1:0] storage, input logic [QUEUE_ADDR_W-1:0] read_addr,
+      input logic [ENGINE_STAGES:0] flight, input logic [ENGINE_STAGES:0] flight_bank);
+    logic agree;
+    logic [META_QUEUE_DEPTH-1:0] banks;
+    event_meta_t entry;
+    logic [QUEUE_ADDR_W-1:0] slot;
+    for (int index = 0; index < META_QUEUE_DEPTH; index++) begin
+      entry = event_meta_t'(storage[index*META_W+:META_W]);
+      banks[index] = entry.bank;
+    end
+    agree = 1'b1;
+    slot  = read_addr;
+    for (int stage = ENGINE_STAGES - 1; stage >= 0; stage--) begin
+      if (flight[stage]) begin
+        agree = agree && banks[slot] == flight_bank[stage];
+        slot  = slot + 1'b1;
+      end
+    end
+    return agree;
+  endfunction
+
   logic [COUNT_W-1:0] flight_count;
   logic queue_ordered_now;
+  logic queue_banks_now;
 
   assign flight_count = in_flight(flight_r);
   assign queue_ordered_now = queue_ordered(
@@ -171,6 +201,12 @@ module oph_formal_merge
       u_merge.u_meta_queue.read_addr_r,
       u_merge.u_meta_queue.count_r,
       result_seq_r
+  );
+  assign queue_banks_now = queue_banks(
+      u_merge.u_meta_queue.u_formal_view.flat,
+      u_merge.u_meta_queue.read_addr_r,
+      flight_r,
+      flight_bank_r
   );
 
 `ifdef FORMAL
@@ -201,6 +237,11 @@ module oph_formal_merge
   assume property (@(posedge i_clk) !i_rst_n || !o_result_due ||
                    i_result[o_result_engine].seq == result_seq_r);
 
+  // Engines: a result carries the bank of its start
+  result_bank_m :
+  assume property (@(posedge i_clk) !i_rst_n || !o_result_due ||
+                   i_result[o_result_engine].bank == flight_bank_r[ENGINE_STAGES-1]);
+
   // Queue never overflows
   no_overflow_p :
   assert property (@(posedge i_clk) !i_rst_n || !(i_meta_valid && u_merge.queue_full));
@@ -223,6 +264,15 @@ module oph_formal_merge
   // Every pushed event leaves ENGINE_STAGES + MERGE_STAGES later
   progress_p :
   assert property (@(posedge i_clk) !i_rst_n || event_valid == flight_r[ENGINE_STAGES]);
+
+  // An event keeps the bank of its push, which its engine result also carries
+  bank_p :
+  assert property (@(posedge i_clk) !i_rst_n || !event_valid ||
+                   merged.meta.bank == flight_bank_r[ENGINE_STAGES]);
+
+  result_bank_p :
+  assert property (@(posedge i_clk) !i_rst_n || !result_any || u_merge.queue_empty ||
+                   u_merge.head.bank == u_merge.result.bank);
 
   // Strengthen the induction
   count_match_p :
@@ -247,6 +297,9 @@ module oph_formal_merge
 
   queue_order_p :
   assert property (@(posedge i_clk) !i_rst_n || queue_ordered_now);
+
+  queue_bank_p :
+  assert property (@(posedge i_clk) !i_rst_n || queue_banks_now);
 
   stage_match_p :
   assert property (@(posedge i_clk) !i_rst_n || u_merge.event_valid_r == result_any_r);
@@ -274,6 +327,14 @@ module oph_formal_merge
 
   result_only_m :
   assume property (|i_result_valid |-> o_result_due && $onehot(i_result_valid));
+
+  // Engines: a result carries the bank of its start
+  result_bank_m :
+  assume property (i_rst_n && i_meta_valid |-> ##ENGINE_STAGES i_result[$past(
+      i_meta.engine, ENGINE_STAGES
+  )].bank == $past(
+      i_meta.bank, ENGINE_STAGES
+  ));
 
   // Queue never overflows
   no_overflow_p :
@@ -315,6 +376,18 @@ module oph_formal_merge
   queue_order_p :
   assert property (queue_ordered_now)
   else $error("oph_formal_merge: queued sequence numbers out of order");
+
+  // An event keeps the bank of its push, which its engine result also carries
+  bank_p :
+  assert property (i_rst_n && i_meta_valid |-> ##(ENGINE_STAGES + MERGE_STAGES) event_valid &&
+                   merged.meta.bank == $past(
+      i_meta.bank, ENGINE_STAGES + MERGE_STAGES
+  ))
+  else $error("oph_formal_merge: merged bank %0d differs from its push", merged.meta.bank);
+
+  queue_bank_p :
+  assert property (queue_banks_now)
+  else $error("oph_formal_merge: queued bank differs from its push");
 `endif
 
 endmodule

@@ -1,0 +1,70 @@
+// Events in flight per bank
+
+module oph_inflight
+  import oph_pkg::*;
+(
+  input  logic                  i_clk,
+  input  logic                  i_rst_n,
+  input  logic                  i_accept,
+  input  bank_t                 i_accept_bank,
+  input  logic                  i_retire,
+  input  bank_t                 i_retire_bank,
+  output logic  [NUM_BANKS-1:0] o_bank_busy
+);
+
+  localparam logic [INFLIGHT_W-1:0] COUNT_MAX = '1;
+
+  typedef logic [INFLIGHT_W-1:0] count_t;
+
+  logic   [NUM_BANKS-1:0] accept_hit;
+  logic   [NUM_BANKS-1:0] retire_hit;
+  count_t [NUM_BANKS-1:0] count_r;
+  count_t [NUM_BANKS-1:0] count_nxt;
+  logic   [NUM_BANKS-1:0] nonzero_r;
+
+  // Count pushes and triggers of each bank
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      accept_hit[bank] = i_accept && (i_accept_bank == bank_t'(bank));
+      retire_hit[bank] = i_retire && (i_retire_bank == bank_t'(bank));
+      count_nxt[bank]  = count_r[bank] + count_t'(accept_hit[bank]) - count_t'(retire_hit[bank]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r   <= '0;
+      nonzero_r <= '0;
+    end else begin
+      count_r <= count_nxt;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        nonzero_r[bank] <= (count_nxt[bank] != '0);
+      end
+    end
+  end
+
+  // Cover the push cycle, which the count shows only from the next cycle
+  assign o_bank_busy = nonzero_r | accept_hit;
+
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_check
+    // A push never wraps the count and a trigger never finds it empty
+    overflow_a :
+    assert property (accept_hit[bank] |-> count_r[bank] != COUNT_MAX)
+    else $error("oph_inflight: bank %0d count overflows", bank);
+
+    underflow_a :
+    assert property (retire_hit[bank] |-> count_r[bank] != '0)
+    else $error("oph_inflight: bank %0d trigger with no event counted", bank);
+
+    nonzero_a :
+    assert property (nonzero_r[bank] == (count_r[bank] != '0))
+    else $error("oph_inflight: bank %0d busy flag differs from its count", bank);
+  end
+`endif
+
+endmodule
