@@ -8,11 +8,16 @@ module oph_load
     input  logic                                           i_clk,
     input  logic                                           i_rst_n,
     input  logic                                           i_start,
+    input  logic                                           i_start_shadow,
     input  logic          [                AXI_ADDR_W-1:0] i_start_addr,
     output logic                                           o_load_request,
     input  logic                                           i_ingest_closed,
     input  logic                                           i_pipe_idle,
-    output logic                                           o_model_valid,
+    input  bank_t                                          i_active_bank,
+    input  logic                                           i_swap_armed,
+    input  logic          [                 NUM_BANKS-1:0] i_bank_busy,
+    output logic          [                 NUM_BANKS-1:0] o_bank_valid,
+    output bank_t                                          o_load_bank,
     output logic                                           o_busy,
     output logic                                           o_done,
     output logic                                           o_error,
@@ -66,12 +71,14 @@ module oph_load
   localparam int CYCLE_W = 32;
   localparam int CRC_W = 32;
 
+  // The proof bench compares the state register with these encodings
   typedef enum logic [2:0] {
-    STATE_IDLE,
-    STATE_WAIT_CLOSED,
-    STATE_WAIT_IDLE,
-    STATE_FETCH,
-    STATE_READBACK
+    STATE_IDLE        = 3'd0,
+    STATE_WAIT_CLOSED = 3'd1,
+    STATE_WAIT_IDLE   = 3'd2,
+    STATE_FETCH       = 3'd3,
+    STATE_READBACK    = 3'd4,
+    STATE_WAIT_BANK   = 3'd5
   } state_e;
 
   typedef enum logic [2:0] {
@@ -94,16 +101,21 @@ module oph_load
   state_e                                            state_nxt;
   logic                                              busy_r;
   logic                                              fetch_r;
+  logic                                              start_free;
   logic                                              start_accept;
   logic                                              start_refuse;
   logic                                              start_ignore;
+  bank_t                                             start_bank;
+  logic                                              shadow_r;
+  bank_t                                             load_bank_r;
+  logic          [    NUM_BANKS-1:0]                 bank_valid_r;
   logic                                              drain_done;
+  logic                                              bank_wait_done;
   logic                                              fetch_end;
   logic                                              readback_end;
   logic                                              load_end;
   load_error_e                                       readback_code;
   load_error_e                                       end_code;
-  logic                                              model_valid_r;
   logic                                              load_clear_r;
   logic                                              readback_start_r;
   logic                                              done_r;
@@ -181,15 +193,20 @@ module oph_load
   logic          [  LOAD_DATA_W-1:0]                 load_data_r;
 
   // Classify the start
-  assign start_accept = i_start && !busy_r && (i_start_addr[LOAD_ALIGN_BITS-1:0] == '0);
-  assign start_refuse = i_start && !busy_r && (i_start_addr[LOAD_ALIGN_BITS-1:0] != '0);
-  assign start_ignore = i_start && busy_r;
+  // An armed swap blocks every start, so ACTIVE_BANK cannot move under a load.
+  assign start_free = i_start && !busy_r && !i_swap_armed;
+  assign start_accept = start_free && (i_start_addr[LOAD_ALIGN_BITS-1:0] == '0);
+  assign start_refuse = start_free && (i_start_addr[LOAD_ALIGN_BITS-1:0] != '0);
+  assign start_ignore = i_start && (busy_r || i_swap_armed);
+  assign start_bank = i_start_shadow ? !i_active_bank : i_active_bank;
 
-  assign o_load_request = start_accept || busy_r;
-  assign o_busy = o_load_request;
+  // Close the ingest for a direct load only
+  assign o_load_request = (start_accept && !i_start_shadow) || (busy_r && !shadow_r);
+  assign o_busy = start_accept || busy_r;
 
   // Sequence the load
   assign drain_done = (state_r == STATE_WAIT_IDLE) && i_pipe_idle;
+  assign bank_wait_done = (state_r == STATE_WAIT_BANK) && !i_bank_busy[load_bank_r];
   assign fetch_end = (state_r == STATE_FETCH) && (outstanding_r == '0)
       && (error_seen_r || (requests_done && crc_done_r));
   assign readback_end = (state_r == STATE_READBACK) && (|i_readback_done);
@@ -200,7 +217,12 @@ module oph_load
     case (state_r)
       STATE_IDLE: begin
         if (start_accept) begin
-          state_nxt = STATE_WAIT_CLOSED;
+          state_nxt = i_start_shadow ? STATE_WAIT_BANK : STATE_WAIT_CLOSED;
+        end
+      end
+      STATE_WAIT_BANK: begin
+        if (!i_bank_busy[load_bank_r]) begin
+          state_nxt = STATE_FETCH;
         end
       end
       STATE_WAIT_CLOSED: begin
@@ -239,6 +261,17 @@ module oph_load
     end
   end
 
+  // Take the target bank and kind at every start that is not ignored
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_r    <= 1'b0;
+      load_bank_r <= '0;
+    end else if (start_accept || start_refuse) begin
+      shadow_r    <= i_start_shadow;
+      load_bank_r <= start_bank;
+    end
+  end
+
   // A parity error is seen at its word, while a mismatch is only known once
   // the whole signature is in, so parity is reported first.
   always_comb begin
@@ -256,22 +289,35 @@ module oph_load
   // Drive the status pulses
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      model_valid_r    <= 1'b0;
       load_clear_r     <= 1'b0;
       readback_start_r <= 1'b0;
       done_r           <= 1'b0;
       error_r          <= 1'b0;
       start_ignored_r  <= 1'b0;
     end else begin
-      load_clear_r     <= drain_done;
+      load_clear_r     <= drain_done || bank_wait_done;
       readback_start_r <= fetch_end && !error_seen_r;
       done_r           <= load_end && (end_code == LOAD_OK);
       error_r          <= (load_end && (end_code != LOAD_OK)) || start_refuse;
       start_ignored_r  <= start_ignore;
-      if (drain_done) begin
-        model_valid_r <= 1'b0;
-      end else if (load_end && (end_code == LOAD_OK)) begin
-        model_valid_r <= 1'b1;
+    end
+  end
+
+  // Track the valid banks
+  // A background load drops its bank at the start, a direct load once the
+  // pipeline has drained. Only a load without error raises a bank.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_valid_r <= '0;
+    end else begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (start_accept && i_start_shadow && (start_bank == bank_t'(bank))) begin
+          bank_valid_r[bank] <= 1'b0;
+        end else if (drain_done && (load_bank_r == bank_t'(bank))) begin
+          bank_valid_r[bank] <= 1'b0;
+        end else if (load_end && (end_code == LOAD_OK) && (load_bank_r == bank_t'(bank))) begin
+          bank_valid_r[bank] <= 1'b1;
+        end
       end
     end
   end
@@ -616,7 +662,8 @@ module oph_load
   end
 
   // Drive the outputs
-  assign o_model_valid = model_valid_r;
+  assign o_bank_valid = bank_valid_r;
+  assign o_load_bank = load_bank_r;
   assign o_done = done_r;
   assign o_error = error_r;
   assign o_error_code = error_code_r;
@@ -671,6 +718,30 @@ module oph_load
   readback_together_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == STATE_READBACK) && (|i_readback_done) |-> &i_readback_done);
+
+  // Banks and starts
+  armed_start_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_swap_armed |-> !start_accept);
+  load_bank_stable_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && busy_r |=> $stable(
+      o_load_bank
+  ));
+  background_open_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r && shadow_r |-> !o_load_request);
+  written_bank_invalid_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r inside {STATE_WAIT_BANK, STATE_FETCH, STATE_READBACK} |-> !bank_valid_r[load_bank_r]);
+  write_bank_idle_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    busy_r && shadow_r && (o_load_clear || o_load_we || o_readback_start) |->
+      !i_bank_busy[load_bank_r]);
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_bank_check
+    bank_raised_at_end_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+        bank_valid_r[bank]
+    ) |-> o_done && (o_load_bank == bank_t'(bank)));
+  end
 
   // Load end
   one_end_a :

@@ -408,8 +408,20 @@ module oph_top
   localparam int TRIGGER_DELAY = LATENCY - INGEST_STAGES;
 
   logic any_start;
+  logic readback_open_r;
 
   assign any_start = |start;
+
+  // Track the readback of a load, from its start to its result
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      readback_open_r <= 1'b0;
+    end else if (readback_start) begin
+      readback_open_r <= 1'b1;
+    end else if (|readback_done) begin
+      readback_open_r <= 1'b0;
+    end
+  end
 
   // The backward checks look a whole engine or block latency back. They cost a shift
   // register each in simulation only. The forward checks name the sampled reset in their
@@ -437,7 +449,32 @@ module oph_top
   assert property (o_trig_valid |-> $past(any_start, TRIGGER_DELAY))
   else $error("oph_top: trigger without an accepted event");
 
+  // An event keeps the bank it was accepted with up to its trigger
+  trigger_bank_a :
+  assert property (o_trig_valid |-> decision.bank == $past(meta.bank, TRIGGER_DELAY))
+  else $error("oph_top: trigger bank %0d differs from the bank at acceptance", decision.bank);
+
   /* verilator lint_on TICKCOUNT */
+
+  // Every engine start carries the bank of its metadata, and that bank is valid
+  start_bank_a :
+  assert property (any_start |-> meta_valid && start_bank == meta.bank && bank_valid[meta.bank])
+  else $error("oph_top: start bank %0d differs from its metadata or is not valid", start_bank);
+
+  // The recipe of a bank never changes while the bank is inactive with events in flight
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_recipe_check
+    recipe_kept_a :
+    assert property ($changed(
+      {class_en[bank], thresh[bank], code[bank]}
+    ) |-> active_bank == bank_t'(bank) || !bank_busy[bank])
+    else $error("oph_top: decision registers of bank %0d changed under its events", bank);
+  end
+
+  // No model write or readback touches a bank with an event in flight
+  load_bank_idle_a :
+  assert property (load_clear || load_we || readback_start || readback_open_r |->
+                   !bank_busy[load_bank])
+  else $error("oph_top: model bank %0d written or read back with an event in flight", load_bank);
 
   // Nothing starts once the loader sees the ingest closed
   closed_start_a :

@@ -14,7 +14,16 @@ module oph_formal_csr
   input  logic                             i_csr_arvalid,
   input  logic           [ CSR_ADDR_W-1:0] i_csr_araddr,
   input  logic                             i_csr_rready,
-  input  logic                             i_model_valid,
+  input  logic           [  NUM_BANKS-1:0] i_bank_valid,
+  input  bank_t                            i_active_bank,
+  input  logic           [  NUM_BANKS-1:0] i_bank_busy,
+  input  bank_t                            i_load_bank,
+  input  logic                             i_swap_armed,
+  input  seq_t                             i_swap_seq,
+  input  seq_t                             i_next_seq,
+  input  logic                             i_swap_done,
+  input  seq_t                             i_swap_done_seq,
+  input  logic                             i_swap_refused,
   input  logic                             i_load_busy,
   input  logic                             i_ingest_closed,
   input  logic                             i_load_done,
@@ -41,15 +50,38 @@ module oph_formal_csr
 
   localparam int READ_STEPS = 3;
 
+  // Offsets and fields of the register map
+  localparam logic [CSR_ADDR_W-1:0] OFFSET_LOAD_CTRL = 12'h028;
+  localparam logic [CSR_ADDR_W-1:0] OFFSET_SWAP_CTRL = 12'h074;
+  localparam logic [CSR_ADDR_W-1:0] OFFSET_SWAP_SEQ = 12'h070;
+  localparam int BANK_BIT = 10;
+  localparam int LOAD_CTRL_START = 0;
+  localparam int LOAD_CTRL_SHADOW = 1;
+  localparam int SWAP_CTRL_ARM = 0;
+  localparam int SWAP_CTRL_CANCEL = 1;
+
+  // Cycles from a write's BVALID to START_IGNORED and to SWAP_STATUS.REFUSED
+  localparam int IGNORED_DELAY = 2;
+  localparam int REFUSED_DELAY = 3;
+
+  typedef logic [NUM_REGIONS-1:0][NUM_CLASSES-1:0] class_en_t;
+  typedef score_t [NUM_REGIONS-1:0][NUM_CLASSES-1:0] thresh_t;
+  typedef code_t [NUM_REGIONS-1:0][NUM_CLASSES-1:0] code_set_t;
+
   logic [1:0] bresp;
   logic [CSR_DATA_W-1:0] rdata;
   logic [1:0] rresp;
   logic hold;
   logic load_start;
+  logic load_shadow;
   logic [AXI_ADDR_W-1:0] load_addr;
-  logic [NUM_REGIONS-1:0][NUM_CLASSES-1:0] class_en;
-  score_t [NUM_REGIONS-1:0][NUM_CLASSES-1:0] thresh;
-  code_t [NUM_REGIONS-1:0][NUM_CLASSES-1:0] code;
+  logic swap_seq_write;
+  seq_t swap_seq_data;
+  logic swap_arm;
+  logic swap_cancel;
+  class_en_t [NUM_BANKS-1:0] class_en;
+  thresh_t [NUM_BANKS-1:0] thresh;
+  code_set_t [NUM_BANKS-1:0] code;
   logic irq;
 
   oph_csr #(
@@ -76,8 +108,22 @@ module oph_formal_csr
     .o_csr_rresp         (rresp),
     .o_hold              (hold),
     .o_load_start        (load_start),
+    .o_load_shadow       (load_shadow),
     .o_load_addr         (load_addr),
-    .i_model_valid       (i_model_valid),
+    .o_swap_seq_write    (swap_seq_write),
+    .o_swap_seq_data     (swap_seq_data),
+    .o_swap_arm          (swap_arm),
+    .o_swap_cancel       (swap_cancel),
+    .i_bank_valid        (i_bank_valid),
+    .i_active_bank       (i_active_bank),
+    .i_bank_busy         (i_bank_busy),
+    .i_load_bank         (i_load_bank),
+    .i_swap_armed        (i_swap_armed),
+    .i_swap_seq          (i_swap_seq),
+    .i_next_seq          (i_next_seq),
+    .i_swap_done         (i_swap_done),
+    .i_swap_done_seq     (i_swap_done_seq),
+    .i_swap_refused      (i_swap_refused),
     .i_load_busy         (i_load_busy),
     .i_ingest_closed     (i_ingest_closed),
     .i_load_done         (i_load_done),
@@ -95,11 +141,19 @@ module oph_formal_csr
     .i_count_parity      (i_count_parity),
     .i_perr_valid        (i_perr_valid),
     .i_perr              (i_perr),
+    .o_irq               (irq),
     .o_class_en          (class_en),
     .o_thresh            (thresh),
-    .o_code              (code),
-    .o_irq               (irq)
+    .o_code              (code)
   );
+
+  // Decision registers of either bank, from the register map
+  function automatic logic is_decision(input logic [CSR_ADDR_W-1:0] address);
+    logic [CSR_ADDR_W-1:0] offset;
+    offset = address & ~(CSR_ADDR_W'(1) << BANK_BIT);
+    return (offset >= 12'h100 && offset < 12'h110) || (offset >= 12'h140 && offset < 12'h150) ||
+        (offset >= 12'h200 && offset < 12'h280);
+  endfunction
 
   // Handshakes
   logic aw_fire;
@@ -131,35 +185,111 @@ module oph_formal_csr
     end
   end
 
+  // The write being answered, decoded
+  // The address and data buffers keep the committed write through the cycle in
+  // which BVALID rises, since no new request is taken before that cycle.
+  logic [CSR_ADDR_W-1:0] write_address;
+  logic [CSR_DATA_W-1:0] write_bits;
+  logic write_decision;
+  bank_t write_bank;
+  logic arm_checked_r;
+  logic swap_may_come;
+  logic write_held;
+  logic write_waiting;
+  logic b_rise;
+  logic load_both;
+  logic swap_both;
+  logic [3:0] commands;
+
+  assign write_address = u_csr.aw_address;
+  assign write_bits = u_csr.w_data_r & {
+    {8{u_csr.w_strb_r[3]}}, {8{u_csr.w_strb_r[2]}}, {8{u_csr.w_strb_r[1]}}, {8{u_csr.w_strb_r[0]}}
+  };
+  assign write_decision = is_decision(write_address);
+  assign write_bank = write_address[BANK_BIT];
+  assign swap_may_come = (i_swap_armed || arm_checked_r) && (i_swap_seq == i_next_seq);
+  assign write_held = write_decision && i_bank_busy[write_bank] &&
+      ((write_bank != i_active_bank) || swap_may_come);
+  assign write_waiting = writes_open_r != '0 && data_open_r != '0 && !o_csr_bvalid;
+  assign load_both = (write_address == OFFSET_LOAD_CTRL) && write_bits[LOAD_CTRL_START] &&
+      write_bits[LOAD_CTRL_SHADOW];
+  assign swap_both = (write_address == OFFSET_SWAP_CTRL) && write_bits[SWAP_CTRL_ARM] &&
+      write_bits[SWAP_CTRL_CANCEL];
+  assign commands = {load_start, swap_seq_write, swap_arm, swap_cancel};
+
   // Response state a cycle back
   logic reset_r;
   logic b_stalled_r;
   logic r_stalled_r;
+  logic bvalid_r;
   logic [1:0] bresp_r;
   logic [CSR_DATA_W-1:0] rdata_r;
   logic [1:0] rresp_r;
   logic [READ_STEPS-1:0] read_line_r;
   logic write_ready_r;
+  logic held_r;
+  logic [3:0] commands_r;
+  bank_t active_bank_r;
+  logic [NUM_BANKS-1:0] bank_busy_r;
+  logic swap_may_come_r;
+  class_en_t [NUM_BANKS-1:0] class_en_r;
+  thresh_t [NUM_BANKS-1:0] thresh_r;
+  code_set_t [NUM_BANKS-1:0] code_r;
+  logic [IGNORED_DELAY-1:0] load_both_line_r;
+  logic [REFUSED_DELAY-1:0] swap_both_line_r;
 
   always_ff @(posedge i_clk) begin
     reset_r <= !i_rst_n;
     bresp_r <= bresp;
     rdata_r <= rdata;
     rresp_r <= rresp;
+    active_bank_r <= i_active_bank;
+    bank_busy_r <= i_bank_busy;
+    swap_may_come_r <= swap_may_come;
+    class_en_r <= class_en;
+    thresh_r <= thresh;
+    code_r <= code;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      b_stalled_r   <= 1'b0;
-      r_stalled_r   <= 1'b0;
-      read_line_r   <= '0;
-      write_ready_r <= 1'b0;
+      b_stalled_r      <= 1'b0;
+      r_stalled_r      <= 1'b0;
+      bvalid_r         <= 1'b0;
+      read_line_r      <= '0;
+      write_ready_r    <= 1'b0;
+      held_r           <= 1'b0;
+      commands_r       <= '0;
+      arm_checked_r    <= 1'b0;
+      load_both_line_r <= '0;
+      swap_both_line_r <= '0;
     end else begin
-      b_stalled_r   <= o_csr_bvalid && !i_csr_bready;
-      r_stalled_r   <= o_csr_rvalid && !i_csr_rready;
-      read_line_r   <= {read_line_r[READ_STEPS-2:0], ar_fire};
-      write_ready_r <= writes_open_r != '0 && data_open_r != '0 && !o_csr_bvalid;
+      b_stalled_r      <= o_csr_bvalid && !i_csr_bready;
+      r_stalled_r      <= o_csr_rvalid && !i_csr_rready;
+      bvalid_r         <= o_csr_bvalid;
+      read_line_r      <= {read_line_r[READ_STEPS-2:0], ar_fire};
+      write_ready_r    <= write_waiting && !write_held;
+      held_r           <= write_waiting && write_held;
+      commands_r       <= commands;
+      arm_checked_r    <= swap_arm;
+      load_both_line_r <= {load_both_line_r[IGNORED_DELAY-2:0], b_rise && load_both};
+      swap_both_line_r <= {swap_both_line_r[REFUSED_DELAY-2:0], b_rise && swap_both};
     end
+  end
+
+  assign b_rise = o_csr_bvalid && !bvalid_r;
+
+  // Decision registers of a bank with events in flight change only while it is
+  // active with no swap that could make it inactive as the write takes effect
+  logic [NUM_BANKS-1:0] bank_open_r;
+  logic [NUM_BANKS-1:0] bank_kept;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_bank_kept
+    assign bank_open_r[bank] = !bank_busy_r[bank] ||
+        (active_bank_r == bank_t'(bank) && !swap_may_come_r);
+    assign bank_kept[bank] = bank_open_r[bank] ||
+        (class_en[bank] == class_en_r[bank] && thresh[bank] == thresh_r[bank] &&
+         code[bank] == code_r[bank]);
   end
 
 `ifdef FORMAL
@@ -205,18 +335,59 @@ module oph_formal_csr
                    !(o_csr_awready || o_csr_wready || o_csr_arready || o_csr_bvalid ||
                      o_csr_rvalid));
 
-  // A read answers READ_STEPS cycles after its address, a complete write in the next cycle
+  // A read answers READ_STEPS cycles after its address, a complete write that is
+  // not held in the next cycle
   read_latency_p :
   assert property (@(posedge i_clk) !i_rst_n || !read_line_r[READ_STEPS-1] || o_csr_rvalid);
 
   write_latency_p :
   assert property (@(posedge i_clk) !i_rst_n || !write_ready_r || o_csr_bvalid);
 
+  // A held write never completes while its bank is inactive and busy, or may
+  // become so as the write takes effect
+  write_hold_p :
+  assert property (@(posedge i_clk) !i_rst_n || !b_rise || !write_decision ||
+                   bank_open_r[write_bank]);
+
+  bank_kept_p :
+  assert property (@(posedge i_clk) !i_rst_n || reset_r || bank_kept == '1);
+
+  // Requests go with a write response, one at a time and never in consecutive cycles
+  command_p :
+  assert property (@(posedge i_clk) !i_rst_n || commands == '0 ||
+                   (b_rise && commands_r == '0 && (commands & (commands - 4'd1)) == '0));
+
+  // LOAD_CTRL and SWAP_CTRL with both bits start nothing and are refused
+  load_both_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   ((!(b_rise && load_both) || !load_start) &&
+                    (!load_both_line_r[IGNORED_DELAY-1] || u_csr.start_ignored_r)));
+
+  swap_both_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   ((!(b_rise && swap_both) || (!swap_arm && !swap_cancel)) &&
+                    (!swap_both_line_r[REFUSED_DELAY-1] ||
+                     (u_csr.swap_refused_r && u_csr.irq_status_r[IRQ_SWAP_ERR]))));
+
+  // Each request matches the write it answers
+  request_match_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   ((!load_start ||
+                     (write_address == OFFSET_LOAD_CTRL && load_shadow ==
+                      write_bits[LOAD_CTRL_SHADOW] && load_shadow != write_bits[LOAD_CTRL_START]))
+                    && (!swap_seq_write || write_address == OFFSET_SWAP_SEQ) &&
+                    (!swap_arm || (write_address == OFFSET_SWAP_CTRL &&
+                                   write_bits[SWAP_CTRL_ARM] && !write_bits[SWAP_CTRL_CANCEL])) &&
+                    (!swap_cancel || (write_address == OFFSET_SWAP_CTRL &&
+                                      !write_bits[SWAP_CTRL_ARM] && write_bits[SWAP_CTRL_CANCEL]))));
+
   // Strengthen the induction
   write_match_p :
   assert property (@(posedge i_clk) !i_rst_n ||
                    (writes_open_r == 2'(u_csr.aw_full_r) + 2'(u_csr.bvalid_r) &&
-                    data_open_r == 2'(u_csr.w_full_r) + 2'(u_csr.bvalid_r)));
+                    data_open_r == 2'(u_csr.w_full_r) + 2'(u_csr.bvalid_r) &&
+                    (!u_csr.aw_full_r || (u_csr.aw_decision_r == write_decision &&
+                                          u_csr.aw_bank_r == write_bank))));
 
   read_match_p :
   assert property (@(posedge i_clk) !i_rst_n ||
@@ -232,6 +403,9 @@ module oph_formal_csr
 
   write_c :
   cover property (@(posedge i_clk) i_rst_n && b_fire && writes_open_r == 2'd2);
+
+  held_c :
+  cover property (@(posedge i_clk) i_rst_n && held_r && write_waiting && !write_held);
 `else
   default clocking @(posedge i_clk);
   endclocking
@@ -265,9 +439,9 @@ module oph_formal_csr
 
   r_held_p :
   assert property (i_rst_n && (o_csr_rvalid && !i_csr_rready) |=> o_csr_rvalid && $stable(
-      rdata
+    rdata
   ) && $stable(
-      rresp
+    rresp
   ))
   else $error("oph_formal_csr: RVALID, RDATA or RRESP moved before RREADY");
 
@@ -278,7 +452,8 @@ module oph_formal_csr
                      o_csr_rvalid))
   else $error("oph_formal_csr: port active after a reset cycle");
 
-  // A read answers READ_STEPS cycles after its address, a complete write in the next cycle
+  // A read answers READ_STEPS cycles after its address, a complete write that is
+  // not held in the next cycle
   read_latency_p :
   assert property (i_rst_n && ar_fire |-> ##READ_STEPS o_csr_rvalid)
   else $error("oph_formal_csr: read not answered %0d cycles after its address", READ_STEPS);
@@ -286,6 +461,43 @@ module oph_formal_csr
   write_latency_p :
   assert property (write_ready_r |-> o_csr_bvalid)
   else $error("oph_formal_csr: complete write not answered");
+
+  // A held write never completes while its bank is inactive and busy, or may
+  // become so as the write takes effect
+  write_hold_p :
+  assert property (b_rise && write_decision |-> bank_open_r[write_bank])
+  else $error("oph_formal_csr: write to bank %0d answered with its events in flight", write_bank);
+
+  bank_kept_p :
+  assert property (i_rst_n && !reset_r |-> bank_kept == '1)
+  else $error("oph_formal_csr: decision registers of a busy inactive bank changed");
+
+  // Requests go with a write response, one at a time and never in consecutive cycles
+  command_p :
+  assert property (commands != '0 |-> b_rise && $onehot(commands) && $past(commands) == '0)
+  else $error("oph_formal_csr: request %b outside its write response", commands);
+
+  // LOAD_CTRL and SWAP_CTRL with both bits start nothing and are refused
+  load_both_p :
+  assert property (b_rise && load_both |-> !load_start ##IGNORED_DELAY u_csr.start_ignored_r)
+  else $error("oph_formal_csr: LOAD_CTRL with both bits not ignored");
+
+  swap_both_p :
+  assert property (b_rise && swap_both |-> !swap_arm && !swap_cancel ##REFUSED_DELAY
+                   u_csr.swap_refused_r && u_csr.irq_status_r[IRQ_SWAP_ERR])
+  else $error("oph_formal_csr: SWAP_CTRL with both bits not refused");
+
+  // Each request matches the write it answers
+  request_match_p :
+  assert property ((!load_start || (write_address == OFFSET_LOAD_CTRL &&
+                                    load_shadow == write_bits[LOAD_CTRL_SHADOW] &&
+                                    load_shadow != write_bits[LOAD_CTRL_START])) &&
+                   (!swap_seq_write || write_address == OFFSET_SWAP_SEQ) &&
+                   (!swap_arm || (write_address == OFFSET_SWAP_CTRL &&
+                                  write_bits[SWAP_CTRL_ARM] && !write_bits[SWAP_CTRL_CANCEL])) &&
+                   (!swap_cancel || (write_address == OFFSET_SWAP_CTRL &&
+                                     !write_bits[SWAP_CTRL_ARM] && write_bits[SWAP_CTRL_CANCEL])))
+  else $error("oph_formal_csr: request %b differs from the write it answers", commands);
 `endif
 
 endmodule

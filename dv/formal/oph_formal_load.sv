@@ -5,23 +5,27 @@ module oph_formal_load
 #(
   parameter int NUM_LANES = NUM_LANES_REDUCED
 ) (
-  input  logic                   i_clk,
-  input  logic                   i_rst_n,
-  input  logic                   i_start,
-  input  logic [ AXI_ADDR_W-1:0] i_start_addr,
-  input  logic                   i_pipe_idle,
-  input  logic                   i_dram_arready,
-  input  logic                   i_dram_rvalid,
-  input  logic [ AXI_DATA_W-1:0] i_dram_rdata,
-  input  logic [            1:0] i_dram_rresp,
-  input  logic                   i_dram_rlast,
-  input  logic [NUM_ENGINES-1:0] i_readback_done,
-  input  logic [NUM_ENGINES-1:0] i_readback_mismatch,
-  input  logic [NUM_ENGINES-1:0] i_readback_parity_err,
-  output logic                   o_ingest_closed,
-  output logic                   o_burst_open,
-  output logic                   o_burst_last,
-  output logic                   o_dram_rready
+  input  logic                    i_clk,
+  input  logic                    i_rst_n,
+  input  logic                    i_start,
+  input  logic                    i_start_shadow,
+  input  logic  [ AXI_ADDR_W-1:0] i_start_addr,
+  input  logic                    i_pipe_idle,
+  input  bank_t                   i_active_bank,
+  input  logic                    i_swap_armed,
+  input  logic  [  NUM_BANKS-1:0] i_bank_busy,
+  input  logic                    i_dram_arready,
+  input  logic                    i_dram_rvalid,
+  input  logic  [ AXI_DATA_W-1:0] i_dram_rdata,
+  input  logic  [            1:0] i_dram_rresp,
+  input  logic                    i_dram_rlast,
+  input  logic  [NUM_ENGINES-1:0] i_readback_done,
+  input  logic  [NUM_ENGINES-1:0] i_readback_mismatch,
+  input  logic  [NUM_ENGINES-1:0] i_readback_parity_err,
+  output logic                    o_ingest_closed,
+  output logic                    o_burst_open,
+  output logic                    o_burst_last,
+  output logic                    o_dram_rready
 );
 
   localparam int OUTSTANDING_W = $clog2(AXI_MAX_OUTSTANDING + 1) + 1;
@@ -35,9 +39,11 @@ module oph_formal_load
   localparam logic [STATE_W-1:0] STATE_WAIT_CLOSED = 3'd1;
   localparam logic [STATE_W-1:0] STATE_FETCH = 3'd3;
   localparam logic [STATE_W-1:0] STATE_READBACK = 3'd4;
+  localparam logic [STATE_W-1:0] STATE_WAIT_BANK = 3'd5;
 
   logic load_request;
-  logic model_valid;
+  logic [NUM_BANKS-1:0] bank_valid;
+  bank_t load_bank;
   logic busy;
   logic done;
   logic error;
@@ -65,11 +71,16 @@ module oph_formal_load
     .i_clk                (i_clk),
     .i_rst_n              (i_rst_n),
     .i_start              (i_start),
+    .i_start_shadow       (i_start_shadow),
     .i_start_addr         (i_start_addr),
     .o_load_request       (load_request),
     .i_ingest_closed      (o_ingest_closed),
     .i_pipe_idle          (i_pipe_idle),
-    .o_model_valid        (model_valid),
+    .i_active_bank        (i_active_bank),
+    .i_swap_armed         (i_swap_armed),
+    .i_bank_busy          (i_bank_busy),
+    .o_bank_valid         (bank_valid),
+    .o_load_bank          (load_bank),
     .o_busy               (busy),
     .o_done               (done),
     .o_error              (error),
@@ -161,9 +172,10 @@ module oph_formal_load
   logic ar_stalled_r;
   logic [AXI_ADDR_W-1:0] araddr_r;
 
-  // A start is taken when the loader is free, which includes the cycle of an end pulse
+  // A start is taken when the loader is free, which includes the cycle of an end pulse.
+  // A misaligned start ends at once, and a start while armed is only ignored.
   assign start_taken   = i_start && busy && (!busy_r || done || error);
-  assign start_refused = i_start && !busy;
+  assign start_refused = i_start && !busy && !i_swap_armed;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -185,6 +197,51 @@ module oph_formal_load
   logic [STATE_W-1:0] state;
 
   assign state = STATE_W'(u_load.state_r);
+
+  // Kind and target bank of the load taken last
+  logic  shadow_r;
+  bank_t target_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_r <= 1'b0;
+      target_r <= '0;
+    end else if (start_taken) begin
+      shadow_r <= i_start_shadow;
+      target_r <= i_start_shadow ? !i_active_bank : i_active_bank;
+    end
+  end
+
+  // Target bank of a background load free of events, seen after its start
+  logic bank_quiet_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !busy || start_taken) begin
+      bank_quiet_r <= 1'b0;
+    end else if (u_load.busy_r && shadow_r && !i_bank_busy[target_r]) begin
+      bank_quiet_r <= 1'b1;
+    end
+  end
+
+  // Valid banks a cycle back
+  logic reset_r;
+  logic [NUM_BANKS-1:0] bank_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    reset_r <= !i_rst_n;
+    bank_valid_r <= bank_valid;
+  end
+
+  // A load of the target bank is writing or about to
+  logic writing;
+  logic [NUM_BANKS-1:0] bank_raised;
+
+  assign writing = (state == STATE_WAIT_BANK) || (state == STATE_FETCH) ||
+      (state == STATE_READBACK);
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_bank_raised
+    assign bank_raised[bank] = bank_valid[bank] && !bank_valid_r[bank];
+  end
 
 `ifdef FORMAL
   // Start in reset
@@ -212,14 +269,34 @@ module oph_formal_load
   readback_pair_m :
   assume property (@(posedge i_clk) (i_readback_done == '0) || (i_readback_done == '1));
 
-  // Model memories are written only after the pipeline drained behind a closed ingest
+  // The target bank of a background load stays free of events once seen free
+  quiet_kept_m :
+  assume property (@(posedge i_clk) !i_rst_n || !bank_quiet_r || !i_bank_busy[target_r]);
+
+  // A bank is written only when no event can read it: after the drain behind a
+  // closed ingest for a direct load, once free of events for a background load
   ownership_p :
   assert property (@(posedge i_clk) !i_rst_n || !(load_we || load_clear || readback_start) ||
-                   (drained_r && load_request && !model_valid));
+                   (load_bank == target_r && !bank_valid[target_r] &&
+                    (shadow_r ? (bank_quiet_r && !load_request) : (drained_r && load_request))));
 
-  // The ingest stays closed for the whole load
+  // A direct load closes the ingest for its whole span, a background load never
   request_p :
-  assert property (@(posedge i_clk) !i_rst_n || busy == load_request);
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   (load_request == (busy && !(start_taken ? i_start_shadow : shadow_r))));
+
+  // A start is never taken while a swap is armed
+  armed_start_p :
+  assert property (@(posedge i_clk) !i_rst_n || !(i_start && i_swap_armed) ||
+                   busy == u_load.busy_r);
+
+  // BANK_VALID of a bank is never set while a load of that bank runs, and rises
+  // only with the end of a load of that bank
+  bank_valid_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   ((!writing || !bank_valid[target_r]) &&
+                    (reset_r || bank_raised == '0 ||
+                     (done && bank_raised == (NUM_BANKS'(1) << target_r)))));
 
   // Exactly one end pulse per start
   one_end_p :
@@ -252,7 +329,9 @@ module oph_formal_load
   state_match_p :
   assert property (@(posedge i_clk) !i_rst_n ||
                    (u_load.fetch_r == (state == STATE_FETCH) &&
-                    u_load.busy_r == (state != STATE_IDLE) && 32'(state) <= 32'(STATE_READBACK) &&
+                    u_load.busy_r == (state != STATE_IDLE) && 32'(state) <= 32'(STATE_WAIT_BANK) &&
+                    (state == STATE_IDLE ||
+                     (u_load.shadow_r == shadow_r && u_load.load_bank_r == target_r)) &&
                     ends_owed_r == 2'(u_load.busy_r) + 2'(done || error) &&
                     (state == STATE_FETCH ||
                      (u_load.outstanding_r == '0 && !dram_arvalid && beat_r == '0 &&
@@ -260,9 +339,14 @@ module oph_formal_load
 
   drain_match_p :
   assert property (@(posedge i_clk) !i_rst_n ||
-                   ((state == STATE_IDLE || state == STATE_WAIT_CLOSED || closed_r) &&
+                   ((state == STATE_IDLE || (shadow_r ?
+                     (state == STATE_WAIT_BANK || bank_quiet_r) && !closed_r &&
+                     (state == STATE_WAIT_BANK || state == STATE_FETCH ||
+                      state == STATE_READBACK) :
+                     (state == STATE_WAIT_CLOSED || closed_r) && state != STATE_WAIT_BANK)) &&
                     (!(state == STATE_FETCH || state == STATE_READBACK) ||
-                     (drained_r && !model_valid)) &&
+                     ((shadow_r || drained_r) && !bank_valid[target_r])) &&
+                    (state != STATE_WAIT_BANK || !bank_valid[target_r]) &&
                     (!load_clear || state == STATE_FETCH)));
 
   // Reachability of the checked events
@@ -271,6 +355,9 @@ module oph_formal_load
 
   ended_c :
   cover property (@(posedge i_clk) i_rst_n && error && busy_r && !busy);
+
+  background_write_c :
+  cover property (@(posedge i_clk) i_rst_n && load_we && shadow_r);
 `else
   default clocking @(posedge i_clk);
   endclocking
@@ -287,16 +374,35 @@ module oph_formal_load
   readback_pair_m :
   assume property (i_readback_done == '0 || i_readback_done == '1);
 
-  // Model memories are written only after the pipeline drained behind a closed ingest
+  // The target bank of a background load stays free of events once seen free
+  quiet_kept_m :
+  assume property (bank_quiet_r |-> !i_bank_busy[target_r]);
+
+  // A bank is written only when no event can read it: after the drain behind a
+  // closed ingest for a direct load, once free of events for a background load
   ownership_p :
   assert property (load_we || load_clear || readback_start |->
-                   drained_r && load_request && !model_valid)
-  else $error("oph_formal_load: model written while the pipeline may hold events");
+                   load_bank == target_r && !bank_valid[target_r] &&
+                   (shadow_r ? bank_quiet_r && !load_request : drained_r && load_request))
+  else $error("oph_formal_load: bank %0d written while events may read it", load_bank);
 
-  // The ingest stays closed for the whole load
+  // A direct load closes the ingest for its whole span, a background load never
   request_p :
-  assert property (busy |-> load_request)
-  else $error("oph_formal_load: busy without a load request");
+  assert property (load_request == (busy && !(start_taken ? i_start_shadow : shadow_r)))
+  else $error("oph_formal_load: load request %0b in a load of the other kind", load_request);
+
+  // A start is never taken while a swap is armed
+  armed_start_p :
+  assert property (i_start && i_swap_armed |-> busy == u_load.busy_r)
+  else $error("oph_formal_load: start taken while a swap is armed");
+
+  // BANK_VALID of a bank is never set while a load of that bank runs, and rises
+  // only with the end of a load of that bank
+  bank_valid_p :
+  assert property ((!writing || !bank_valid[target_r]) &&
+                   (reset_r || bank_raised == '0 ||
+                    (done && bank_raised == (NUM_BANKS'(1) << target_r))))
+  else $error("oph_formal_load: valid banks %b while loading bank %0d", bank_valid, target_r);
 
   // Exactly one end pulse per start
   one_end_p :
@@ -310,7 +416,7 @@ module oph_formal_load
   // Read requests hold until taken and stay within the outstanding limit
   ar_held_p :
   assert property (i_rst_n && (dram_arvalid && !i_dram_arready) |=> dram_arvalid && $stable(
-      dram_araddr
+    dram_araddr
   ))
   else $error("oph_formal_load: ARVALID or ARADDR moved before ARREADY");
 

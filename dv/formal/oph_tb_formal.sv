@@ -32,6 +32,7 @@ module oph_tb_formal
   logic run_rec;
   logic run_csr;
   logic run_load;
+  logic run_inflight;
 
   // Random helpers
   function automatic logic chance(input int percent);
@@ -91,6 +92,7 @@ module oph_tb_formal
   logic merge_push_allowed;
   seq_t merge_push_seq;
   region_t merge_regions[$];
+  bank_t merge_banks[$];
 
   oph_formal_merge u_merge (
     .i_clk          (clk),
@@ -111,31 +113,63 @@ module oph_tb_formal
   logic [AXIS_DATA_W-1:0] ingest_tdata;
   logic [FEAT_USER_W-1:0] ingest_tuser;
   logic ingest_tlast;
-  logic ingest_model_valid;
+  logic [NUM_BANKS-1:0] ingest_bank_valid;
   logic ingest_hold;
   logic ingest_load_request;
+  logic ingest_load_busy;
+  logic ingest_swap_seq_write;
+  seq_t ingest_swap_seq_data;
+  logic ingest_swap_arm;
+  logic ingest_swap_cancel;
   logic ingest_tready;
+  seq_t ingest_next_seq;
   int ingest_beats_left;
+  int ingest_request_wait;
+  int ingest_request_kind;
 
   oph_formal_ingest u_ingest (
-    .i_clk         (clk),
-    .i_rst_n       (rst_n && run_ingest),
-    .i_feat_tvalid (ingest_tvalid),
-    .i_feat_tdata  (ingest_tdata),
-    .i_feat_tuser  (ingest_tuser),
-    .i_feat_tlast  (ingest_tlast),
-    .i_model_valid (ingest_model_valid),
-    .i_hold        (ingest_hold),
-    .i_load_request(ingest_load_request),
-    .o_feat_tready (ingest_tready)
+    .i_clk           (clk),
+    .i_rst_n         (rst_n && run_ingest),
+    .i_feat_tvalid   (ingest_tvalid),
+    .i_feat_tdata    (ingest_tdata),
+    .i_feat_tuser    (ingest_tuser),
+    .i_feat_tlast    (ingest_tlast),
+    .i_bank_valid    (ingest_bank_valid),
+    .i_hold          (ingest_hold),
+    .i_load_request  (ingest_load_request),
+    .i_load_busy     (ingest_load_busy),
+    .i_swap_seq_write(ingest_swap_seq_write),
+    .i_swap_seq_data (ingest_swap_seq_data),
+    .i_swap_arm      (ingest_swap_arm),
+    .i_swap_cancel   (ingest_swap_cancel),
+    .o_feat_tready   (ingest_tready),
+    .o_next_seq      (ingest_next_seq)
+  );
+
+  // Events in flight per bank
+  logic inflight_accept;
+  bank_t inflight_accept_bank;
+  logic inflight_allowed;
+  logic [NUM_BANKS-1:0] inflight_busy;
+  int inflight_percent;
+  int inflight_bank_percent;
+  logic [NUM_BANKS-1:0] inflight_busy_r;
+
+  oph_formal_inflight u_inflight (
+    .i_clk           (clk),
+    .i_rst_n         (rst_n && run_inflight),
+    .i_accept        (inflight_accept),
+    .i_accept_bank   (inflight_accept_bank),
+    .o_accept_allowed(inflight_allowed),
+    .o_bank_busy     (inflight_busy)
   );
 
   // Decide
   logic decide_event_valid;
   merged_event_t decide_event;
-  logic [NUM_REGIONS-1:0][NUM_CLASSES-1:0] decide_class_en;
-  score_t [NUM_REGIONS-1:0][NUM_CLASSES-1:0] decide_thresh;
-  code_t [NUM_REGIONS-1:0][NUM_CLASSES-1:0] decide_code;
+  logic [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] decide_class_en;
+  score_t [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] decide_thresh;
+  code_t [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] decide_code;
 
   oph_formal_decide u_decide (
     .i_clk        (clk),
@@ -176,7 +210,16 @@ module oph_tb_formal
   logic csr_arvalid;
   logic [CSR_ADDR_W-1:0] csr_araddr;
   logic csr_rready;
-  logic csr_model_valid;
+  logic [NUM_BANKS-1:0] csr_bank_valid;
+  bank_t csr_active_bank;
+  logic [NUM_BANKS-1:0] csr_bank_busy;
+  bank_t csr_load_bank;
+  logic csr_swap_armed;
+  seq_t csr_swap_seq;
+  seq_t csr_next_seq;
+  logic csr_swap_done;
+  seq_t csr_swap_done_seq;
+  logic csr_swap_refused;
   logic csr_load_busy;
   logic csr_ingest_closed;
   logic csr_load_done;
@@ -206,7 +249,16 @@ module oph_tb_formal
     .i_csr_arvalid       (csr_arvalid),
     .i_csr_araddr        (csr_araddr),
     .i_csr_rready        (csr_rready),
-    .i_model_valid       (csr_model_valid),
+    .i_bank_valid        (csr_bank_valid),
+    .i_active_bank       (csr_active_bank),
+    .i_bank_busy         (csr_bank_busy),
+    .i_load_bank         (csr_load_bank),
+    .i_swap_armed        (csr_swap_armed),
+    .i_swap_seq          (csr_swap_seq),
+    .i_next_seq          (csr_next_seq),
+    .i_swap_done         (csr_swap_done),
+    .i_swap_done_seq     (csr_swap_done_seq),
+    .i_swap_refused      (csr_swap_refused),
     .i_load_busy         (csr_load_busy),
     .i_ingest_closed     (csr_ingest_closed),
     .i_load_done         (csr_load_done),
@@ -233,8 +285,12 @@ module oph_tb_formal
 
   // Loader with a DRAM that answers every burst in order
   logic load_start;
+  logic load_start_shadow;
   logic [AXI_ADDR_W-1:0] load_start_addr;
   logic load_pipe_idle;
+  bank_t load_active_bank;
+  logic load_swap_armed;
+  logic [NUM_BANKS-1:0] load_bank_busy;
   logic load_arready;
   logic load_rvalid;
   logic [AXI_DATA_W-1:0] load_rdata;
@@ -257,8 +313,12 @@ module oph_tb_formal
     .i_clk                (clk),
     .i_rst_n              (rst_n && run_load),
     .i_start              (load_start),
+    .i_start_shadow       (load_start_shadow),
     .i_start_addr         (load_start_addr),
     .i_pipe_idle          (load_pipe_idle),
+    .i_active_bank        (load_active_bank),
+    .i_swap_armed         (load_swap_armed),
+    .i_bank_busy          (load_bank_busy),
     .i_dram_arready       (load_arready),
     .i_dram_rvalid        (load_rvalid),
     .i_dram_rdata         (load_rdata),
@@ -273,10 +333,13 @@ module oph_tb_formal
     .o_dram_rready        (load_rready)
   );
 
-  // Pick a register address, mostly mapped
+  // Pick a register address, mostly mapped, some in the decision registers of bank 1
   function automatic logic [CSR_ADDR_W-1:0] csr_address();
     if (chance(20)) begin
       return CSR_ADDR_W'($urandom());
+    end
+    if (chance(25)) begin
+      return CSR_ADDR_W'($urandom_range(12'h67F, 12'h500));
     end
     return CSR_ADDR_W'($urandom_range(12'h27F));
   endfunction
@@ -298,6 +361,7 @@ module oph_tb_formal
     merge_meta.seq = merge_push_seq;
     merge_meta.engine = merge_push_seq[0];
     merge_meta.region = region_t'($urandom());
+    merge_meta.bank = bank_t'($urandom());
     merge_meta.coord = {$urandom(), $urandom()};
     merge_result_valid = '0;
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
@@ -305,14 +369,17 @@ module oph_tb_formal
       merge_result[engine].parity_error = chance(5);
       merge_result[engine].seq = seq_t'($urandom());
       merge_result[engine].region = region_t'($urandom());
+      merge_result[engine].bank = bank_t'($urandom());
     end
     if (merge_due) begin
       merge_result_valid[merge_engine] = 1'b1;
       merge_result[merge_engine].seq = merge_result_seq;
       merge_result[merge_engine].region = merge_regions.pop_front();
+      merge_result[merge_engine].bank = merge_banks.pop_front();
     end
     if (merge_meta_valid) begin
       merge_regions.push_back(merge_meta.region);
+      merge_banks.push_back(merge_meta.bank);
     end
 
     // Ingest: mostly whole events, some short, long or early ones
@@ -326,11 +393,50 @@ module oph_tb_formal
     ingest_tlast = (ingest_beats_left == 1) || chance(1);
     ingest_tdata = {4{$urandom()}};
     ingest_tuser = {$urandom(), $urandom()};
-    ingest_model_valid = !chance(3);
-    ingest_hold = chance(2);
+    ingest_hold  = chance(2);
     if (chance(1)) begin
       ingest_load_request = !ingest_load_request;
     end
+    if (chance(2)) begin
+      ingest_bank_valid = chance(60) ? '1 : NUM_BANKS'($urandom());
+    end
+    if (chance(2)) begin
+      ingest_load_busy = !ingest_load_busy && chance(30);
+    end
+
+    // Ingest: swap requests at least two cycles apart, as the register block sends them,
+    // mostly for sequence numbers just ahead of the next event
+    ingest_swap_seq_write = 1'b0;
+    ingest_swap_arm = 1'b0;
+    ingest_swap_cancel = 1'b0;
+    ingest_swap_seq_data = seq_t'($urandom());
+    if (ingest_request_wait > 0) begin
+      ingest_request_wait = ingest_request_wait - 1;
+    end else if (chance(8)) begin
+      ingest_request_wait = 1;
+      ingest_request_kind = $urandom_range(9);
+      case (ingest_request_kind)
+        0, 1, 2, 3: begin
+          ingest_swap_seq_write = 1'b1;
+          ingest_swap_seq_data  = ingest_next_seq + seq_t'($urandom_range(3)) - seq_t'(chance(20));
+        end
+        4, 5, 6: ingest_swap_arm = 1'b1;
+        7: ingest_swap_cancel = 1'b1;
+        8: begin
+          ingest_swap_arm = 1'b1;
+          ingest_swap_cancel = 1'b1;
+        end
+        default: ingest_request_wait = 0;
+      endcase
+    end
+
+    // In flight: pushes an event slot apart, at any rate, to one bank or both
+    if (chance(1)) begin
+      inflight_percent = $urandom_range(5, 100);
+      inflight_bank_percent = chance(50) ? 50 : (chance(50) ? 0 : 100);
+    end
+    inflight_accept = inflight_allowed && chance(inflight_percent);
+    inflight_accept_bank = chance(inflight_bank_percent) ? bank_t'(1) : bank_t'(0);
 
     // Decide: events at any rate and changing thresholds
     decide_event_valid = chance(40);
@@ -340,11 +446,13 @@ module oph_tb_formal
       decide_event.scores[class_index] = score_t'($urandom());
     end
     if (chance(2)) begin
-      decide_class_en = {$urandom()};
-      for (int region = 0; region < NUM_REGIONS; region++) begin
-        for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-          decide_thresh[region][class_index] = score_t'($urandom());
-          decide_code[region][class_index]   = code_t'($urandom());
+      decide_class_en = {$urandom(), $urandom()};
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        for (int region = 0; region < NUM_REGIONS; region++) begin
+          for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+            decide_thresh[bank][region][class_index] = score_t'($urandom());
+            decide_code[bank][region][class_index]   = code_t'($urandom());
+          end
         end
       end
     end
@@ -376,7 +484,22 @@ module oph_tb_formal
     end
     csr_bready = chance(60);
     csr_rready = chance(60);
-    csr_model_valid = chance(90);
+    csr_bank_valid = NUM_BANKS'($urandom()) | NUM_BANKS'(chance(80));
+    if (chance(1)) begin
+      csr_active_bank = !csr_active_bank;
+    end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (chance(5)) begin
+        csr_bank_busy[bank] = !csr_bank_busy[bank];
+      end
+    end
+    csr_load_bank = bank_t'($urandom());
+    csr_swap_armed = chance(10);
+    csr_swap_seq = $urandom();
+    csr_next_seq = $urandom();
+    csr_swap_done = chance(2);
+    csr_swap_done_seq = $urandom();
+    csr_swap_refused = chance(2);
     csr_load_busy = chance(10);
     csr_ingest_closed = chance(10);
     csr_load_done = chance(2);
@@ -389,12 +512,28 @@ module oph_tb_formal
     csr_perr_valid = NUM_ENGINES'($urandom()) & {NUM_ENGINES{chance(5)}};
 
     // Loader: starts, a pipeline that drains, DRAM bursts and readback
-    if (u_load.start_taken) begin
+    // Count image beats from the clear that opens each fetch
+    if (u_load.load_clear) begin
       load_beat = 0;
     end else if (load_rvalid && load_rready) begin
       load_beat = load_beat + 1;
     end
     load_start = chance(1);
+    load_start_shadow = chance(50);
+    if (chance(1)) begin
+      load_active_bank = !load_active_bank;
+    end
+    if (chance(2)) begin
+      load_swap_armed = !load_swap_armed;
+    end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (chance(5)) begin
+        load_bank_busy[bank] = !load_bank_busy[bank];
+      end
+      if (u_load.bank_quiet_r && u_load.target_r == bank_t'(bank)) begin
+        load_bank_busy[bank] = 1'b0;
+      end
+    end
     load_start_addr = {$urandom(), $urandom()};
     if (!chance(10)) begin
       load_start_addr[LOAD_ALIGN_BITS-1:0] = '0;
@@ -429,10 +568,11 @@ module oph_tb_formal
     end
   end
 
-  // Clear the result queue with the merge
+  // Clear the result queues with the merge
   always @(posedge clk) begin
     if (!(rst_n && run_merge)) begin
       merge_regions.delete();
+      merge_banks.delete();
     end
   end
 
@@ -443,12 +583,18 @@ module oph_tb_formal
   int seen_overrun;
   int seen_rejected;
   int seen_framing;
+  int seen_swap;
+  int seen_refused;
+  int seen_both_busy;
+  int seen_bank_idle;
   int seen_decision;
   int seen_sent;
   int seen_dropped;
   int seen_read;
   int seen_write;
   int seen_model_write;
+  int seen_background_write;
+  int seen_held_write;
   int seen_load_end;
 
   always @(posedge clk) begin
@@ -459,14 +605,24 @@ module oph_tb_formal
       seen_overrun += int'(u_ingest.count_overrun);
       seen_rejected += int'(u_ingest.count_rejected);
       seen_framing += int'(u_ingest.count_framing);
+      seen_swap += int'(u_ingest.swap_done);
+      seen_refused += int'(u_ingest.swap_refused);
+      seen_both_busy += int'(inflight_busy == '1);
+      seen_bank_idle += $countones(inflight_busy_r & ~inflight_busy);
       seen_decision += int'(u_decide.decision_valid);
       seen_sent += int'(u_rec.count_sent);
       seen_dropped += int'(u_rec.count_dropped);
       seen_read += int'(csr_rvalid && csr_rready);
       seen_write += int'(csr_bvalid && csr_bready);
       seen_model_write += int'(u_load.load_we);
+      seen_background_write += int'(u_load.load_we && u_load.shadow_r);
+      seen_held_write += int'(u_csr.held_r && u_csr.write_waiting && !u_csr.write_held);
       seen_load_end += int'((u_load.done || u_load.error) && u_load.busy_r);
     end
+  end
+
+  always @(posedge clk) begin
+    inflight_busy_r <= inflight_busy;
   end
 
   // Require a minimum of each checked event
@@ -490,8 +646,9 @@ module oph_tb_formal
     run_rec = (test_name == "formal_rec");
     run_csr = (test_name == "formal_csr");
     run_load = (test_name == "formal_load");
+    run_inflight = (test_name == "formal_inflight");
     if (!(run_fifo || run_merge || run_ingest || run_decide || run_rec || run_csr ||
-          run_load)) begin
+          run_load || run_inflight)) begin
       $fatal(1, "unknown test %s", test_name);
     end
     $display("formal: test %s, seed %0d, %0d cycles", test_name, seed, CYCLES);
@@ -499,6 +656,11 @@ module oph_tb_formal
     // Idle inputs for the first edges
     ingest_beats_left = 0;
     ingest_load_request = 1'b0;
+    ingest_bank_valid = '1;
+    ingest_load_busy = 1'b0;
+    ingest_request_wait = 0;
+    inflight_percent = 50;
+    inflight_bank_percent = 50;
     rec_ready_percent = 95;
     rec_decision_percent = 100;
     csr_awvalid = 1'b0;
@@ -506,6 +668,11 @@ module oph_tb_formal
     csr_arvalid = 1'b0;
     load_beat = 0;
     load_readback_wait = 0;
+    load_active_bank = 1'b0;
+    load_swap_armed = 1'b0;
+    load_bank_busy = '0;
+    csr_active_bank = 1'b0;
+    csr_bank_busy = '0;
     decide_class_en = '1;
     decide_thresh = '0;
     decide_code = '0;
@@ -537,8 +704,14 @@ module oph_tb_formal
       expect_seen("overrun", seen_overrun, 10);
       expect_seen("rejected event", seen_rejected, 10);
       expect_seen("framing error", seen_framing, 10);
+      expect_seen("swap", seen_swap, 10);
+      expect_seen("refused swap request", seen_refused, 10);
     end
     if (run_decide) expect_seen("decision", seen_decision, 1000);
+    if (run_inflight) begin
+      expect_seen("cycle with both banks busy", seen_both_busy, 100);
+      expect_seen("bank going idle", seen_bank_idle, 50);
+    end
     if (run_rec) begin
       expect_seen("record sent", seen_sent, 300);
       expect_seen("record dropped", seen_dropped, 10);
@@ -546,10 +719,12 @@ module oph_tb_formal
     if (run_csr) begin
       expect_seen("read response", seen_read, 300);
       expect_seen("write response", seen_write, 300);
+      expect_seen("held write answered", seen_held_write, 10);
     end
 
     if (run_load) begin
       expect_seen("model write", seen_model_write, 1000);
+      expect_seen("background model write", seen_background_write, 300);
       expect_seen("load end", seen_load_end, 2);
     end
 

@@ -121,11 +121,15 @@ module oph_top
       for (genvar l = 0; l < NUM_LANES; l++) begin : gen_lane
         if (1) begin : u_lane
           for (genvar k = 0; k < DEPTH; k++) begin : gen_level
-            oph_gates_backdoor u_ram ();
+            for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_bank
+              oph_gates_backdoor u_ram ();
+            end
           end
         end
         if (1) begin : u_leaf
-          oph_gates_backdoor u_ram ();
+          for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_bank
+            oph_gates_backdoor u_ram ();
+          end
         end
       end
     end

@@ -166,7 +166,8 @@ def main():
     elif test == "readback_parity":
         params[PARAM_PARITY] = rng.choice([1, 2, 3])
         params[PARAM_READBACK_DELAY] = rng.randrange(50, READBACK_CYCLES_MAX + 1)
-    elif test not in ("good", "misaligned", "start_busy", "drain"):
+    elif test not in ("good", "misaligned", "start_busy", "drain", "shadow", "shadow_wait",
+                      "start_armed", "shadow_error", "ctrl_bits"):
         parser.error(f"unknown test {test}")
 
     # Expected CRC over every beat before the trailer

@@ -14,7 +14,7 @@ module oph_tb_load
   localparam int DRAM_LATENCY = 300;
   localparam int LOAD_CYCLES_LIMIT = 24000;
   localparam int END_WAIT_CYCLES = 60000;
-  localparam int WATCHDOG_CYCLES = 200000;
+  localparam int WATCHDOG_CYCLES = 400000;
   localparam int DRAIN_CYCLES = LATENCY + EVENT_SLOT_CYCLES;
   localparam int MAX_PRINTS = 10;
 
@@ -35,6 +35,24 @@ module oph_tb_load
   localparam int PARAM_CORRUPT_BEAT = 8;
   localparam int PARAM_COUNT = 9;
 
+  // Register offsets and fields, as in the register map
+  localparam logic [CSR_ADDR_W-1:0] REG_STATUS = 12'h014;
+  localparam logic [CSR_ADDR_W-1:0] REG_LOAD_ADDR_LO = 12'h020;
+  localparam logic [CSR_ADDR_W-1:0] REG_LOAD_ADDR_HI = 12'h024;
+  localparam logic [CSR_ADDR_W-1:0] REG_LOAD_CTRL = 12'h028;
+  localparam logic [CSR_ADDR_W-1:0] REG_LOAD_STATUS = 12'h02C;
+  localparam logic [CSR_DATA_W-1:0] STATUS_MODEL_VALID = 32'h0000_0001;
+  localparam logic [CSR_DATA_W-1:0] STATUS_LOAD_BUSY = 32'h0000_0002;
+  localparam logic [CSR_DATA_W-1:0] STATUS_INGEST_CLOSED = 32'h0000_0004;
+  localparam logic [CSR_DATA_W-1:0] STATUS_ACTIVE_BANK = 32'h0000_0008;
+  localparam int STATUS_BANK_VALID_SHIFT = 4;
+  localparam logic [CSR_DATA_W-1:0] LOAD_CTRL_START = 32'h0000_0001;
+  localparam logic [CSR_DATA_W-1:0] LOAD_CTRL_SHADOW = 32'h0000_0002;
+  localparam logic [CSR_DATA_W-1:0] LOAD_STATUS_DONE = 32'h0000_0100;
+  localparam logic [CSR_DATA_W-1:0] LOAD_STATUS_ERROR = 32'h0000_0200;
+  localparam logic [CSR_DATA_W-1:0] LOAD_STATUS_BANK = 32'h0000_1000;
+  localparam logic [CSR_DATA_W-1:0] LOAD_STATUS_START_IGNORED = 32'h0001_0000;
+
   // Clock and reset
   logic clk;
   logic rst_n;
@@ -42,81 +60,123 @@ module oph_tb_load
   always #1 clk = ~clk;
 
   // Loader ports
-  logic                            start;
-  logic          [ AXI_ADDR_W-1:0] start_addr;
-  logic                            load_request;
-  logic                            ingest_closed;
-  logic                            pipe_idle;
-  logic                            model_valid;
-  logic                            busy;
-  logic                            done;
-  logic                            error;
-  load_error_e                     error_code;
-  logic          [           31:0] crc;
-  logic          [           31:0] cycles;
-  logic                            start_ignored;
-  logic                            arvalid;
-  logic                            arready;
-  logic          [   AXI_ID_W-1:0] arid;
-  logic          [ AXI_ADDR_W-1:0] araddr;
-  logic          [            7:0] arlen;
-  logic          [            2:0] arsize;
-  logic          [            1:0] arburst;
-  logic                            rvalid;
-  logic                            rready;
-  logic          [   AXI_ID_W-1:0] rid;
-  logic          [ AXI_DATA_W-1:0] rdata;
-  logic          [            1:0] rresp;
-  logic                            rlast;
-  logic                            load_clear;
-  logic                            load_we;
-  load_section_e                   load_section;
-  logic          [    LEVEL_W-1:0] load_level;
-  model_addr_t                     load_addr;
-  logic          [     DATA_W-1:0] load_data;
-  logic                            readback_start;
-  logic          [NUM_ENGINES-1:0] readback_done;
-  logic          [NUM_ENGINES-1:0] readback_mismatch;
-  logic          [NUM_ENGINES-1:0] readback_parity_err;
+  logic                             start;
+  logic                             start_shadow;
+  logic           [ AXI_ADDR_W-1:0] start_addr;
+  logic                             dut_start;
+  logic                             dut_shadow;
+  logic           [ AXI_ADDR_W-1:0] dut_addr;
+  logic                             load_request;
+  logic                             ingest_closed;
+  logic                             pipe_idle;
+  bank_t                            active_bank;
+  logic                             swap_armed;
+  logic           [  NUM_BANKS-1:0] bank_busy;
+  logic           [  NUM_BANKS-1:0] bank_valid;
+  bank_t                            load_bank;
+  logic                             busy;
+  logic                             done;
+  logic                             error;
+  load_error_e                      error_code;
+  logic           [           31:0] crc;
+  logic           [           31:0] cycles;
+  logic                             start_ignored;
+  logic                             arvalid;
+  logic                             arready;
+  logic           [   AXI_ID_W-1:0] arid;
+  logic           [ AXI_ADDR_W-1:0] araddr;
+  logic           [            7:0] arlen;
+  logic           [            2:0] arsize;
+  logic           [            1:0] arburst;
+  logic                             rvalid;
+  logic                             rready;
+  logic           [   AXI_ID_W-1:0] rid;
+  logic           [ AXI_DATA_W-1:0] rdata;
+  logic           [            1:0] rresp;
+  logic                             rlast;
+  logic                             load_clear;
+  logic                             load_we;
+  load_section_e                    load_section;
+  logic           [    LEVEL_W-1:0] load_level;
+  model_addr_t                      load_addr;
+  logic           [     DATA_W-1:0] load_data;
+  logic                             readback_start;
+  logic           [NUM_ENGINES-1:0] readback_done;
+  logic           [NUM_ENGINES-1:0] readback_mismatch;
+  logic           [NUM_ENGINES-1:0] readback_parity_err;
+
+  // Register block ports
+  logic                             csr_awvalid;
+  logic                             csr_awready;
+  logic           [ CSR_ADDR_W-1:0] csr_awaddr;
+  logic                             csr_wvalid;
+  logic                             csr_wready;
+  logic           [ CSR_DATA_W-1:0] csr_wdata;
+  logic           [            3:0] csr_wstrb;
+  logic                             csr_bvalid;
+  logic           [            1:0] csr_bresp;
+  logic                             csr_arvalid;
+  logic                             csr_arready;
+  logic           [ CSR_ADDR_W-1:0] csr_araddr;
+  logic                             csr_rvalid;
+  logic           [ CSR_DATA_W-1:0] csr_rdata;
+  logic           [            1:0] csr_rresp;
+  logic                             csr_load_start;
+  logic                             csr_load_shadow;
+  logic           [ AXI_ADDR_W-1:0] csr_load_addr;
+  parity_report_t                   csr_perr            [     NUM_ENGINES];
 
   // Testbench controls
-  logic          [ AXI_ADDR_W-1:0] base;
-  int                              error_burst;
-  int                              ar_stall_percent;
-  int                              r_gap_percent;
-  int                              readback_delay;
-  logic          [NUM_ENGINES-1:0] mismatch_flags;
-  logic          [NUM_ENGINES-1:0] parity_flags;
-  int                              closed_delay;
-  int                              idle_hold;
-  bit                              idle_force_low;
-  int                              outstanding;
-  int                              max_outstanding;
-  int                              bursts_issued;
+  logic           [ AXI_ADDR_W-1:0] base;
+  int                               error_burst;
+  int                               ar_stall_percent;
+  int                               r_gap_percent;
+  int                               readback_delay;
+  logic           [NUM_ENGINES-1:0] mismatch_flags;
+  logic           [NUM_ENGINES-1:0] parity_flags;
+  int                               closed_delay;
+  int                               idle_hold;
+  bit                               idle_force_low;
+  longint                           busy_until          [       NUM_BANKS];
+  longint                           tick;
+  bit                               busy_always         [       NUM_BANKS];
+  int                               outstanding;
+  int                               max_outstanding;
+  int                               bursts_issued;
 
   // Expected values
-  logic          [           31:0] params              [     PARAM_COUNT];
-  logic          [ AXI_DATA_W-1:0] exp_bias            [      BIAS_BEATS];
-  logic          [ AXI_DATA_W-1:0] exp_tag             [       NUM_LANES];
-  logic          [     DATA_W-1:0] exp_node            [NODE_WORDS_TOTAL];
-  logic          [     DATA_W-1:0] exp_leaf            [      LEAF_WORDS];
+  logic           [           31:0] params              [     PARAM_COUNT];
+  logic           [ AXI_DATA_W-1:0] exp_bias            [      BIAS_BEATS];
+  logic           [ AXI_DATA_W-1:0] exp_tag             [       NUM_LANES];
+  logic           [     DATA_W-1:0] exp_node            [NODE_WORDS_TOTAL];
+  logic           [     DATA_W-1:0] exp_leaf            [      LEAF_WORDS];
 
-  string                           test;
-  string                           dir;
-  int                              seed;
-  int                              failures;
+  string                            test;
+  string                            dir;
+  int                               seed;
+  int                               failures;
+
+  // Starts come from the testbench or from LOAD_CTRL writes
+  assign dut_start  = start || csr_load_start;
+  assign dut_shadow = start ? start_shadow : csr_load_shadow;
+  assign dut_addr   = start ? start_addr : csr_load_addr;
 
   oph_load #(
     .NUM_LANES(NUM_LANES)
   ) u_dut (
     .i_clk                (clk),
     .i_rst_n              (rst_n),
-    .i_start              (start),
-    .i_start_addr         (start_addr),
+    .i_start              (dut_start),
+    .i_start_shadow       (dut_shadow),
+    .i_start_addr         (dut_addr),
     .o_load_request       (load_request),
     .i_ingest_closed      (ingest_closed),
     .i_pipe_idle          (pipe_idle),
-    .o_model_valid        (model_valid),
+    .i_active_bank        (active_bank),
+    .i_swap_armed         (swap_armed),
+    .i_bank_busy          (bank_busy),
+    .o_bank_valid         (bank_valid),
+    .o_load_bank          (load_bank),
     .o_busy               (busy),
     .o_done               (done),
     .o_error              (error),
@@ -147,6 +207,70 @@ module oph_tb_load
     .i_readback_done      (readback_done),
     .i_readback_mismatch  (readback_mismatch),
     .i_readback_parity_err(readback_parity_err)
+  );
+
+  // Register block, for the LOAD_CTRL decode and the load status
+  oph_csr #(
+    .NUM_LANES(NUM_LANES)
+  ) u_csr (
+    .i_clk               (clk),
+    .i_rst_n             (rst_n),
+    .i_csr_awvalid       (csr_awvalid),
+    .o_csr_awready       (csr_awready),
+    .i_csr_awaddr        (csr_awaddr),
+    .i_csr_wvalid        (csr_wvalid),
+    .o_csr_wready        (csr_wready),
+    .i_csr_wdata         (csr_wdata),
+    .i_csr_wstrb         (csr_wstrb),
+    .o_csr_bvalid        (csr_bvalid),
+    .i_csr_bready        (1'b1),
+    .o_csr_bresp         (csr_bresp),
+    .i_csr_arvalid       (csr_arvalid),
+    .o_csr_arready       (csr_arready),
+    .i_csr_araddr        (csr_araddr),
+    .o_csr_rvalid        (csr_rvalid),
+    .i_csr_rready        (1'b1),
+    .o_csr_rdata         (csr_rdata),
+    .o_csr_rresp         (csr_rresp),
+    .o_hold              (),
+    .o_load_start        (csr_load_start),
+    .o_load_shadow       (csr_load_shadow),
+    .o_load_addr         (csr_load_addr),
+    .o_swap_seq_write    (),
+    .o_swap_seq_data     (),
+    .o_swap_arm          (),
+    .o_swap_cancel       (),
+    .i_bank_valid        (bank_valid),
+    .i_active_bank       (active_bank),
+    .i_bank_busy         (bank_busy),
+    .i_load_bank         (load_bank),
+    .i_swap_armed        (swap_armed),
+    .i_swap_seq          ('0),
+    .i_next_seq          ('0),
+    .i_swap_done         (1'b0),
+    .i_swap_done_seq     ('0),
+    .i_swap_refused      (1'b0),
+    .i_load_busy         (busy),
+    .i_ingest_closed     (load_request),
+    .i_load_done         (done),
+    .i_load_error        (error),
+    .i_load_error_code   (error_code),
+    .i_load_crc          (crc),
+    .i_load_cycles       (cycles),
+    .i_load_start_ignored(start_ignored),
+    .i_count_accepted    (1'b0),
+    .i_count_overrun     (1'b0),
+    .i_count_rejected    (1'b0),
+    .i_count_framing     (1'b0),
+    .i_count_rec_sent    (1'b0),
+    .i_count_rec_dropped (1'b0),
+    .i_count_parity      (1'b0),
+    .i_perr_valid        ('0),
+    .i_perr              (csr_perr),
+    .o_irq               (),
+    .o_class_en          (),
+    .o_thresh            (),
+    .o_code              ()
   );
 
   oph_tb_load_dram #(
@@ -259,42 +383,67 @@ module oph_tb_load
   assign pipe_idle = (idle_count == 0) && !idle_force_low && !(ingest_closed && !closed_before
       && idle_hold > 0);
 
+  // Model events in flight per bank
+  always @(posedge clk) begin
+    tick <= tick + 1;
+  end
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_bank_busy
+    assign bank_busy[bank] = busy_always[bank] || (tick < busy_until[bank]);
+  end
+
   // Monitor state, sampled at every rising edge
   int                 cycle;
   bit                 in_load;
+  bit                 in_shadow;
+  bank_t              target;
   bit                 expect_ignored;
   bit                 expect_refused;
+  bank_t              refused_bank;
   int                 start_cycle;
   int                 end_cycle;
   int                 ends;
+  int                 starts_seen;
   int                 ignored_starts;
   bit                 last_done;
   load_error_e        last_code;
   logic        [31:0] last_crc;
   logic        [31:0] last_cycles;
-  bit                 model_expected;
+  bank_t              last_bank;
+  bit                 exp_valid        [NUM_BANKS];
+  bit                 clear_pending;
+  bank_t              clear_bank;
   bit                 clear_seen;
   int                 clear_cycle;
   int                 closed_cycle;
   int                 idle_cycle;
+  int                 bank_idle_cycle;
   int                 readback_starts;
   bit                 read_error_seen;
   int                 read_error_cycle;
   bit                 arvalid_before;
+  bit                 request_seen;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       cycle = 0;
       in_load = 0;
+      in_shadow = 0;
       expect_ignored = 0;
       expect_refused = 0;
       ends = 0;
+      starts_seen = 0;
       ignored_starts = 0;
-      model_expected = 0;
+      clear_pending = 0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) exp_valid[bank] = 0;
       arvalid_before = 0;
     end else begin
       cycle++;
       if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
+
+      // A background start drops its bank from the next cycle
+      if (clear_pending) exp_valid[clear_bank] = 0;
+      clear_pending = 0;
 
       // Check the pulses owed by the previous cycle
       if (start_ignored != expect_ignored) begin
@@ -313,19 +462,34 @@ module oph_tb_load
             fail($sformatf("cycle %0d: misaligned start ended with code %0d", cycle, error_code));
           end
           if (cycles != 32'd1) fail($sformatf("misaligned start took %0d cycles", cycles));
-        end else if (cycles != 32'(cycle - start_cycle)) begin
-          fail($sformatf("cycle %0d: o_cycles %0d, started at %0d", cycle, cycles, start_cycle));
+          if (load_bank != refused_bank) begin
+            fail($sformatf(
+                 "cycle %0d: misaligned start named bank %0d, expected %0d",
+                 cycle,
+                 load_bank,
+                 refused_bank
+                 ));
+          end
+        end else begin
+          if (cycles != 32'(cycle - start_cycle)) begin
+            fail($sformatf("cycle %0d: o_cycles %0d, started at %0d", cycle, cycles, start_cycle));
+          end
+          if (load_bank != target) begin
+            fail($sformatf(
+                 "cycle %0d: load of bank %0d ended naming bank %0d", cycle, target, load_bank));
+          end
         end
         if (arvalid || outstanding != 0) begin
           fail($sformatf("cycle %0d: load ended with %0d bursts outstanding", cycle, outstanding));
         end
-        if (done) model_expected = 1;
+        if (done) exp_valid[target] = 1;
         ends++;
         end_cycle = cycle;
         last_done = done;
         last_code = error_code;
         last_crc = crc;
         last_cycles = cycles;
+        last_bank = load_bank;
         in_load = 0;
       end else if (expect_refused) begin
         fail($sformatf("cycle %0d: no error after a misaligned start", cycle));
@@ -333,51 +497,100 @@ module oph_tb_load
       expect_refused = 0;
 
       // Classify a start
-      if (start) begin
-        if (in_load) begin
+      if (dut_start) begin
+        starts_seen++;
+        if (in_load || swap_armed) begin
           expect_ignored = 1;
-          if (!load_request) fail($sformatf("cycle %0d: load request low while busy", cycle));
-        end else if (start_addr[LOAD_ALIGN_BITS-1:0] != '0) begin
+          if (!in_load && busy) fail($sformatf("cycle %0d: start taken while armed", cycle));
+        end else if (dut_addr[LOAD_ALIGN_BITS-1:0] != '0) begin
           expect_refused = 1;
+          refused_bank   = dut_shadow ? !active_bank : active_bank;
           if (load_request) fail($sformatf("cycle %0d: misaligned start closed the ingest", cycle));
         end else begin
-          if (!load_request) fail($sformatf("cycle %0d: start did not request the load", cycle));
           in_load = 1;
+          in_shadow = dut_shadow;
+          target = dut_shadow ? !active_bank : active_bank;
           start_cycle = cycle;
           clear_seen = 0;
           closed_cycle = -1;
           idle_cycle = -1;
+          bank_idle_cycle = -1;
           readback_starts = 0;
           read_error_seen = 0;
+          request_seen = 0;
+          if (in_shadow) begin
+            clear_pending = 1;
+            clear_bank = target;
+          end
         end
       end
 
       // Check busy and the ingest request
-      if (busy != load_request)
-        fail($sformatf("cycle %0d: o_busy differs from the request", cycle));
       if (busy != in_load)
         fail($sformatf("cycle %0d: o_busy %0b, expected %0b", cycle, busy, in_load));
+      if (load_request != (in_load && !in_shadow)) begin
+        fail($sformatf(
+             "cycle %0d: o_load_request %0b in a %s load",
+             cycle,
+             load_request,
+             !in_load ? "finished" : in_shadow ? "background" : "direct"
+             ));
+      end
+      if (load_request) request_seen = 1;
 
-      // Track the drain
+      // Track the drain of a direct load
       if (in_load && ingest_closed && closed_cycle < 0) closed_cycle = cycle;
       if (in_load && pipe_idle && closed_cycle >= 0 && cycle > closed_cycle && idle_cycle < 0) begin
         idle_cycle = cycle;
       end
+
+      // Track the events of the target bank of a background load
+      if (in_load && in_shadow && cycle > start_cycle && bank_idle_cycle < 0 && !bank_busy[target])
+      begin
+        bank_idle_cycle = cycle;
+      end
+
       if (load_clear) begin
         if (!in_load) fail($sformatf("cycle %0d: load clear outside a load", cycle));
         if (clear_seen) fail($sformatf("cycle %0d: second load clear", cycle));
-        if (idle_cycle < 0 || cycle != idle_cycle + 1) begin
+        if (in_shadow) begin
+          if (bank_idle_cycle < 0 || cycle != bank_idle_cycle + 1) begin
+            fail($sformatf(
+                 "cycle %0d: load clear, started at %0d, bank %0d idle at %0d",
+                 cycle,
+                 start_cycle,
+                 target,
+                 bank_idle_cycle
+                 ));
+          end
+        end else if (idle_cycle < 0 || cycle != idle_cycle + 1) begin
           fail($sformatf(
                "cycle %0d: load clear, closed at %0d, idle at %0d", cycle, closed_cycle, idle_cycle
                ));
         end
+        if (bank_busy[target]) fail($sformatf("cycle %0d: load clear with bank busy", cycle));
         clear_seen = 1;
         clear_cycle = cycle;
-        model_expected = 0;
+        exp_valid[target] = 0;
       end
-      if (model_valid != model_expected) begin
-        fail($sformatf(
-             "cycle %0d: o_model_valid %0b, expected %0b", cycle, model_valid, model_expected));
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (bank_valid[bank] != exp_valid[bank]) begin
+          fail($sformatf(
+               "cycle %0d: o_bank_valid[%0d] %0b, expected %0b",
+               cycle,
+               bank,
+               bank_valid[bank],
+               exp_valid[bank]
+               ));
+        end
+      end
+
+      // Check the bank of the load bus
+      if ((load_clear || load_we || readback_start) && load_bank != target) begin
+        fail($sformatf("cycle %0d: load bus on bank %0d, expected %0d", cycle, load_bank, target));
+      end
+      if ((load_we || readback_start) && bank_busy[target]) begin
+        fail($sformatf("cycle %0d: bank %0d written with events in flight", cycle, target));
       end
 
       // Check the read address channel
@@ -404,12 +617,14 @@ module oph_tb_load
   end
 
   // Drive a start pulse
-  task automatic pulse_start(input logic [AXI_ADDR_W-1:0] address);
+  task automatic pulse_start(input logic [AXI_ADDR_W-1:0] address, input bit shadow = 0);
     @(posedge clk);
     start <= 1'b1;
+    start_shadow <= shadow;
     start_addr <= address;
     @(posedge clk);
     start <= 1'b0;
+    start_shadow <= 1'b0;
   endtask
 
   // Wait for the end of the current load
@@ -423,22 +638,81 @@ module oph_tb_load
     end
   endtask
 
-  // Run one load and check how it ended
-  task automatic run_load(input logic [AXI_ADDR_W-1:0] address, input load_error_e expected,
-                          input bit check_crc);
-    int ends_before;
-    ends_before = ends;
-    u_dram.clear_stats();
-    pulse_start(address);
-    wait_end(ends_before);
-    $display("[%0d] load at 0x%010h ended: %s code %0d, CRC 0x%08h, %0d cycles", cycle, address,
+  // Check how a load ended
+  task automatic check_end(input logic [AXI_ADDR_W-1:0] address, input bit shadow,
+                           input load_error_e expected, input bit check_crc);
+    $display("[%0d] %s load of bank %0d at 0x%010h ended: %s code %0d, CRC 0x%08h, %0d cycles",
+             cycle, shadow ? "background" : "direct", last_bank, address,
              last_done ? "done" : "error", last_code, last_crc, last_cycles);
     if (last_code != expected) fail($sformatf("error code %0d, expected %0d", last_code, expected));
     if (last_done != (expected == LOAD_OK)) fail("wrong end pulse");
     if (check_crc && last_crc != params[PARAM_CRC]) begin
       fail($sformatf("CRC 0x%08h, expected 0x%08h", last_crc, params[PARAM_CRC]));
     end
+  endtask
+
+  // Run one load and check how it ended
+  task automatic run_load(input logic [AXI_ADDR_W-1:0] address, input load_error_e expected,
+                          input bit check_crc, input bit shadow = 0);
+    int ends_before;
+    ends_before = ends;
+    u_dram.clear_stats();
+    pulse_start(address, shadow);
+    wait_end(ends_before);
+    check_end(address, shadow, expected, check_crc);
     if (ends != ends_before + 1) fail($sformatf("%0d ends for one load", ends - ends_before));
+  endtask
+
+  // Write a register and wait for its response
+  task automatic csr_write(input logic [CSR_ADDR_W-1:0] address, input logic [CSR_DATA_W-1:0] data,
+                           input logic [3:0] strobe = 4'hF);
+    bit address_done;
+    bit data_done;
+    address_done = 0;
+    data_done = 0;
+    @(posedge clk);
+    csr_awvalid <= 1'b1;
+    csr_awaddr  <= address;
+    csr_wvalid  <= 1'b1;
+    csr_wdata   <= data;
+    csr_wstrb   <= strobe;
+    while (!(address_done && data_done)) begin
+      @(posedge clk);
+      if (csr_awvalid && csr_awready) begin
+        address_done = 1;
+        csr_awvalid <= 1'b0;
+      end
+      if (csr_wvalid && csr_wready) begin
+        data_done = 1;
+        csr_wvalid <= 1'b0;
+      end
+    end
+    while (!csr_bvalid) @(posedge clk);
+    if (csr_bresp != 2'b00) fail($sformatf("write of 0x%03h answered %0d", address, csr_bresp));
+  endtask
+
+  // Read a register
+  task automatic csr_read(input logic [CSR_ADDR_W-1:0] address, output logic [CSR_DATA_W-1:0] data);
+    @(posedge clk);
+    csr_arvalid <= 1'b1;
+    csr_araddr  <= address;
+    do @(posedge clk); while (!csr_arready);
+    csr_arvalid <= 1'b0;
+    while (!csr_rvalid) @(posedge clk);
+    data = csr_rdata;
+    if (csr_rresp != 2'b00) fail($sformatf("read of 0x%03h answered %0d", address, csr_rresp));
+  endtask
+
+  // Read a register and compare the bits under a mask
+  task automatic csr_expect(input string name, input logic [CSR_ADDR_W-1:0] address,
+                            input logic [CSR_DATA_W-1:0] mask,
+                            input logic [CSR_DATA_W-1:0] expected);
+    logic [CSR_DATA_W-1:0] value;
+    csr_read(address, value);
+    if ((value & mask) != expected) begin
+      fail($sformatf(
+           "%s 0x%08h under mask 0x%08h, expected 0x%08h", name, value & mask, mask, expected));
+    end
   endtask
 
   // Last image beat of each load bus write
@@ -516,6 +790,23 @@ module oph_tb_load
     repeat (count) @(posedge clk);
   endtask
 
+  // Swap the active bank as the ingest does: armed for a while, then the new
+  // bank with the old one's events still in flight
+  task automatic swap_banks(input int old_events_cycles);
+    bank_t old_bank;
+    old_bank = active_bank;
+    @(posedge clk);
+    swap_armed <= 1'b1;
+    idle_cycles($urandom_range(2, 20));
+    swap_armed <= 1'b0;
+    active_bank <= !old_bank;
+    busy_always[old_bank] <= 1'b0;
+    busy_always[!old_bank] <= 1'b1;
+    busy_until[old_bank] <= tick + longint'(old_events_cycles) + 1;
+    $display("[%0d] swap to bank %0d, bank %0d busy for %0d cycles", cycle, !old_bank, old_bank,
+             old_events_cycles);
+  endtask
+
   // Tests
   task automatic test_good();
     int load_time;
@@ -577,19 +868,21 @@ module oph_tb_load
     address = base | AXI_ADDR_W'($urandom_range(255, 1));
     run_load(address, LOAD_ERR_MISALIGNED, 0);
     if (bursts_issued != 0) fail("read after a misaligned start");
-    if (model_valid) fail("model valid after a misaligned start");
+    if (bank_valid != '0) fail("bank valid after a misaligned start");
 
-    // Load, then refuse with the model kept
+    // Load, then refuse with the model kept, as a direct and a background start
     run_load(base, LOAD_OK, 1);
     check_writes(PADDED_BEATS);
     idle_cycles(5);
-    address = base | AXI_ADDR_W'($urandom_range(255, 1));
-    run_load(address, LOAD_ERR_MISALIGNED, 0);
-    idle_cycles(20);
-    if (bursts_issued != 0) fail("read after a misaligned start");
-    if (!model_valid) fail("misaligned start dropped the model");
-    if (load_request) fail("misaligned start left the ingest closed");
-    if (last_crc != 32'h0) fail("misaligned start reported a CRC");
+    for (int shadow = 0; shadow < 2; shadow++) begin
+      address = base | AXI_ADDR_W'($urandom_range(255, 1));
+      run_load(address, LOAD_ERR_MISALIGNED, 0, shadow[0]);
+      idle_cycles(20);
+      if (bursts_issued != 0) fail("read after a misaligned start");
+      if (bank_valid != 2'b01) fail("misaligned start changed the valid banks");
+      if (load_request) fail("misaligned start left the ingest closed");
+      if (last_crc != 32'h0) fail("misaligned start reported a CRC");
+    end
   endtask
 
   task automatic test_start_busy();
@@ -602,13 +895,13 @@ module oph_tb_load
 
     // Start during the drain, the fetch and the readback
     pulse_start(base);
-    pulse_start(base);
+    pulse_start(base, 1);
     while (!clear_seen) @(posedge clk);
     idle_cycles(DRAM_LATENCY + 100);
     pulse_start(base | AXI_ADDR_W'(8'h40));
     while (readback_starts == 0) @(posedge clk);
     idle_cycles(10);
-    pulse_start(base);
+    pulse_start(base, 1);
     wait_end(ends_before);
     idle_cycles(2);
     $display("[%0d] load ended: code %0d, %0d starts ignored", cycle, last_code,
@@ -644,13 +937,224 @@ module oph_tb_load
     pulse_start(base);
     idle_cycles(100);
     if (clear_seen) fail("load cleared while the pipeline was busy");
-    if (!model_valid) fail("model dropped before the drain ended");
+    if (!bank_valid[0]) fail("model dropped before the drain ended");
     idle_force_low = 0;
     wait_end(ends_before);
     $display("[%0d] closed at +%0d, idle at +%0d, cleared at +%0d", cycle,
              closed_cycle - start_cycle, idle_cycle - start_cycle, clear_cycle - start_cycle);
     if (!last_done) fail("load after a busy drain did not complete");
     check_writes(PADDED_BEATS);
+  endtask
+
+  // Background loads beside events of the active bank at full rate
+  task automatic test_shadow();
+    int load_time;
+    ar_stall_percent = (NUM_LANES == NUM_LANES_FULL) ? 0 : 20;
+    r_gap_percent = (NUM_LANES == NUM_LANES_FULL) ? 0 : 20;
+    busy_always[0] <= 1;
+
+    // Fill bank 1 while bank 0 decides
+    run_load(base, LOAD_OK, 1, 1);
+    check_writes(PADDED_BEATS);
+    load_time = end_cycle - start_cycle;
+    $display("[%0d] background load time %0d cycles at DRAM latency %0d, %0d outstanding at most",
+             cycle, load_time, DRAM_LATENCY, max_outstanding);
+    if (request_seen) fail("background load closed the ingest");
+    if (bank_valid != 2'b10) fail($sformatf("valid banks %b, expected 10", bank_valid));
+    if (NUM_LANES == NUM_LANES_FULL) begin
+      if (load_time > LOAD_CYCLES_LIMIT) begin
+        fail($sformatf("load time %0d cycles exceeds %0d", load_time, LOAD_CYCLES_LIMIT));
+      end
+      if (max_outstanding != AXI_MAX_OUTSTANDING) begin
+        fail($sformatf(
+             "%0d bursts outstanding at most, expected %0d", max_outstanding, AXI_MAX_OUTSTANDING));
+      end
+      return;
+    end
+
+    // Fill bank 0 directly, then refill it in the background after a swap to bank 1
+    busy_always[0] <= 0;
+    idle_hold = DRAIN_CYCLES;
+    run_load(base, LOAD_OK, 1);
+    if (bank_valid != 2'b11) fail($sformatf("valid banks %b, expected 11", bank_valid));
+    busy_always[0] <= 1;
+    swap_banks(DRAIN_CYCLES);
+    run_load(base, LOAD_OK, 1, 1);
+    check_writes(PADDED_BEATS);
+    if (last_bank != 1'b0) fail("background load after the swap did not write bank 0");
+
+    // A direct load now rewrites bank 1 in place and keeps bank 0
+    busy_always[1] <= 0;
+    run_load(base, LOAD_OK, 1);
+    check_writes(PADDED_BEATS);
+    if (last_bank != 1'b1) fail("direct load after the swap did not write bank 1");
+    if (bank_valid != 2'b11) fail($sformatf("valid banks %b, expected 11", bank_valid));
+  endtask
+
+  // Background loads started while events of the target bank are in flight
+  task automatic test_shadow_wait();
+    int ends_before;
+    int old_events;
+    idle_hold = DRAIN_CYCLES;
+    run_load(base, LOAD_OK, 1);
+    busy_always[0] <= 1;
+    run_load(base, LOAD_OK, 1, 1);
+    for (int round = 0; round < 6; round++) begin
+      old_events  = (round == 0) ? DRAIN_CYCLES : int'($urandom_range(1, DRAIN_CYCLES));
+      ends_before = ends;
+      u_dram.clear_stats();
+      swap_banks(old_events);
+      idle_cycles($urandom_range(0, 3));
+      pulse_start(base, 1);
+      wait_end(ends_before);
+      check_end(base, 1, LOAD_OK, 1);
+      check_writes(PADDED_BEATS);
+      $display("[%0d] old bank idle at +%0d, cleared at +%0d", cycle,
+               bank_idle_cycle - start_cycle, clear_cycle - start_cycle);
+      if (last_bank != !active_bank) fail("background load wrote the active bank");
+      if (bank_valid != 2'b11) fail($sformatf("valid banks %b, expected 11", bank_valid));
+    end
+  endtask
+
+  // Starts refused while a swap is armed or a load of either kind runs
+  task automatic test_start_armed();
+    int ends_before;
+    int ignored_before;
+    idle_hold = DRAIN_CYCLES;
+    run_load(base, LOAD_OK, 1);
+    ignored_before = ignored_starts;
+
+    // Armed: aligned and misaligned starts of both kinds are ignored
+    swap_armed <= 1'b1;
+    ends_before = ends;
+    pulse_start(base);
+    pulse_start(base, 1);
+    pulse_start(base | AXI_ADDR_W'(8'h10));
+    pulse_start(base | AXI_ADDR_W'(8'h10), 1);
+    idle_cycles(10);
+    if (ends != ends_before) fail("start while armed ended a load");
+    if (ignored_starts - ignored_before != 4) fail("expected 4 starts ignored while armed");
+
+    // A start in the first cycle after the disarm is taken
+    @(posedge clk);
+    swap_armed <= 1'b0;
+    start <= 1'b1;
+    start_shadow <= 1'b1;
+    start_addr <= base;
+    @(posedge clk);
+    start <= 1'b0;
+    start_shadow <= 1'b0;
+
+    // Background load running: starts of both kinds are ignored
+    while (!clear_seen) @(posedge clk);
+    pulse_start(base);
+    idle_cycles(DRAM_LATENCY);
+    pulse_start(base, 1);
+    wait_end(ends_before);
+    check_end(base, 1, LOAD_OK, 1);
+    if (ignored_starts - ignored_before != 6)
+      fail("expected 2 starts ignored in a background load");
+
+    // Direct load running: a background start is ignored
+    ends_before = ends;
+    pulse_start(base);
+    idle_cycles(3);
+    pulse_start(base, 1);
+    wait_end(ends_before);
+    check_end(base, 0, LOAD_OK, 1);
+    idle_cycles(2);
+    $display("[%0d] %0d starts ignored", cycle, ignored_starts - ignored_before);
+    if (ignored_starts - ignored_before != 7) fail("expected 7 starts ignored in all");
+    if (bank_valid != 2'b11) fail($sformatf("valid banks %b, expected 11", bank_valid));
+  endtask
+
+  // Background loads that fail leave the active bank alone
+  task automatic test_shadow_error();
+    idle_hold = DRAIN_CYCLES;
+    run_load(base, LOAD_OK, 1);
+    busy_always[0] <= 1;
+    mismatch_flags = params[PARAM_MISMATCH][NUM_ENGINES-1:0] | NUM_ENGINES'(1);
+    run_load(base, LOAD_ERR_READBACK, 1, 1);
+    if (bank_valid != 2'b01) fail($sformatf("valid banks %b, expected 01", bank_valid));
+    parity_flags = NUM_ENGINES'(2);
+    run_load(base, LOAD_ERR_PARITY, 1, 1);
+    if (bank_valid != 2'b01) fail($sformatf("valid banks %b, expected 01", bank_valid));
+    mismatch_flags = '0;
+    parity_flags   = '0;
+    run_load(base, LOAD_OK, 1, 1);
+    if (bank_valid != 2'b11) fail($sformatf("valid banks %b, expected 11", bank_valid));
+
+    // Reloading a valid bank drops it for the whole load
+    run_load(base, LOAD_OK, 1, 1);
+    if (bank_valid != 2'b11) fail($sformatf("valid banks %b, expected 11", bank_valid));
+  endtask
+
+  // LOAD_CTRL decoded by the register block
+  task automatic test_ctrl_bits();
+    int ends_before;
+    int starts_before;
+    logic [CSR_DATA_W-1:0] bank_field;
+    idle_hold = DRAIN_CYCLES;
+    csr_write(REG_LOAD_ADDR_LO, base[31:0]);
+    csr_write(REG_LOAD_ADDR_HI, CSR_DATA_W'(base[AXI_ADDR_W-1:32]));
+
+    // Both bits start nothing and set START_IGNORED
+    starts_before = starts_seen;
+    csr_write(REG_LOAD_CTRL, LOAD_CTRL_START | LOAD_CTRL_SHADOW);
+    idle_cycles(4);
+    if (starts_seen != starts_before) fail("LOAD_CTRL with both bits started a load");
+    csr_expect("LOAD_STATUS", REG_LOAD_STATUS,
+               LOAD_STATUS_START_IGNORED | LOAD_STATUS_DONE | LOAD_STATUS_ERROR,
+               LOAD_STATUS_START_IGNORED);
+    csr_expect("STATUS", REG_STATUS, STATUS_LOAD_BUSY | STATUS_INGEST_CLOSED, '0);
+    csr_write(REG_LOAD_STATUS, LOAD_STATUS_START_IGNORED);
+    csr_expect("LOAD_STATUS", REG_LOAD_STATUS, LOAD_STATUS_START_IGNORED, '0);
+
+    // A start without the strobe of byte 0 starts nothing
+    csr_write(REG_LOAD_CTRL, LOAD_CTRL_START, 4'b1110);
+    idle_cycles(4);
+    if (starts_seen != starts_before) fail("LOAD_CTRL without its strobe started a load");
+
+    // START loads the active bank, SHADOW the other one
+    for (int round = 0; round < 3; round++) begin
+      bit shadow;
+      shadow = (round != 0);
+      if (round == 2) begin
+        busy_always[0] <= 1;
+        swap_banks(DRAIN_CYCLES);
+        idle_cycles(2);
+      end
+      ends_before = ends;
+      csr_write(REG_LOAD_CTRL, shadow ? LOAD_CTRL_SHADOW : LOAD_CTRL_START);
+      idle_cycles(4);
+      if (starts_seen != starts_before + round + 1) fail("LOAD_CTRL write started no load");
+      csr_expect("STATUS", REG_STATUS, STATUS_LOAD_BUSY | STATUS_INGEST_CLOSED | STATUS_ACTIVE_BANK,
+                 STATUS_LOAD_BUSY | (shadow ? '0 : STATUS_INGEST_CLOSED) |
+                 (active_bank ? STATUS_ACTIVE_BANK : '0));
+      csr_expect("LOAD_STATUS", REG_LOAD_STATUS, LOAD_STATUS_BANK,
+                 (shadow != active_bank) ? LOAD_STATUS_BANK : '0);
+      wait_end(ends_before);
+      check_end(base, shadow, LOAD_OK, 1);
+      idle_cycles(2);
+      bank_field = last_bank ? LOAD_STATUS_BANK : '0;
+      csr_expect("LOAD_STATUS", REG_LOAD_STATUS,
+                 LOAD_STATUS_DONE | LOAD_STATUS_ERROR | LOAD_STATUS_BANK | 32'hF,
+                 LOAD_STATUS_DONE | bank_field);
+      csr_expect("STATUS", REG_STATUS,
+                 STATUS_MODEL_VALID | STATUS_LOAD_BUSY | (32'h3 << STATUS_BANK_VALID_SHIFT),
+                 STATUS_MODEL_VALID | (CSR_DATA_W'(bank_valid) << STATUS_BANK_VALID_SHIFT));
+    end
+    if (bank_valid != 2'b11) fail($sformatf("valid banks %b, expected 11", bank_valid));
+
+    // Armed: a start write is ignored
+    swap_armed <= 1'b1;
+    ends_before = ends;
+    csr_write(REG_LOAD_CTRL, LOAD_CTRL_SHADOW);
+    idle_cycles(4);
+    swap_armed <= 1'b0;
+    if (ends != ends_before || busy) fail("start while armed began a load");
+    csr_expect("LOAD_STATUS", REG_LOAD_STATUS, LOAD_STATUS_START_IGNORED,
+               LOAD_STATUS_START_IGNORED);
   endtask
 
   // Drop the bench prefix and a lane count suffix from a test name
@@ -698,8 +1202,27 @@ module oph_tb_load
     closed_delay = 1;
     idle_hold = int'($urandom_range(DRAIN_CYCLES));
     idle_force_low = 0;
+    tick = 0;
     start = 1'b0;
+    start_shadow = 1'b0;
     start_addr = '0;
+    active_bank = 1'b0;
+    swap_armed = 1'b0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      busy_until[bank]  = 0;
+      busy_always[bank] = 0;
+    end
+    csr_awvalid = 1'b0;
+    csr_awaddr  = '0;
+    csr_wvalid  = 1'b0;
+    csr_wdata   = '0;
+    csr_wstrb   = '0;
+    csr_arvalid = 1'b0;
+    csr_araddr  = '0;
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      csr_perr[engine] = '0;
+      csr_perr[engine].engine = engine[0];
+    end
 
     // Reset
     rst_n = 1'b0;
@@ -731,6 +1254,11 @@ module oph_tb_load
       "misaligned": test_misaligned();
       "start_busy": test_start_busy();
       "drain": test_drain();
+      "shadow": test_shadow();
+      "shadow_wait": test_shadow_wait();
+      "start_armed": test_start_armed();
+      "shadow_error": test_shadow_error();
+      "ctrl_bits": test_ctrl_bits();
       default: $fatal(1, "unknown test %s", name);
     endcase
 

@@ -1,6 +1,8 @@
 rtl/oph_pkg.sv
 rtl/oph_crc32.sv
 rtl/oph_load.sv
+rtl/oph_csr_counter.sv
+rtl/oph_csr.sv
 dv/load/oph_tb_load_dram.sv
 dv/load/oph_tb_load_engine.sv
 dv/load/oph_tb_load.sv
