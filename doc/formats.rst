@@ -29,6 +29,16 @@ decisions that the testbench expects:
    python3 model/oph_model.py expect --ensemble logic_l3.json --events ev_seed7.bin \
        --config recipe.json --out expected.txt
 
+When the block holds two models, one per bank, and swaps between them at
+chosen sequence numbers, you give the model of bank 1 and the swap points as
+well (see Model banks and swaps):
+
+.. code-block:: sh
+
+   python3 model/oph_model.py expect --ensemble logic_l3.json --config recipe.json \
+       --bank1-ensemble logic_l4.json --bank1-config recipe_l4.json \
+       --swap 5000 --swap 90000 --events ev_seed7.bin --out expected.txt
+
 For tests without a trained ensemble, the model draws random inputs:
 
 .. code-block:: sh
@@ -50,7 +60,9 @@ For tests without a trained ensemble, the model draws random inputs:
      - ``--ensemble``, ``--events``, ``--lanes``, ``--limit``
      - Differing events on standard output, exit status 1 if any
    * - ``expect``
-     - ``--ensemble``, ``--events``, ``--config``, ``--lanes``, ``--first-seq``
+     - ``--ensemble``, ``--events``, ``--config``, ``--lanes``, ``--first-seq``,
+       ``--bank1-ensemble``, ``--bank1-config``, ``--swap`` (repeatable),
+       ``--active-bank``
      - ``--out`` expected decisions
    * - ``random-ensemble``
      - ``--seed``, ``--lanes``, ``--depth-min``, ``--depth-max``,
@@ -64,8 +76,9 @@ For tests without a trained ensemble, the model draws random inputs:
 
 Every command reports its progress on standard error. The same functions are
 available when you import the module (``load_ensemble``, ``pack``,
-``read_events``, ``scores``, ``decide``, ``expect``, ``record_beats`` and
-others), which is how the tests and the testbench scripts use it.
+``read_events``, ``scores``, ``decide``, ``expect``, ``expect_swap``,
+``record_beats`` and others), which is how the tests and the testbench scripts
+use it.
 
 Ensemble JSON
 -------------
@@ -244,10 +257,10 @@ register offsets and values that set the block to a configuration.
 Expected decisions
 ------------------
 
-``expect`` writes one line per accepted event, in event order, with 16
+``expect`` writes one line per accepted event, in event order, with 17
 hexadecimal fields separated by single spaces. Negative scores are written as
 25-bit two's complement, the form of ``o_trig_score``. The file holds no
-header or comment, so ``$fscanf`` with sixteen ``%h`` conversions reads one
+header or comment, so ``$fscanf`` with seventeen ``%h`` conversions reads one
 decision.
 
 .. list-table:: Fields of a line
@@ -280,7 +293,10 @@ decision.
    * - 8
      - 1
      - Parity error, always 0
-   * - 9 to 16
+   * - 9
+     - 1
+     - Bank of the event, the value of record bit 87
+   * - 10 to 17
      - 7 each
      - Scores of classes 0 to 7
 
@@ -288,10 +304,11 @@ For example, the line
 
 ::
 
-   00000002 53dde849eabc 0 5 001901a 0 1 0 00174cf 000d9a9 1febb86 000227e 1ff0b52 001901a 1ff55ae 1ff8b46
+   00000002 53dde849eabc 0 5 001901a 0 1 0 1 00174cf 000d9a9 1febb86 000227e 1ff0b52 001901a 1ff55ae 1ff8b46
 
-is the decision of sequence number 2 in region 0, won by class 5 with score
-0x1901a. It passes with code 0, and class 2 scored -0x1447a.
+is the decision of sequence number 2 in region 0, decided in bank 1 and won by
+class 5 with score 0x1901a. It passes with code 0, and class 2 scored
+-0x1447a.
 
 Every event given to ``expect`` is taken as accepted, so the sequence numbers
 run from ``--first-seq`` (default 0) up by one per line and wrap at 2^32. A
@@ -301,7 +318,33 @@ injects a parity error sets it on the affected events itself.
 
 The three record beats of a decision come from ``record_beats``, which
 returns them as 128-bit integers in the layout of the interface
-specification.
+specification, the bank included.
+
+Model banks and swaps
+---------------------
+
+The block holds two banks, each with its own model and its own decision
+registers, and every accepted event is decided with the model and the
+registers of one bank (see Model banks in the interface specification). The
+model follows this with the bank of every event.
+
+Without ``--bank1-ensemble``, every event is decided with ``--ensemble`` and
+``--config`` and written with bank ``--active-bank`` (default 0). With it,
+``--ensemble`` and ``--config`` are bank 0's model and registers and
+``--bank1-ensemble`` and ``--bank1-config`` are bank 1's. The first event
+uses bank ``--active-bank``. Each ``--swap S`` is one swap: the event with
+sequence number ``S`` and every later event use the other bank, exactly as
+the block does for a swap armed with ``SWAP_SEQ`` equal to ``S``. Several
+swaps give swaps back and forth. The compare is made on the sequence number
+after its wrap at 2^32, and a swap whose sequence number no event carries
+changes nothing. ``--swap`` needs ``--bank1-ensemble``.
+
+``expect_swap`` does the same when you import the module. It takes one
+``(model, config)`` pair per bank, where the model is an ensemble or a packed
+image, so that you can check an image as the block reads it.
+``bank_of_events`` returns just the bank of every event. A direct load
+replaces the active bank's model and keeps its registers, so you model it by
+computing the events after it with the new model in that bank.
 
 Cross-check with onnxruntime
 ----------------------------

@@ -32,6 +32,9 @@ SCORE_MASK = (1 << SCORE_W) - 1
 SEQ_MASK = (1 << 32) - 1
 COORD_MASK = (1 << 48) - 1
 
+# Model banks
+NUM_BANKS = 2
+
 # Model image
 IMAGE_MAGIC = 0x4F504842
 IMAGE_VERSION = 1
@@ -68,6 +71,7 @@ DECISION_DTYPE = np.dtype([
     ("code", "u1"),
     ("pass", "u1"),
     ("parity_err", "u1"),
+    ("bank", "u1"),
     ("scores", "<i4", (NUM_CLASSES,)),
 ])
 
@@ -685,14 +689,63 @@ def decide(scores, regions, config):
             "pass": passed, "code": code.astype(np.int64)}
 
 
-def expect(ens, events, config=None, num_lanes=32, first_seq=0):
-    """Expected decisions of the accepted events, in order."""
+def expect(ens, events, config=None, num_lanes=32, first_seq=0, bank=0):
+    """Expected decisions of the accepted events, in order, all decided in one bank."""
     events = np.asarray(events, dtype=EVENT_DTYPE)
     class_scores = scores(ens, events, num_lanes)
-    return decisions_from_scores(class_scores, events, config, first_seq)
+    return decisions_from_scores(class_scores, events, config, first_seq, bank)
 
 
-def decisions_from_scores(class_scores, events, config=None, first_seq=0):
+def _check_bank(bank):
+    return _check_int("bank", bank, 0, NUM_BANKS - 1)
+
+
+def bank_of_events(count, swap_seqs=(), active_bank=0, first_seq=0):
+    """Bank of each of count accepted events, numbered from first_seq.
+
+    Each entry of swap_seqs is a swap: the event with that sequence number and every later
+    event use the other bank. A sequence number that no event carries swaps nothing.
+    """
+    bank = _check_bank(active_bank)
+    seqs = (first_seq + np.arange(count, dtype=np.int64)) & SEQ_MASK
+    banks = np.full(count, bank, dtype=np.uint8)
+    for swap in swap_seqs:
+        hits = np.nonzero(seqs == (int(swap) & SEQ_MASK))[0]
+        if hits.size:
+            banks[hits[0]:] ^= 1
+    return banks
+
+
+def _model_scores(bank_model, events, num_lanes):
+    """Class scores of a bank's model, given as an ensemble or as a packed image."""
+    if isinstance(bank_model, (bytes, bytearray, memoryview)):
+        return image_scores(bytes(bank_model), events, num_lanes)
+    return scores(bank_model, events, num_lanes)
+
+
+def expect_swap(recipes, events, swap_seqs=(), active_bank=0, num_lanes=32, first_seq=0):
+    """Expected decisions across swaps between model banks.
+
+    recipes holds one (model, config) pair per bank, the model as an ensemble or a packed
+    image and the config as for expect (None for the reset values). Every event is taken as
+    accepted and is decided with the model and configuration of its bank (bank_of_events).
+    """
+    if len(recipes) != NUM_BANKS:
+        raise ValueError(f"recipes need one entry per bank, got {len(recipes)}")
+    events = np.asarray(events, dtype=EVENT_DTYPE)
+    banks = bank_of_events(len(events), swap_seqs, active_bank, first_seq)
+    decisions = np.zeros(len(events), dtype=DECISION_DTYPE)
+    for bank, (bank_model, config) in enumerate(recipes):
+        rows = np.nonzero(banks == bank)[0]
+        if rows.size == 0:
+            continue
+        class_scores = _model_scores(bank_model, events[rows], num_lanes)
+        decisions[rows] = decisions_from_scores(class_scores, events[rows], config, 0, bank)
+    decisions["seq"] = (first_seq + np.arange(len(events), dtype=np.int64)) & SEQ_MASK
+    return decisions
+
+
+def decisions_from_scores(class_scores, events, config=None, first_seq=0, bank=0):
     config = default_config() if config is None else config
     outcome = decide(class_scores, events["region"], config)
     decisions = np.zeros(len(events), dtype=DECISION_DTYPE)
@@ -704,6 +757,7 @@ def decisions_from_scores(class_scores, events, config=None, first_seq=0):
     decisions["code"] = outcome["code"]
     decisions["pass"] = outcome["pass"]
     decisions["parity_err"] = 0
+    decisions["bank"] = _check_bank(bank)
     decisions["scores"] = class_scores
     return decisions
 
@@ -711,7 +765,8 @@ def decisions_from_scores(class_scores, events, config=None, first_seq=0):
 def _decision_line(d):
     fields = [f"{int(d['seq']):08x}", f"{int(d['coord']):012x}", f"{int(d['region']):x}",
               f"{int(d['class']):x}", f"{int(d['score']) & SCORE_MASK:07x}",
-              f"{int(d['code']):x}", f"{int(d['pass']):x}", f"{int(d['parity_err']):x}"]
+              f"{int(d['code']):x}", f"{int(d['pass']):x}", f"{int(d['parity_err']):x}",
+              f"{int(d['bank']):x}"]
     fields += [f"{int(s) & SCORE_MASK:07x}" for s in d["scores"]]
     return " ".join(fields)
 
@@ -729,12 +784,12 @@ def read_expected(path):
             fields = line.split()
             if not fields:
                 continue
-            if len(fields) != 16:
-                raise ValueError(f"{path}:{number}: expected 16 fields, got {len(fields)}")
+            if len(fields) != 17:
+                raise ValueError(f"{path}:{number}: expected 17 fields, got {len(fields)}")
             values = [int(v, 16) for v in fields]
             rows.append((values[0], values[1], values[2], values[3],
                          _signed(values[4], SCORE_W), values[5], values[6], values[7],
-                         [_signed(v, SCORE_W) for v in values[8:]]))
+                         values[8], [_signed(v, SCORE_W) for v in values[9:]]))
     return np.array(rows, dtype=DECISION_DTYPE)
 
 
@@ -744,6 +799,7 @@ def record_beats(decision):
              | (int(decision["coord"]) & COORD_MASK) << 32
              | (int(decision["region"]) & 0x3) << 80
              | (int(decision["class"]) & 0x7) << 84
+             | (int(decision["bank"]) & 0x1) << 87
              | (int(decision["code"]) & 0xF) << 88
              | (int(bool(decision["pass"]))) << 92
              | (int(bool(decision["parity_err"]))) << 93
@@ -917,10 +973,18 @@ def _command_expect(args):
     config = load_config(args.config) if args.config else default_config()
     _progress(f"computing {len(events)} decisions for {args.lanes} lanes")
     start = time.monotonic()
-    decisions = expect(ens, events, config, args.lanes, args.first_seq)
+    if args.bank1_ensemble or args.swap:
+        if not args.bank1_ensemble:
+            raise ValueError("--swap needs --bank1-ensemble")
+        bank1 = load_ensemble(args.bank1_ensemble)
+        bank1_config = load_config(args.bank1_config) if args.bank1_config else default_config()
+        decisions = expect_swap([(ens, config), (bank1, bank1_config)], events, args.swap,
+                                args.active_bank, args.lanes, args.first_seq)
+    else:
+        decisions = expect(ens, events, config, args.lanes, args.first_seq, args.active_bank)
     write_expected(args.out, decisions)
     _progress(f"wrote {args.out} in {time.monotonic() - start:.1f} s, "
-              f"{int(decisions['pass'].sum())} pass")
+              f"{int(decisions['pass'].sum())} pass, {int(decisions['bank'].sum())} in bank 1")
     return 0
 
 
@@ -975,6 +1039,12 @@ def main(argv=None):
     command.add_argument("--out", required=True)
     command.add_argument("--lanes", type=int, default=32)
     command.add_argument("--first-seq", type=int, default=0)
+    command.add_argument("--bank1-ensemble", help="model of bank 1, needed with --swap")
+    command.add_argument("--bank1-config", help="decision registers of bank 1")
+    command.add_argument("--active-bank", type=int, default=0, choices=range(NUM_BANKS),
+                         help="bank of the first event")
+    command.add_argument("--swap", type=int, action="append", default=[],
+                         help="sequence number of the first event of the other bank")
     command.set_defaults(run=_command_expect)
 
     args = parser.parse_args(argv)

@@ -420,6 +420,14 @@ def test_record_beats_layout():
     decision["coord"] = 0
     assert model.record_beats(decision)[0] == 0x00FFFFFF_2073_000000000000_FFFFFFFF
 
+    # Bank in bit 87, beside the class
+    decision["bank"] = 1
+    assert model.record_beats(decision)[0] == 0x00FFFFFF_20F3_000000000000_FFFFFFFF
+    decision["class"] = 0
+    decision["region"] = 0
+    decision["parity_err"] = 0
+    assert model.record_beats(decision)[0] >> 80 == 0x00FFFFFF_0080
+
 
 def test_expect_and_expected_file(tmp_path):
     ens = model.random_ensemble(70, num_lanes=2)
@@ -439,10 +447,121 @@ def test_expect_and_expected_file(tmp_path):
     # Check one line against its fields
     line = path.read_text().splitlines()[0].split()
     first = decisions[0]
-    assert len(line) == 16
+    assert len(line) == 17
+    assert line[8] == "0"
     assert int(line[0], 16) == first["seq"]
     assert int(line[1], 16) == first["coord"] and len(line[1]) == 12
     assert int(line[4], 16) == int(first["score"]) & 0x1FFFFFF and len(line[4]) == 7
+
+
+# ---------------------------------------------------------------------------
+# Model banks and swaps
+
+
+def plain_decide(scores, region, config):
+    """Winner, score, pass and code of one event, written out from the specification."""
+    winner = None
+    for c in range(8):
+        if (config["class_en"][region] >> c) & 1:
+            if winner is None or scores[c] > scores[winner]:
+                winner = c
+    if winner is None:
+        return 0, 0, 0, 0
+    score = int(scores[winner])
+    passed = int(score >= config["thresh"][region][winner])
+    return winner, score, passed, config["code"][region][winner] if passed else 0
+
+
+def two_recipes(seed, lanes=2):
+    ens_a = model.random_ensemble(seed, num_lanes=lanes)
+    ens_b = model.random_ensemble(seed + 1, num_lanes=lanes, depth_min=3)
+    config_a = model.default_config()
+    config_b = model.default_config()
+    config_a["thresh"] = [[-2000 * c for c in range(8)] for _ in range(4)]
+    config_a["code"] = [[c + 1 for c in range(8)] for _ in range(4)]
+    config_b["class_en"] = [0x0F, 0xF0, 0x81, 0x3C]
+    config_b["thresh"] = [[500 * (c - 3) for c in range(8)] for _ in range(4)]
+    config_b["code"] = [[15 - c for c in range(8)] for _ in range(4)]
+    return (ens_a, config_a), (ens_b, config_b)
+
+
+def check_against_walk(decisions, recipes, events, banks):
+    """Every decision against a plain walk and decide of its own bank's recipe."""
+    for i, d in enumerate(decisions):
+        ens, config = recipes[banks[i]]
+        want_scores = walk_scores(ens, events[i:i + 1])[0]
+        assert int(d["bank"]) == banks[i]
+        assert d["scores"].tolist() == want_scores.tolist()
+        want = plain_decide(want_scores, int(events[i]["region"]), config)
+        assert (int(d["class"]), int(d["score"]), int(d["pass"]), int(d["code"])) == want
+
+
+def test_bank_of_events():
+    assert model.bank_of_events(6).tolist() == [0] * 6
+    assert model.bank_of_events(6, [2]).tolist() == [0, 0, 1, 1, 1, 1]
+    assert model.bank_of_events(6, [2, 4]).tolist() == [0, 0, 1, 1, 0, 0]
+    assert model.bank_of_events(6, [4, 2]).tolist() == [0, 0, 1, 1, 0, 0]
+    assert model.bank_of_events(6, [0], active_bank=1).tolist() == [0] * 6
+    assert model.bank_of_events(4, [9]).tolist() == [0] * 4
+
+    # Sequence numbers wrap at 2^32, and the swap compare is on the wrapped number
+    first = (1 << 32) - 2
+    assert model.bank_of_events(5, [1], first_seq=first).tolist() == [0, 0, 0, 1, 1]
+    assert model.bank_of_events(5, [(1 << 32) + 1], first_seq=first).tolist() == [0, 0, 0, 1, 1]
+    with pytest.raises(ValueError):
+        model.bank_of_events(3, active_bank=2)
+
+
+def test_expect_swap_uses_each_bank_recipe():
+    log("swap against plain walks")
+    recipes = two_recipes(120)
+    events = model.random_events(121, 120, recipes[0][0])
+    swap = 47
+    decisions = model.expect_swap(recipes, events, [swap], num_lanes=2)
+    banks = [0] * swap + [1] * (120 - swap)
+    assert decisions["seq"].tolist() == list(range(120))
+    check_against_walk(decisions, recipes, events, banks)
+
+    # The same as one bank's expect on each side of the swap
+    before = model.expect(recipes[0][0], events, recipes[0][1], 2)
+    after = model.expect(recipes[1][0], events, recipes[1][1], 2, bank=1)
+    assert np.array_equal(decisions[:swap], before[:swap])
+    assert np.array_equal(decisions[swap:], after[swap:])
+    assert not np.array_equal(before[swap:], after[swap:])
+
+
+def test_expect_swap_back_across_wrap_from_images():
+    recipes = two_recipes(130)
+    events = model.random_events(131, 90, recipes[1][0])
+    first = (1 << 32) - 30
+    swaps = [(1 << 32) - 10, 25]
+    images = [(model.pack(ens, 2), config) for ens, config in recipes]
+    decisions = model.expect_swap(images, events, swaps, active_bank=1, num_lanes=2,
+                                  first_seq=first)
+    banks = [1] * 20 + [0] * 35 + [1] * 35
+    assert decisions["bank"].tolist() == banks
+    assert decisions["seq"][19] == (1 << 32) - 11 and decisions["seq"][55] == 25
+    check_against_walk(decisions, recipes, events, banks)
+    assert np.array_equal(decisions, model.expect_swap(recipes, events, swaps, 1, 2, first))
+
+
+def test_expect_swap_refuses_a_third_bank():
+    recipes = two_recipes(140)
+    with pytest.raises(ValueError):
+        model.expect_swap(list(recipes) * 2, model.random_events(1, 4), num_lanes=2)
+
+
+def test_expected_file_carries_the_bank(tmp_path):
+    recipes = two_recipes(150)
+    events = model.random_events(151, 40, recipes[0][0])
+    decisions = model.expect_swap(recipes, events, [13], num_lanes=2)
+    path = tmp_path / "expected.txt"
+    model.write_expected(path, decisions)
+    lines = path.read_text().splitlines()
+    assert [line.split()[8] for line in lines] == ["0"] * 13 + ["1"] * 27
+    assert np.array_equal(model.read_expected(path), decisions)
+    for d in decisions[12:14]:
+        assert model.record_beats(d)[0] >> 87 & 1 == d["bank"]
 
 
 # ---------------------------------------------------------------------------
@@ -520,6 +639,20 @@ def test_command_line(tmp_path):
     assert run("expect", "--ensemble", "e.json", "--events", "ev.bin", "--config", "c.json",
                "--lanes", "2", "--out", "x.txt").returncode == 0
     assert len(model.read_expected(tmp_path / "x.txt")) == 300
+
+    # Two banks with a swap at sequence number 100 and back at 250
+    assert run("random-ensemble", "--seed", "8", "--lanes", "2", "--out", "f.json").returncode == 0
+    result = run("expect", "--ensemble", "e.json", "--events", "ev.bin", "--config", "c.json",
+                 "--bank1-ensemble", "f.json", "--swap", "100", "--swap", "250", "--lanes", "2",
+                 "--out", "s.txt")
+    assert result.returncode == 0, result.stderr
+    swapped = model.read_expected(tmp_path / "s.txt")
+    assert swapped["bank"].tolist() == [0] * 100 + [1] * 150 + [0] * 50
+    plain = model.read_expected(tmp_path / "x.txt")
+    assert np.array_equal(swapped[:100], plain[:100])
+    assert np.array_equal(swapped[250:], plain[250:])
+    assert run("expect", "--ensemble", "e.json", "--events", "ev.bin", "--swap", "3",
+               "--out", "t.txt").returncode == 2
 
     assert run("xcheck", "--ensemble", "e.json", "--events", "missing.bin").returncode != 0
 
