@@ -256,8 +256,8 @@ class Inputs:
                 config["code"][r][c] = int(self.rng.integers(1, 16))
         return config
 
-    def add_variant(self, image, config):
-        self.variants.append((image, config))
+    def add_variant(self, image, config, bank=0):
+        self.variants.append((image, config, bank))
         return len(self.variants) - 1
 
     # Events
@@ -300,18 +300,19 @@ class Inputs:
         self.manifest["configs"] = len(self.configs)
 
         # Expected decisions of every variant, one line per event
-        for v, (image, config) in enumerate(self.variants):
+        for v, (image, config, bank) in enumerate(self.variants):
             start = time.monotonic()
             ens = self.images[image]["ens"]
-            decisions = model.expect(ens, events, self.configs[config], self.lanes)
+            decisions = model.expect(ens, events, self.configs[config], self.lanes, bank=bank)
             with open(os.path.join(self.out, f"expect_{v}.txt"), "w") as handle:
                 for d in decisions:
                     handle.write(f"{int(d['class'])} {int(d['score'])} {int(d['code'])} "
-                                 f"{int(d['pass'])} "
+                                 f"{int(d['pass'])} {int(d['bank'])} "
                                  + " ".join(str(int(s)) for s in d["scores"]) + "\n")
             self.manifest[f"variant_{v}_image"] = image
             self.manifest[f"variant_{v}_config"] = config
-            progress(f"variant {v}: image {image}, config {config}, "
+            self.manifest[f"variant_{v}_bank"] = bank
+            progress(f"variant {v}: image {image}, config {config}, bank {bank}, "
                      f"{int(decisions['pass'].sum())} of {count} pass, "
                      f"{time.monotonic() - start:.1f} s")
         self.manifest["variants"] = len(self.variants)
@@ -839,6 +840,279 @@ def test_csr_map(inputs):
     inputs.stream.add_events(0, inputs.split(events), gap_fraction=0.2)
 
 
+# ---------------------------------------------------------------------------
+# Model banks and swaps
+
+STEP_LOAD = 0
+STEP_SWAP = 1
+
+
+def swap_models(inputs, count, full_depth=False):
+    """Models A for bank 0 and B for bank 1 with their own recipes, and mixed events."""
+    if full_depth:
+        ens_a = inputs.ensemble(depth_min=7, depth_max=7, disabled_fraction=0.0)
+        ens_b = inputs.ensemble(depth_min=7, depth_max=7, disabled_fraction=0.0)
+    else:
+        ens_a = inputs.ensemble()
+        ens_b = inputs.ensemble(depth_min=3)
+    image_a = inputs.add_ensemble_image(ens_a)
+    image_b = inputs.add_ensemble_image(ens_b, junk=True)
+    events = mixed_events(inputs, count, (ens_a, ens_b))
+    sample = events[:5000]
+    config_a = inputs.add_config(inputs.tuned_config(ens_a, sample))
+    config_b = inputs.add_config(inputs.tuned_config(ens_b, sample, class_en=random_enables(inputs)))
+    inputs.add_variant(image_a, config_a, 0)
+    inputs.add_variant(image_b, config_b, 1)
+    return ens_a, ens_b, events
+
+
+def mixed_events(inputs, count, ensembles):
+    """Events that hit thresholds of every given ensemble, interleaved."""
+    parts = [inputs.events(count // len(ensembles) + 1, ens) for ens in ensembles]
+    events = model.make_events(len(parts) * len(parts[0]))
+    for k, part in enumerate(parts):
+        events[k::len(parts)] = part
+    return events[:count]
+
+
+def random_enables(inputs):
+    return [0xFF] + [int(inputs.rng.integers(1, 256)) for _ in range(model.NUM_REGIONS - 1)]
+
+
+def background_load_events(inputs):
+    """Events at full rate that cover one background load with its checks."""
+    return (model.padded_image_beats(inputs.lanes) + 300 + 2500) // 8 + 1
+
+
+def swap_plan(inputs, steps, ahead_range):
+    """Manifest of background loads and swaps, and the events they need at full rate."""
+    events = 0
+    for k, (kind, variant) in enumerate(steps):
+        ahead = int(inputs.rng.integers(ahead_range[0], ahead_range[1] + 1))
+        inputs.manifest[f"step_{k}_kind"] = kind
+        inputs.manifest[f"step_{k}_variant"] = variant
+        inputs.manifest[f"step_{k}_ahead"] = ahead
+        events += ahead + 150
+        if kind == STEP_LOAD:
+            events += background_load_events(inputs)
+    inputs.manifest["steps"] = len(steps)
+    inputs.manifest["start_event"] = 40
+    return events + 40 + 200
+
+
+def test_swap_full_rate(inputs, long_run):
+    if long_run:
+        # Loads into either bank, swaps back without a load, and random arm distances
+        steps = [(STEP_LOAD, 1), (STEP_SWAP, 0), (STEP_SWAP, 1), (STEP_LOAD, 2), (STEP_SWAP, 1),
+                 (STEP_LOAD, 3), (STEP_SWAP, 1), (STEP_SWAP, 3)]
+        count = swap_plan(inputs, steps, (200, 800))
+        _, _, events = swap_models(inputs, count, full_depth=True)
+        ens_c = inputs.ensemble(depth_min=5, depth_max=7, disabled_fraction=0.0)
+        ens_d = inputs.ensemble(depth_min=7, depth_max=7, disabled_fraction=0.05)
+        image_c = inputs.add_ensemble_image(ens_c, junk=True)
+        image_d = inputs.add_ensemble_image(ens_d)
+        sample = events[:5000]
+        config_c = inputs.add_config(inputs.tuned_config(ens_c, sample,
+                                                         class_en=random_enables(inputs)))
+        config_d = inputs.add_config(inputs.tuned_config(ens_d, sample))
+        inputs.add_variant(image_c, config_c, 0)
+        inputs.add_variant(image_d, config_d, 0)
+    else:
+        steps = [(STEP_LOAD, 1), (STEP_SWAP, 0)]
+        count = swap_plan(inputs, steps, (300, 300))
+        _, _, events = swap_models(inputs, count, full_depth=True)
+    inputs.stream.add_events(0, inputs.split(events))
+    progress(f"{len(steps)} steps over {count} events at full rate")
+
+
+def test_swap_direct_load(inputs):
+    _, _, events = swap_models(inputs, 1600)
+    ens_c = inputs.ensemble(depth_min=2)
+    image_c = inputs.add_ensemble_image(ens_c)
+    inputs.add_variant(image_c, 1, 1)
+    inputs.stream.add_events(0, inputs.split(events), state=LIVE, gap_fraction=0.1)
+    inputs.manifest["arm_event"] = 20
+    inputs.manifest["swap_ahead"] = 60
+    inputs.manifest["after_load_events"] = 100
+
+
+def test_swap_write_hold(inputs):
+    count = 1700
+    ens_a, _, events = swap_models(inputs, count)
+    ens_c = inputs.ensemble(depth_min=4)
+    image_c = inputs.add_ensemble_image(ens_c)
+
+    # New recipe of bank 0: every decision passes with a code that differs from the old one,
+    # and region 0 has no class enabled, so each register written alone changes decisions
+    old = inputs.configs[0]
+    new = model.default_config()
+    new["class_en"] = [0x00, 0x7F, 0xFE, 0x3C]
+    new["thresh"] = [[model.SCORE_MIN] * model.NUM_CLASSES for _ in range(model.NUM_REGIONS)]
+    new["code"] = [[code % 15 + 1 for code in row] for row in old["code"]]
+    inputs.add_variant(0, inputs.add_config(new), 0)
+    config_c = inputs.add_config(inputs.tuned_config(ens_c, events, class_en=random_enables(inputs)))
+    inputs.add_variant(image_c, config_c, 1)
+    inputs.stream.add_events(0, inputs.split(events))
+    inputs.manifest["arm_event"] = 20
+    inputs.manifest["swap_ahead"] = 40
+
+
+def test_swap_bg_load(inputs):
+    count = 2 * background_load_events(inputs) + 400
+    _, _, events = swap_models(inputs, count, full_depth=True)
+    inputs.stream.add_events(0, inputs.split(events))
+    inputs.manifest["start_event"] = 20
+    inputs.manifest["load_bound"] = 24000
+
+    # Parity bit of a leaf word in the middle of the shadow bank's leaf RAM, engine 0
+    inputs.manifest["parity_lane"] = int(inputs.rng.integers(0, inputs.lanes))
+    inputs.manifest["parity_address"] = int(inputs.rng.integers(600, 1400))
+
+
+# ---------------------------------------------------------------------------
+# Swap requests, refusals, load errors and resets
+
+
+def add_segments(inputs, events, sizes, gap_fraction=0.2):
+    split = inputs.split(events)
+    first = 0
+    for segment, size in enumerate(sizes):
+        inputs.stream.add_events(segment, split[first:first + size], state=LIVE,
+                                 gap_fraction=gap_fraction)
+        first += size
+
+
+def test_swap_after_reset(inputs):
+    sizes = [40, 200]
+    _, _, events = swap_models(inputs, sum(sizes))
+    add_segments(inputs, events, sizes)
+
+
+def test_swap_registers(inputs):
+    sizes = [10, 5, 10, 10, 5]
+    _, _, events = swap_models(inputs, sum(sizes) + 4 + 10 + 20)
+    add_segments(inputs, events[:sum(sizes)], sizes)
+    pool = iter(inputs.split(events[sum(sizes):]))
+    stream = inputs.stream
+
+    # Events that get no sequence number: short, long, short and overrun, then good ones
+    stream.add(5, next(pool), [0] * 3, 3, state=LIVE)
+    stream.add(5, next(pool), [5] + [0] * 9, 10, state=LIVE)
+    stream.add(5, next(pool), [2], 1, state=LIVE)
+    stream.add(5, next(pool), [3] + [0] * 7, state=LIVE)
+    inputs.manifest["malformed_units"] = 4
+    stream.add_events(5, [next(pool) for _ in range(10)], state=LIVE, gap_fraction=0.2)
+    stream.add_events(6, list(pool), state=LIVE, gap_fraction=0.2)
+
+
+def test_swap_races(inputs):
+    offsets = 7
+    sizes = [1] * (3 * offsets) + [40]
+    _, _, events = swap_models(inputs, sum(sizes))
+    add_segments(inputs, events, sizes, gap_fraction=0.0)
+    inputs.manifest["sweep_offsets"] = offsets
+    inputs.manifest["sweep_first_offset"] = -3
+
+
+def test_swap_load_errors(inputs):
+    lanes = inputs.lanes
+    padded = model.padded_image_beats(lanes)
+
+    # Traffic of at least 8 cycles an event that outlasts each load up to its failure; a
+    # header failure still takes the 32 bursts in flight
+    whole = (padded + 300 + 2600) // 8
+    header = (300 + 32 * 16 + 300) // 8
+    sizes = [whole, header, header, (padded // 2 + 700) // 8, (padded + 700) // 8, whole, whole,
+             whole, 20, 60]
+    _, ens_b, events = swap_models(inputs, sum(sizes))
+    image, crc = inputs.patched_image(ens_b, 0, struct.pack("<I", 0x4F504843))
+    bad_magic = inputs.add_image(image, expected_error=1, crc=crc, ens=ens_b)
+    image, crc = inputs.patched_image(ens_b, 5, bytes([(lanes % 32) + 1]))
+    bad_lanes = inputs.add_image(image, expected_error=2, crc=crc, ens=ens_b)
+    offset = (model.image_beats(lanes) - 20) * model.BEAT_BYTES + 1
+    original = model.pack(ens_b, lanes)
+    image, crc = inputs.patched_image(ens_b, offset, bytes([original[offset] ^ 0x10]),
+                                      fix_crc=False)
+    bad_crc = inputs.add_image(image, expected_error=4, crc=crc, ens=ens_b)
+    inputs.manifest["image_bad_magic"] = bad_magic
+    inputs.manifest["image_bad_lanes"] = bad_lanes
+    inputs.manifest["image_bad_crc"] = bad_crc
+    inputs.manifest["read_error_burst"] = padded // 32
+    inputs.manifest["read_error_beat"] = 5
+    add_segments(inputs, events, sizes)
+
+
+def test_swap_refused(inputs):
+    sizes = [80, 150, 200, 40]
+    _, _, events = swap_models(inputs, sum(sizes))
+    add_segments(inputs, events, sizes)
+
+
+def test_swap_parity(inputs):
+    ens_a, ens_b, _ = swap_models(inputs, 520, full_depth=True)
+    lanes = inputs.lanes
+    count = 260
+    parts = [inputs.events(count, ens, threshold_hit_fraction=0.0) for ens in (ens_a, ens_b)]
+    for segment, part in enumerate(parts):
+        inputs.stream.add_events(segment, inputs.split(part))
+
+    # Node word of level 6 read by one bank 0 event alone among its neighbours
+    addresses, _ = node_paths(ens_a, parts[0], lanes)
+    found = None
+    for target in range(100, 140):
+        found = pick_private_read(addresses, target, 12, 6)
+        if found is not None:
+            break
+    if found is None:
+        raise SystemExit("gen: no private node read found in bank 0")
+    tree, address = found
+    inputs.manifest["bank0_event"] = target
+    inputs.manifest["bank0_lane"] = tree // model.NUM_SLOTS
+    inputs.manifest["bank0_memory"] = 6
+    inputs.manifest["bank0_address"] = address
+
+    # Leaf word read by one bank 1 event alone among its neighbours
+    _, leaf = node_paths(ens_b, parts[1], lanes)
+    found = None
+    for target in range(100, 140):
+        found = pick_private_read([leaf], target, 12, 0)
+        if found is not None:
+            break
+    if found is None:
+        raise SystemExit("gen: no private leaf read found in bank 1")
+    tree, address = found
+    inputs.manifest["bank1_event"] = count + target
+    inputs.manifest["bank1_lane"] = tree // model.NUM_SLOTS
+    inputs.manifest["bank1_memory"] = 7
+    inputs.manifest["bank1_address"] = address
+
+
+def test_swap_reset(inputs):
+    sizes = [700, 20, 300, 20, 100]
+    _, _, events = swap_models(inputs, sum(sizes))
+    add_segments(inputs, events, sizes, gap_fraction=0.1)
+    inputs.manifest["reset_after_cycles"] = model.padded_image_beats(inputs.lanes) // 3
+
+
+def test_swap_write_at_once(inputs):
+    sizes = [200, 300, 60]
+    ens_a, ens_b, events = swap_models(inputs, sum(sizes))
+
+    # Second recipes of both banks, with other enables, thresholds and codes
+    b2 = inputs.tuned_config(ens_b, events, class_en=[0xFF, 0x3C, 0x0F, 0xF0], pass_fraction=0.3)
+    a2 = inputs.tuned_config(ens_a, events, class_en=[0x0F, 0xFF, 0xF0, 0x3C], pass_fraction=0.7)
+    config_b2 = inputs.add_config(b2)
+    config_a2 = inputs.add_config(a2)
+    inputs.manifest["config_b2"] = config_b2
+    inputs.manifest["config_a2"] = config_a2
+    inputs.manifest["variant_b2"] = inputs.add_variant(1, config_b2, 1)
+    inputs.manifest["variant_a2"] = inputs.add_variant(0, config_a2, 0)
+    split = inputs.split(events)
+    inputs.stream.add_events(0, split[:sizes[0]], state=LIVE)
+    inputs.stream.add_events(1, split[sizes[0]:sizes[0] + sizes[1]], state=LIVE)
+    inputs.stream.add_events(2, split[sizes[0] + sizes[1]:], state=LIVE, gap_fraction=0.2)
+
+
 TESTS = {
     "smoke": test_smoke,
     "full_rate": lambda inputs: test_full_rate(inputs, 200000),
@@ -869,6 +1143,19 @@ TESTS = {
     "reload_5": test_reload,
     "parity_5": test_parity,
     "smoke_17": test_smoke,
+    "swap_full_rate": lambda inputs: test_swap_full_rate(inputs, False),
+    "swap_full_rate_long": lambda inputs: test_swap_full_rate(inputs, True),
+    "swap_direct_load": test_swap_direct_load,
+    "swap_write_hold": test_swap_write_hold,
+    "swap_bg_load": test_swap_bg_load,
+    "swap_after_reset": test_swap_after_reset,
+    "swap_registers": test_swap_registers,
+    "swap_races": test_swap_races,
+    "swap_load_errors": test_swap_load_errors,
+    "swap_refused": test_swap_refused,
+    "swap_parity": test_swap_parity,
+    "swap_reset": test_swap_reset,
+    "swap_write_at_once": test_swap_write_at_once,
 }
 
 

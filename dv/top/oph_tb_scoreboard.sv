@@ -69,9 +69,10 @@ module oph_tb_scoreboard
   longint closure_end_high[$];
   int closure_kind[$];
 
-  // Variant timeline by eighth-beat cycle
+  // Variant timeline, by eighth-beat cycle or by sequence number, in the order registered
   longint variant_cycle[$];
   int variant_value[$];
+  int variant_kind[$];
 
   // Accepted events in flight
   typedef struct {
@@ -114,6 +115,9 @@ module oph_tb_scoreboard
   longint records = 0;
   longint drops = 0;
   longint matched_per_variant[int];
+  longint accepted_per_bank[NUM_BANKS];
+  longint last_trigger_per_bank[NUM_BANKS];
+  int bank_by_index[int];
   int errors = 0;
   int reports = 0;
   bit verbose = 0;
@@ -125,6 +129,11 @@ module oph_tb_scoreboard
     o_accept_tag   = 0;
     variant_cycle.push_back(-1);
     variant_value.push_back(0);
+    variant_kind.push_back(SWITCH_BY_CYCLE);
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      accepted_per_bank[b] = 0;
+      last_trigger_per_bank[b] = -1;
+    end
     closure_begin.push_back(-1);
     closure_end_low.push_back(CYCLE_NEVER);
     closure_end_high.push_back(CYCLE_NEVER);
@@ -152,12 +161,12 @@ module oph_tb_scoreboard
       if (file == 0) $fatal(1, "scoreboard: cannot open %s", path);
       for (int i = 0; i < events; i++) begin
         expected_t entry;
-        count =
-          $fscanf(file, "%d %d %d %d", entry.class_index, entry.score, entry.code, entry.pass);
+        count = $fscanf(file, "%d %d %d %d %d", entry.class_index, entry.score, entry.code,
+                        entry.pass, entry.bank);
         for (int c = 0; c < NUM_CLASSES; c++) begin
           count += $fscanf(file, "%d", entry.scores[c]);
         end
-        if (count != 4 + NUM_CLASSES) $fatal(1, "scoreboard: %s line %0d is short", path, i + 1);
+        if (count != 5 + NUM_CLASSES) $fatal(1, "scoreboard: %s line %0d is short", path, i + 1);
         expected[v*events+i] = entry;
       end
       $fclose(file);
@@ -202,6 +211,15 @@ module oph_tb_scoreboard
   function automatic void set_variant(input int variant, input longint cycle);
     variant_cycle.push_back(cycle);
     variant_value.push_back(variant);
+    variant_kind.push_back(SWITCH_BY_CYCLE);
+  endfunction
+
+  // Events with sequence number seq and later use the variant. The sequence numbers of one
+  // test are taken not to wrap.
+  function automatic void set_variant_seq(input int variant, input longint seq);
+    variant_cycle.push_back(seq);
+    variant_value.push_back(variant);
+    variant_kind.push_back(SWITCH_BY_SEQ);
   endfunction
 
   function automatic void config_switch(input longint bvalid_cycle, input int old_variant,
@@ -215,13 +233,22 @@ module oph_tb_scoreboard
     parity_expected[index] = 1;
   endfunction
 
-  function automatic int variant_at(input longint cycle);
+  // Variant of an event by its eighth beat and its sequence number; seq -1 skips the entries
+  // by sequence number
+  function automatic int variant_for(input longint cycle, input longint seq);
     int value;
     value = variant_value[0];
     for (int i = 0; i < variant_cycle.size(); i++) begin
-      if (variant_cycle[i] <= cycle) value = variant_value[i];
+      if (variant_kind[i] == SWITCH_BY_CYCLE ? variant_cycle[i] <= cycle
+          : seq >= 0 && seq >= variant_cycle[i]) begin
+        value = variant_value[i];
+      end
     end
     return value;
+  endfunction
+
+  function automatic int variant_at(input longint cycle);
+    return variant_for(cycle, -1);
   endfunction
 
   // 0 open, 1 closed, 2 either
@@ -254,6 +281,18 @@ module oph_tb_scoreboard
 
   function automatic longint accepted_with(input int variant);
     return matched_per_variant.exists(variant) ? matched_per_variant[variant] : 0;
+  endfunction
+
+  function automatic int bank_of(input int index);
+    return bank_by_index.exists(index) ? bank_by_index[index] : -1;
+  endfunction
+
+  function automatic longint accepted_in_bank(input int bank);
+    return accepted_per_bank[bank];
+  endfunction
+
+  function automatic longint last_trigger_in_bank(input int bank);
+    return last_trigger_per_bank[bank];
   endfunction
 
   // Start the totals again after the counters were cleared with no traffic
@@ -355,6 +394,7 @@ module oph_tb_scoreboard
     in_flight.delete(tag);
     outcome_by_index[accepted.index] = OUTCOME_ACCEPTED;
     total_accepted++;
+    accepted.variant = variant_for(accepted.eighth, seq_next);
 
     // A decision register written while the event was in flight
     trigger_cycle = accepted.eighth + longint'(latency);
@@ -377,6 +417,9 @@ module oph_tb_scoreboard
     parity = parity_expected.exists(accepted.index);
     seq_by_index[accepted.index] = longint'(trig.seq);
     variant_by_index[accepted.index] = accepted.variant;
+    bank_by_index[accepted.index] = want.bank;
+    accepted_per_bank[want.bank]++;
+    last_trigger_per_bank[want.bank] = trigger_cycle;
     if (matched_per_variant.exists(accepted.variant)) matched_per_variant[accepted.variant]++;
     else matched_per_variant[accepted.variant] = 1;
     if (verbose) begin
@@ -432,6 +475,7 @@ module oph_tb_scoreboard
     logged.trigger.pass = want.pass[0];
     logged.trigger.parity_error = parity;
     logged.scores = want.scores;
+    logged.bank = want.bank;
     logged.index = accepted.index;
     decision_log.push_back(logged);
     seq_next = (seq_next + 1) & 64'hFFFF_FFFF;
@@ -460,6 +504,7 @@ module oph_tb_scoreboard
     expected_beat[0][79:32] = want.trigger.coord;
     expected_beat[0][81:80] = want.trigger.region;
     expected_beat[0][86:84] = want.trigger.class_index;
+    expected_beat[0][87] = want.bank[0];
     expected_beat[0][91:88] = want.trigger.code;
     expected_beat[0][92] = want.trigger.pass;
     expected_beat[0][93] = want.trigger.parity_error;
@@ -473,8 +518,9 @@ module oph_tb_scoreboard
     for (int b = 0; b < RECORD_BEATS; b++) begin
       if (record_beat[b] !== expected_beat[b]) begin
         fail($sformatf(
-             "record of event %0d seq %0d beat %0d is %h, expected %h",
+             "record of event %0d (bank %0d) seq %0d beat %0d is %h, expected %h",
              want.index,
+             want.bank,
              seq,
              b,
              record_beat[b],

@@ -412,6 +412,7 @@ module oph_tb_top
 
   int flip_request = 0;
   int flip_engine = 0;
+  int flip_bank = 0;
   int flip_lane = 0;
   int flip_memory = 0;
   int flip_address = 0;
@@ -419,35 +420,45 @@ module oph_tb_top
 
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : gen_flip_engine
     for (genvar l = 0; l < NUM_LANES; l++) begin : gen_flip_lane
-      for (genvar k = 0; k < DEPTH; k++) begin : gen_flip_level
-        always @(flip_request) begin
-          if (flip_engine == e && flip_lane == l && flip_memory == k) begin
-            u_dut.gen_engine[e].u_engine.gen_lane[l].u_lane.gen_level[k].u_ram.backdoor_flip(
-              flip_address, flip_bit);
+      for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_flip_bank
+        for (genvar k = 0; k < DEPTH; k++) begin : gen_flip_level
+          always @(flip_request) begin
+            if (flip_engine == e && flip_bank == b && flip_lane == l && flip_memory == k) begin
+              u_dut.gen_engine[e].u_engine.gen_lane[l].u_lane.gen_level[k].gen_bank[b].u_ram
+                  .backdoor_flip(
+                flip_address, flip_bit);
+            end
           end
         end
-      end
-      always @(flip_request) begin
-        if (flip_engine == e && flip_lane == l && flip_memory == MEMORY_LEAF) begin
-          u_dut.gen_engine[e].u_engine.gen_lane[l].u_leaf.u_ram.backdoor_flip(flip_address,
-                                                                              flip_bit);
+        always @(flip_request) begin
+          if (flip_engine == e && flip_bank == b && flip_lane == l && flip_memory == MEMORY_LEAF)
+          begin
+            u_dut.gen_engine[e].u_engine.gen_lane[l].u_leaf.gen_bank[b].u_ram.backdoor_flip(
+              flip_address, flip_bit);
+          end
         end
       end
     end
   end
 
-  // Flip one bit of a model word in both engines
+  // Flip one bit of a model word of one bank in one engine
+  task automatic backdoor_flip_bank(input int engine, input int bank, input int lane,
+                                    input int memory, input int address, input int bit_index);
+    flip_engine = engine;
+    flip_bank = bank;
+    flip_lane = lane;
+    flip_memory = memory;
+    flip_address = address;
+    flip_bit = bit_index;
+    flip_request++;
+    #1;
+  endtask
+
+  // Flip one bit of a bank 0 model word in both engines
   task automatic backdoor_flip_both(input int lane, input int memory, input int address,
                                     input int bit_index);
-    for (int e = 0; e < NUM_ENGINES; e++) begin
-      flip_engine = e;
-      flip_lane = lane;
-      flip_memory = memory;
-      flip_address = address;
-      flip_bit = bit_index;
-      flip_request++;
-      #1;
-    end
+    for (int e = 0; e < NUM_ENGINES; e++)
+      backdoor_flip_bank(e, 0, lane, memory, address, bit_index);
   endtask
 
   // -------------------------------------------------------------------------
@@ -607,6 +618,30 @@ module oph_tb_top
     if (field("IRQ.REJECT") != 32'h1 << IRQ_REJECT) wrong++;
     if (field("THRESH.VALUE") != 32'h01FF_FFFF) wrong++;
     if (field("LATENCY.L") != 32'hFF) wrong++;
+    if (reg_address("NEXT_SEQ") != 12'h068) wrong++;
+    if (reg_address("SWAP_SEQ") != 12'h070) wrong++;
+    if (reg_address("SWAP_CTRL") != 12'h074) wrong++;
+    if (reg_address("SWAP_STATUS") != 12'h078) wrong++;
+    if (reg_address("SWAP_LAST_SEQ") != 12'h07C) wrong++;
+    if (field("STATUS.ACTIVE_BANK") != 32'h8) wrong++;
+    if (field("STATUS.BANK_VALID") != 32'h30) wrong++;
+    if (field("LOAD_CTRL.SHADOW") != 32'h2) wrong++;
+    if (field("LOAD_STATUS.BANK") != 32'h1000) wrong++;
+    if (field("SWAP_CTRL.ARM") != 32'h1) wrong++;
+    if (field("SWAP_CTRL.CANCEL") != 32'h2) wrong++;
+    if (field("SWAP_STATUS.ARMED") != 32'h1) wrong++;
+    if (field("SWAP_STATUS.DONE") != 32'h2) wrong++;
+    if (field("SWAP_STATUS.REFUSED") != 32'h4) wrong++;
+    if (field("PERR_WHERE.BANK") != 32'h2) wrong++;
+    if (field("IRQ.SWAP_DONE") != 32'h1 << IRQ_SWAP_DONE) wrong++;
+    if (field("IRQ.SWAP_ERR") != 32'h1 << IRQ_SWAP_ERR) wrong++;
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      if (bank_reg_address("CLASS_EN", 1, r) != CSR_ADDR_W'(12'h500 + 4 * r)) wrong++;
+      if (bank_reg_address("CODE", 1, r) != CSR_ADDR_W'(12'h540 + 4 * r)) wrong++;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (bank_reg_address("THRESH", 1, r, c) != CSR_ADDR_W'(12'h600 + 32 * r + 4 * c)) wrong++;
+      end
+    end
     if (wrong != 0) fail($sformatf("%0d register offsets or fields of the header differ", wrong));
     else $display("tb: register header matches the register map");
   endtask
@@ -645,7 +680,7 @@ module oph_tb_top
     geometry = 32'(NUM_LANES) | (32'(NUM_SLOTS) << 8) | (32'(DEPTH) << 16)
         | (32'(NUM_CLASSES) << 24) | (32'(NUM_REGIONS) << 28);
     reg_expect("ID", 32'h4F50_4842);
-    reg_expect("VERSION", 32'h0001_0000);
+    reg_expect("VERSION", 32'h0001_0001);
     reg_expect("GEOMETRY", geometry);
     reg_expect("LATENCY", 32'(LATENCY), -1, -1, field("LATENCY.L"));
     reg_expect("CTRL", 0);
@@ -658,7 +693,13 @@ module oph_tb_top
     for (int r = 0; r < NUM_REGIONS; r++) begin
       reg_expect("CLASS_EN", 32'hFF, r);
       reg_expect("CODE", 0, r);
+      bank_reg_expect("CLASS_EN", 1, 32'hFF, r);
+      bank_reg_expect("CODE", 1, 0, r);
     end
+    reg_expect("NEXT_SEQ", 0);
+    reg_expect("SWAP_SEQ", 0);
+    reg_expect("SWAP_STATUS", 0);
+    reg_expect("SWAP_LAST_SEQ", 0);
     if (LATENCY > LATENCY_LIMIT) fail($sformatf("LATENCY %0d exceeds %0d", LATENCY, LATENCY_LIMIT));
 
     // Addresses outside the map and read-only writes
@@ -681,7 +722,7 @@ module oph_tb_top
     reg_expect("CLASS_EN", 0, 1);
     reg_write("LOAD_ADDR_HI", 32'hFFFF_FF12);
     reg_expect("LOAD_ADDR_HI", 32'h12);
-    reg_write("IRQ_ENABLE", 32'hFFFF_FF80);
+    reg_write("IRQ_ENABLE", 32'hFFFF_FE00);
     reg_expect("IRQ_ENABLE", 0);
 
     // Byte strobes, and the threshold sign bit written alone
@@ -1961,7 +2002,7 @@ module oph_tb_top
         if (u_dram.bursts - bursts != int'(mf("image_bursts"))) begin
           fail($sformatf("one load and an ignored start read %0d bursts", u_dram.bursts - bursts));
         end
-        reg_expect("STATUS", field("STATUS.MODEL_VALID"));
+        reg_expect("STATUS", field("STATUS.MODEL_VALID") | bank_valid_bits(2'b01));
       end
     end
     reg_expect("LOAD_STATUS", field("LOAD_STATUS.DONE"));
@@ -2300,8 +2341,11 @@ module oph_tb_top
     word = address & ~3;
     return word <= 'h014 || (word >= 'h020 && word <= 'h034) || word == 'h040 || word == 'h044
         || word == 'h050 || word == 'h054 || word == 'h058 || word == 'h060
+        || word == 'h068 || (word >= 'h070 && word <= 'h07C)
         || (word >= 'h080 && word <= 'h098) || (word >= 'h100 && word <= 'h10C)
-        || (word >= 'h140 && word <= 'h14C) || (word >= 'h200 && word <= 'h27C);
+        || (word >= 'h140 && word <= 'h14C) || (word >= 'h200 && word <= 'h27C)
+        || (word >= 'h500 && word <= 'h50C) || (word >= 'h540 && word <= 'h54C)
+        || (word >= 'h600 && word <= 'h67C);
   endfunction
 
   function automatic logic [31:0] csr_idle_value(input int address);
@@ -2309,13 +2353,14 @@ module oph_tb_top
     word = address & ~3;
     case (word)
       'h000: return 32'h4F50_4842;
-      'h004: return 32'h0001_0000;
+      'h004: return 32'h0001_0001;
       'h008:
       return 32'(NUM_LANES) | (32'(NUM_SLOTS) << 8) | (32'(DEPTH) << 16) | (32'(NUM_CLASSES) << 24)
           | (32'(NUM_REGIONS) << 28);
-      'h00C: return 32'd64;
+      'h00C: return 32'(LATENCY);
       'h044: return field("IRQ.LOAD_DONE") | field("IRQ.LOAD_ERR");
-      default: return (word >= 'h100 && word <= 'h10C) ? 32'hFF : 32'h0;
+      default:
+      return (word >= 'h100 && word <= 'h10C || word >= 'h500 && word <= 'h50C) ? 32'hFF : 32'h0;
     endcase
   endfunction
 
@@ -2364,7 +2409,7 @@ module oph_tb_top
     for (int address = 0; address < 4096; address += 4) begin
       word = address + $urandom_range(3);
       if (address == 'h010 || address == 'h028 || address == 'h020 || address == 'h024
-          || address == 'h044 || address >= 'h100 && csr_mapped(
+          || address == 'h044 || address == 'h070 || address == 'h074 || address >= 'h100 && csr_mapped(
           address
         )) begin
         continue;
@@ -2396,12 +2441,16 @@ module oph_tb_top
 
     // HOLD with a model loaded
     hold(1);
-    reg_expect("STATUS", field("STATUS.MODEL_VALID") | field("STATUS.INGEST_CLOSED"));
+    reg_expect("STATUS", field("STATUS.MODEL_VALID") | field("STATUS.INGEST_CLOSED"
+               ) | bank_valid_bits(2'b01));
     hold(0);
-    reg_expect("STATUS", field("STATUS.MODEL_VALID"));
+    reg_expect("STATUS", field("STATUS.MODEL_VALID") | bank_valid_bits(2'b01));
     play(0);
     final_checks();
   endtask
+
+  `include "oph_tb_swap_traffic.svh"
+  `include "oph_tb_swap_control.svh"
 
   // -------------------------------------------------------------------------
   // Main
@@ -2455,6 +2504,18 @@ module oph_tb_top
       "reload_1", "reload_5": test_reload();
       "parity_5": test_parity();
       "smoke_17": test_smoke();
+      "swap_full_rate", "swap_full_rate_long": test_swap_full_rate();
+      "swap_direct_load": test_swap_direct_load();
+      "swap_write_hold": test_swap_write_hold();
+      "swap_bg_load": test_swap_bg_load();
+      "swap_after_reset": test_swap_after_reset();
+      "swap_registers": test_swap_registers();
+      "swap_races": test_swap_races();
+      "swap_load_errors": test_swap_load_errors();
+      "swap_refused": test_swap_refused();
+      "swap_parity": test_swap_parity();
+      "swap_reset": test_swap_reset();
+      "swap_write_at_once": test_swap_write_at_once();
       default: $fatal(1, "tb: unknown test %s", test_name);
     endcase
     $finish;

@@ -13,6 +13,10 @@ package oph_tb_top_pkg;
   localparam int OUTCOME_MAYBE = 5;
   localparam int OUTCOME_DYNAMIC = 9;
 
+  // Kinds of variant change: by eighth-beat cycle or by sequence number
+  localparam int SWITCH_BY_CYCLE = 0;
+  localparam int SWITCH_BY_SEQ = 1;
+
   // Closure kinds of the ingest
   localparam int CLOSURE_MODEL = 0;
   localparam int CLOSURE_HOLD = 1;
@@ -35,6 +39,7 @@ package oph_tb_top_pkg;
     longint score;
     int code;
     int pass;
+    int bank;
     longint scores[NUM_CLASSES];
   } expected_t;
 
@@ -54,6 +59,7 @@ package oph_tb_top_pkg;
   typedef struct {
     trigger_t trigger;
     longint scores[NUM_CLASSES];
+    int bank;
     int index;
   } logged_t;
 

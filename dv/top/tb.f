@@ -1,3 +1,4 @@
++incdir+dv/top
 -f rtl/oph.f
 -f rtl/macros.f
 dv/top/oph_tb_top_pkg.sv
