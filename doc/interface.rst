@@ -698,8 +698,8 @@ target bank and ``LOAD_DONE``, and changes no other bank and no
 ``ACTIVE_BANK``. A failure leaves the target bank invalid and sets
 ``LOAD_ERR``. Readback parity errors of a background load go only to its
 result, as ``PARITY`` in ``LOAD_STATUS.ERR_CODE``. They never mark an event
-or reach the parity log. ``LOAD_STATUS.BANK`` names the bank that the last
-load wrote.
+or reach the parity log. ``LOAD_STATUS.BANK`` names the target bank of the
+last load that started, whether or not it wrote anything.
 
 A direct load (``LOAD_CTRL.START``) always writes the active bank in place, as
 described under Model load. It leaves ``ACTIVE_BANK``, the other bank and the
@@ -725,7 +725,8 @@ at an event boundary with no event rejected and no change to ``L``. When that
 event's deciding beat happens in cycle m, ``ACTIVE_BANK`` changes and the
 swap disarms from cycle m + 1. ``STATUS.ACTIVE_BANK``, ``SWAP_STATUS.ARMED``,
 ``SWAP_STATUS.DONE``, ``SWAP_LAST_SEQ`` and the ``SWAP_DONE`` cause show the
-swap from cycle m + 2. The old bank stays valid, so you can swap back later
+swap from cycle m + 2. A load start whose ``BVALID`` rises in cycle m + 1 or
+later finds the swap disarmed and is accepted. The old bank stays valid, so you can swap back later
 without a load.
 
 A ``SWAP_SEQ`` write, an arm and a cancel whose ``BVALID`` rises in cycle n are
@@ -736,7 +737,8 @@ cycle n + 1 counts every event accepted up to cycle n.
   bank is not valid, a load is pending or running, or ``SWAP_SEQ`` is behind,
   that is when ``SWAP_SEQ - NEXT_SEQ`` taken as a signed 32-bit number is
   negative. An arm that is not refused applies to every event whose deciding
-  beat is in cycle n + 1 or later. An arm for the very next event
+  beat is in cycle n + 1 or later, and ``SWAP_STATUS.ARMED`` shows it from
+  cycle n + 3. An arm for the very next event
   (``SWAP_SEQ`` equal to ``NEXT_SEQ``) is therefore taken by that event even
   when its deciding beat is in cycle n + 1.
 * When the event with ``SWAP_SEQ`` is accepted in cycle n, before the arm is
@@ -754,18 +756,24 @@ with the ``SWAP_SEQ`` that was checked at its arm.
 
 Because an armed swap blocks every load start and a running load blocks every
 arm, a load start and an arm never both take effect. Whichever has its
-``BVALID`` first wins, and the other is refused.
+``BVALID`` first wins. An arm that comes second is refused, and a start that
+comes second is ignored with ``START_IGNORED``.
 
 Decision registers of a bank in flight
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Bank 0's decision registers are at the release-1 offsets and bank 1's are
 0x400 above them. Both sets can be read at any time. The active bank's
-registers are live, as in release 1. A write to a decision register of the
-bank that is not active completes at once when no event of that bank is in
-flight. Otherwise its ``BVALID`` is held back until no event of that bank is
-in flight or the bank has become active again, and the write takes effect in
-the cycle its ``BVALID`` rises. No event is therefore decided with one
+registers are live, as in release 1. A write to a decision register of bank
+b is held back while events of bank b are in flight and either b is not
+active, or a swap is armed (or an arm is being checked) with ``SWAP_SEQ``
+equal to ``NEXT_SEQ``, so that the next accepted event leaves b. Its
+``BVALID`` rises once neither holds, and the write takes effect in that
+cycle. Otherwise the write completes at once. The second condition covers a
+write whose ``BVALID`` would fall in the cycle right after a swap's deciding
+beat, when the old bank has just become inactive. While it holds, the only
+event that can be accepted is the swapping one, so the events of bank b leave
+within ``L + 8`` cycles whether or not traffic goes on. No event is therefore decided with one
 bank's model and a mix of two recipes. After a swap at event S the events of
 the old bank leave within ``L + 8`` cycles, and a write to the old bank
 waits at most that long. The write channel holds no other write meanwhile,
@@ -847,7 +855,8 @@ and answered with ``OKAY``. The C header ``sw/oph_regs.h`` holds the same map.
      - 0
      - [3:0] ``ERR_CODE`` of the last load, [8] ``DONE`` (last load ended
        without error), [9] ``ERROR`` (last load ended with an error),
-       [12] ``BANK`` written by the last load, [16] ``START_IGNORED`` (W1C)
+       [12] ``BANK``, the target bank of the last load, [16] ``START_IGNORED``
+       (W1C)
    * - 0x030
      - ``LOAD_CRC``
      - RO
@@ -1082,7 +1091,9 @@ Requests that meet
    * - An arm, cancel or ``SWAP_SEQ`` write and the event with ``SWAP_SEQ``
      - See Swap under Model banks
    * - An arm and a load start, either order
-     - The first to raise ``BVALID`` takes effect, the other is refused
+     - The first to raise ``BVALID`` takes effect. An arm that comes second
+       is refused (``REFUSED``, ``SWAP_ERR``), a start that comes second is
+       ignored (``START_IGNORED``)
    * - A decision register write to the inactive bank and events of that bank
        in flight
      - ``BVALID`` waits until they have left or the bank is active
