@@ -15,6 +15,7 @@ COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "waiver"
 # Files drawn from, each with the unit it belongs to
 FILES = [
     ("rtl/oph_ingest.sv", "ingest"),
+    ("rtl/oph_inflight.sv", "inflight"),
     ("rtl/oph_fbuf.sv", "fbuf"),
     ("rtl/oph_lane.sv", "lane"),
     ("rtl/oph_leaf.sv", "leaf"),
@@ -38,6 +39,7 @@ for _, unit_name in FILES:
 # Default test of each unit, then tests picked by a word on the line
 UNIT_TESTS = {
     "ingest": "outcomes",
+    "inflight": "swap_write_hold",
     "fbuf": "engine_random",
     "lane": "engine_random",
     "leaf": "engine_random",
@@ -55,7 +57,12 @@ KEYWORD_TESTS = [
      r"|LAST_LEAF|LAST_BIAS|LAST_LEVEL|level_done", "engine_readback"),
     (ENGINE_UNITS, r"parity|perr|error|report", "engine_parity"),
     (ENGINE_UNITS, r"SCORE_MAX|SCORE_MIN", "engine_saturate"),
+    (ENGINE_UNITS, r"bank", "engine_banks"),
     (ENGINE_UNITS, r"region|bias", "engine_regions"),
+    ({"ingest"}, r"bank_ready", "swap_after_reset"),
+    ({"ingest"}, r"refuse|behind|difference|seq_write|cancel|arm_ok|arm_r", "swap_registers"),
+    ({"ingest"}, r"swap|seq|armed|bank", "swap_races"),
+    ({"decide"}, r"bank", "swap_full_rate"),
     ({"csr"}, r"perr", "parity"),
     ({"csr"}, r"start_ignored|load_error|load_code|load_done", "load_errors"),
     ({"csr"}, r"hold", "hold"),
@@ -68,6 +75,12 @@ KEYWORD_TESTS = [
     ({"load"}, r"mismatch|LOAD_ERR_READBACK|code", "load_readback_mismatch"),
     ({"load"}, r"refuse|MISALIGNED", "load_misaligned"),
     ({"load"}, r"ignore", "load_start_busy"),
+    ({"load"}, r"swap_armed", "load_start_armed"),
+    ({"load"}, r"bank_busy|bank_wait", "load_shadow_wait"),
+    ({"load"}, r"shadow|bank", "load_shadow_2"),
+    ({"csr"}, r"swap_may_come|write_held|aw_bank|aw_decision", "swap_write_hold"),
+    ({"csr"}, r"swap_refuse|swap_both|refused_clear", "swap_refused"),
+    ({"csr"}, r"swap", "swap_registers"),
 ]
 
 # Last words of a name that mark control logic
@@ -84,7 +97,7 @@ CONTROL_WORDS = {
 OPERATORS = [
     "== to !=", "!= to ==", "< to <=", "<= to <", "> to >=", ">= to >",
     "&& to ||", "|| to &&", "+ to -", "- to +", "1'b1 to 1'b0", "1'b0 to 1'b1",
-    "drop !", "drop ~", "swap ?: arms", "bound - 1 to - 2",
+    "drop !", "drop ~", "swap ?: arms", "bound - 1 to - 2", "invert bank",
 ]
 
 SKIP_STARTS = ("input", "output", "inout", "localparam", "parameter", "typedef", "module",
@@ -189,6 +202,38 @@ def base_name(name):
     return re.sub(r"\[.*", "", name).strip()
 
 
+def bank_names(body):
+    """Start of every name whose last word is bank, with the selects and members before it."""
+    starts = []
+    for match in re.finditer(r"[A-Za-z_]\w*", body):
+        if match.start() > 0 and (body[match.start() - 1].isalnum() or body[match.start() - 1]
+                                  in "_'$`"):
+            continue
+        if body[match.end():match.end() + 1] == "'" or last_word(match.group(0)) != "bank":
+            continue
+        start = match.start()
+        port = False
+        while start > 0 and body[start - 1] == ".":
+            if start < 2 or not (body[start - 2].isalnum() or body[start - 2] in "_]"):
+                port = True
+                break
+            start -= 1
+            if start > 0 and body[start - 1] == "]":
+                depth = 0
+                while start > 0:
+                    start -= 1
+                    depth += {"]": 1, "[": -1}.get(body[start], 0)
+                    if depth == 0:
+                        break
+            while start > 0 and (body[start - 1].isalnum() or body[start - 1] == "_"):
+                start -= 1
+        if port or (start > 0 and body[start - 1] in "!~"):
+            continue
+        if start not in starts:
+            starts.append(start)
+    return starts
+
+
 def offer(body, mask):
     """Every (operator, start, end, replacement) that applies to the expression."""
     offers = []
@@ -236,6 +281,11 @@ def offer(body, mask):
             offers.append(("swap ?: arms", question, end, f"? {second} : {first}"))
 
     add("bound - 1 to - 2", r"-\s*1\)", "- 2)")
+
+    # Invert a bank name, also inside a select, on a line that offers nothing else
+    if not offers:
+        for start in bank_names(body):
+            offers.append(("invert bank", start, start, "~"))
     order = {name: index for index, name in enumerate(OPERATORS)}
     offers.sort(key=lambda item: (order[item[0]], item[1]))
     return offers
@@ -261,6 +311,19 @@ def branch_lines(lines, number):
             break
         branch.append(line.strip())
     return branch
+
+
+def changed_lines(path, revision):
+    """Line numbers of path that were added or changed since a git revision."""
+    result = subprocess.run(["git", "diff", "-U0", revision, "--", path], cwd=ROOT,
+                            capture_output=True, text=True, check=True)
+    numbers = set()
+    for line in result.stdout.splitlines():
+        hunk = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+        if hunk:
+            start, length = int(hunk.group(1)), int(hunk.group(2) or "1")
+            numbers.update(range(start, start + length))
+    return numbers
 
 
 def candidates(path, unit):
@@ -361,6 +424,18 @@ def candidates(path, unit):
     return found
 
 
+def collect(changed_since=None):
+    """Candidate lines of every file, only those changed since a revision when one is given."""
+    pool = []
+    for path, unit in FILES:
+        rows = candidates(path, unit)
+        if changed_since:
+            changed = changed_lines(path, changed_since)
+            rows = [row for row in rows if row["line"] in changed]
+        pool.extend(rows)
+    return pool
+
+
 def pick_test(unit, text, registry):
     test = UNIT_TESTS[unit]
     for units, pattern, keyword_test in KEYWORD_TESTS:
@@ -417,11 +492,9 @@ def digest():
     return hasher.hexdigest()[:16]
 
 
-def draw(seed, per_class):
+def draw(seed, per_class, changed_since=None):
     registry = read_registry()
-    pool = []
-    for path, unit in FILES:
-        pool.extend(candidates(path, unit))
+    pool = collect(changed_since)
     chosen = []
     counts = {}
     for line_class in ("control", "data"):
@@ -467,29 +540,36 @@ def read_rows(path):
     return rows
 
 
-def add_rows(path, seed, per_class):
+def add_rows(path, seed, per_class, changed_since=None):
     """Draw rows for the classes that have fallen short, without touching the rows held."""
     registry = read_registry()
     held = read_rows(path)
     taken = {(row["file"], row["old"]) for row in held}
-    pool = []
-    for file_path, unit in FILES:
-        pool.extend(candidates(file_path, unit))
+    pool = collect(changed_since)
     added = []
-    next_id = max(int(row["id"][1:]) for row in held) + 1 if held else 1
+    # Never reuse the id of a row that left, which a comment still names
+    with open(path) as handle:
+        used = [int(number) for number in re.findall(r"\bM(\d+)\b", handle.read())]
+    next_id = max(used) + 1 if used else 1
     for line_class in ("control", "data"):
         have = [row for row in held if row["class"] == line_class]
         rows = [row for row in pool
                 if row["class"] == line_class and (row["file"], row["old"]) not in taken]
-        for row in spread(shuffle(rows, seed), per_class - len(have), have):
+        # Spread over the changed lines by the rows already on them
+        spread_over = have
+        if changed_since:
+            spread_over = [row for row in have
+                           if int(row["line"]) in changed_lines(row["file"], changed_since)]
+        for row in spread(shuffle(rows, seed), per_class - len(have), spread_over):
             row["id"] = f"M{next_id:02d}"
             row["test"] = pick_test(row["unit"], row["context"], registry)
             row["waiver"] = "-"
             next_id += 1
             added.append(row)
     if added:
+        scope = f", lines changed since {changed_since}" if changed_since else ""
         with open(path, "a") as handle:
-            handle.write(f"# Added by a later draw, RTL digest {digest()}\n")
+            handle.write(f"# Added by a later draw{scope}, RTL digest {digest()}\n")
             for row in added:
                 handle.write("\t".join(str(row[column]) for column in COLUMNS) + "\n")
     return added
@@ -512,18 +592,20 @@ def main():
     parser.add_argument("--force", action="store_true", help="overwrite an existing table")
     parser.add_argument("--add", action="store_true",
                         help="append rows for classes that have fewer rows than --per-class")
+    parser.add_argument("--changed-since", metavar="REVISION",
+                        help="draw only lines added or changed since this git revision")
     parser.add_argument("--output", default=os.path.join(ROOT, TABLE))
     args = parser.parse_args()
 
     if args.add:
-        added = add_rows(args.output, args.seed, args.per_class)
+        added = add_rows(args.output, args.seed, args.per_class, args.changed_since)
         for row in added:
             print(f"draw: added {row['id']} {row['class']:7} {row['file']}:{row['line']} "
                   f"-> {row['test']}")
         print(f"draw: {len(added)} rows added to {args.output}")
         return 0
 
-    chosen, counts, pool = draw(args.seed, args.per_class)
+    chosen, counts, pool = draw(args.seed, args.per_class, args.changed_since)
     if args.list:
         for row in pool:
             print(f"{row['class']:7} {row['unit']:6} {row['file']}:{row['line']}  "
