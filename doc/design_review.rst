@@ -74,3 +74,90 @@ a ``make test TEST=name`` target.
        load and clears it after ``LOAD_DONE`` (Recipe change in the interface
        specification).
      - ``hold``
+
+Model banks and hitless swap
+----------------------------
+
+The section Model banks and hitless swap of the architecture was reviewed the
+same way before design work on it, against the requirements, the plan and the
+interface specification of version 1.0. Row R2 was found later by a
+top-level test and fixed in the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR8
+     - A direct load wrote the inactive bank and then made it active.
+       Software of version 1.0 that sets ``HOLD``, starts a load and writes
+       the decision registers at the old offsets wrote bank 0 while events
+       were decided with bank 1's reset registers. ``MODEL_VALID`` also no
+       longer dropped during a direct load, so software waiting for the drop
+       hung.
+     - high
+     - A direct load overwrites the active bank in place after the drain,
+       drops and raises ``MODEL_VALID`` as before, and leaves
+       ``ACTIVE_BANK`` and the other bank alone. Only a background load
+       writes the inactive bank.
+     - ``swap_direct_load``, and ``reload``, ``hold`` and ``load_errors``
+       unchanged at bank 0
+   * - DR9
+     - After a swap at event S, events S-7 to S-1 of the old bank are in
+       flight for up to ``L`` cycles. Software that saw ``SWAP_DONE`` and
+       wrote the old bank's ``THRESH`` and ``CODE`` at once changed the
+       recipe under those events.
+     - high
+     - A write to a decision register of a bank that is not active completes
+       only once no event of that bank is in flight. The block counts events
+       in flight per bank (``oph_inflight``), and a background load waits on
+       the same count.
+     - ``swap_write_hold``, ``load_shadow_wait``, ``formal_csr``,
+       ``formal_inflight``
+   * - DR10
+     - At full rate every active-bank RAM is read in every cycle. A readback
+       of the shadow bank through the walk's read path found no free cycle,
+       or read the active bank and failed, and a shadow parity error would
+       have marked a live event.
+     - medium
+     - Each bank of each RAM is its own instance. Its output goes to the
+       walk's bank select and to the readback path, which takes the bank
+       being loaded. Readback parity errors go only to the load's result.
+     - ``swap_bg_load`` (32 lanes), ``engine_banks``, ``engine_banks32``,
+       ``load_shadow_32``
+   * - DR11
+     - After reset, a background load filled bank 1 and the host armed a
+       swap for sequence number 0. The first event was rejected because bank
+       0 was invalid, so the sequence number never reached 0 and every load
+       start was refused while armed.
+     - medium
+     - Acceptance is decided once at the deciding beat against the bank the
+       event would use, the armed swap's new bank when its sequence number
+       equals ``SWAP_SEQ``.
+     - ``swap_after_reset``, ``formal_ingest``
+   * - DR12
+     - ``SWAP_SEQ`` was checked only at the arm. Rewriting it while armed to
+       a value already passed, or a refused re-arm that left the old arm with
+       a new ``SWAP_SEQ``, put the next match 2^32 events away, with every
+       load start refused meanwhile.
+     - medium
+     - ``SWAP_SEQ`` can be written only while disarmed. A write while armed
+       and an arm while armed are refused with ``SWAP_ERR`` and leave the
+       checked arm as it was.
+     - ``swap_registers``, ``swap_races``, ``formal_ingest``
+   * - R2
+     - A write to the active bank's decision registers that committed in the
+       cycle of the swapping event's deciding beat took effect one cycle
+       later, when that bank had just become inactive with its events in
+       flight. Those events were decided with one new register and the rest
+       of the old recipe.
+     - high
+     - The register block also holds a write to the active bank while a swap
+       for the next event is armed and that bank has events in flight. Only
+       the swapping event can then be accepted, so the hold ends within
+       ``L + 8`` cycles.
+     - ``swap_write_hold``

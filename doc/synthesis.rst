@@ -4,10 +4,10 @@ Ophiuroid-BDT synthesis
 The full-size block (two engines of 32 lanes each) is synthesized and timed
 at the slow corner of ASAP7 with one 575 MHz clock. The standard cells are the
 RVT libraries of the SS corner (NLDM) of the OpenROAD flow's asap7 platform.
-The model RAMs and the record FIFO are macros, which synthesis reads as cells
-of their own Liberty files, so they stay black boxes. Layout runs at a reduced
-lane count, as the README states, so this run is the only timing of the full
-design.
+The model RAMs of both banks and the record FIFO are macros, which synthesis
+reads as cells of their own Liberty files, so they stay black boxes. Layout
+runs at a reduced lane count, as the README states, so this run is the only
+timing of the full design.
 
 Running synthesis
 -----------------
@@ -18,7 +18,7 @@ You start the run from the project root:
 
    make synth
 
-It takes about two minutes on four threads and needs about 3.3 GB of memory.
+It takes about two minutes on four threads and needs about 4.7 GB of memory.
 You can give ``SYNTH_THREADS=n`` to use another number of threads. The netlist
 does not depend on it. Run one synthesis at a time, because a second run
 writes the same folder.
@@ -93,10 +93,13 @@ A run gives two slack figures, which you read differently.
 
 The layout estimate times the netlist with estimated wires, the clock tree
 and the buffers that repair will add at the ports and on wide nets. Synthesis
-prints it in ``synth.log``, and ``make synth`` repeats the line. The first part
-of ``paths_by_group.rpt`` shows the latest paths behind it. These are timed
-against 85% of the period, and their slack is 260.9 ps lower than the slack
-against the clock.
+prints it in ``synth.log``, and ``make synth`` repeats the line. The
+``oph_top`` section at the start of ``paths_by_group.rpt`` shows the latest
+paths behind it. These are timed against 85% of the period, and their slack is
+260.9 ps lower than the slack against the clock. The sections that follow it
+cover single modules (``oph_lane``, ``oph_leaf``, ``oph_fbuf`` and the flop
+RAMs). Their paths to module ports end inside the block, so their slack is not
+a figure of the block.
 
 The reports by ideal clocks (``summary.rpt``, ``endpoints.rpt``,
 ``worst_path.rpt`` and the second part of ``paths_by_group.rpt``) take wires by
@@ -114,28 +117,30 @@ All figures below were measured by ``make synth`` on the full-size design.
    * - Figure
      - Value
    * - Cells
-     - 1,134,666
+     - 1,529,478
    * - Registers
-     - 285,475
+     - 400,769
    * - Area, cells and macros
-     - 556,060 um²
+     - 997,465 um²
    * - Area of the macros
-     - 382,202 um²
+     - 763,854 um²
    * - Worst slack, layout estimate
-     - +248 ps
+     - +254 ps
    * - Worst slack, ideal clocks
-     - +56.9 ps
+     - +116.3 ps
    * - Total negative slack, ideal clocks
      - 0 ps
    * - Nets over the slew limit, before repair
-     - 16,005
+     - 18,965
    * - Nets over the capacitance limit, before repair
-     - 1,640
+     - 1,677
    * - Nets over the fan-out limit
      - 0
 
-The macro counts match the memory plan of the architecture, with two
-engines of 32 lanes.
+The macro counts from ``make synth`` match the memory plan of the
+architecture, with two engines of 32 lanes and two model banks. Each bank of
+each model RAM is its own instance, so every lane holds 22 model macros and
+the block holds 1,408, plus the two register files of the record FIFO.
 
 .. list-table::
    :header-rows: 1
@@ -145,29 +150,30 @@ engines of 32 lanes.
      - Area (um²)
      - Use
    * - ``fakeram7_2048x39``
-     - 64
-     - 214,646.8
-     - leaf values, one per lane
+     - 128
+     - 429,293.7
+     - leaf values, one per lane and bank
    * - ``fakeram7_256x32``
-     - 448
-     - 154,105.3
-     - node levels 4 to 6, seven per lane
+     - 896
+     - 308,210.5
+     - node levels 4 to 6, seven per lane and bank
    * - ``fakeram7_64x25``
-     - 192
-     - 12,899.5
-     - node levels 2 and 3, three per lane
+     - 384
+     - 25,799.0
+     - node levels 2 and 3, three per lane and bank
    * - ``fakeregfile_128x64``
      - 2
      - 550.4
-     - record FIFO
+     - record FIFO, shared by both banks
 
-Node levels 0 and 1 are built from flip-flops, as ``memories.rpt`` lists.
+Node levels 0 and 1 are built from flip-flops (1,152 bits per lane and bank),
+as ``memories.rpt`` lists.
 
 Worst path groups
 -----------------
 
-The table gives the worst endpoint of each group by ideal clocks, from
-``paths_by_group.rpt``.
+The table gives the worst endpoint of each group by ideal clocks, from the
+``paths_by_group.rpt`` of ``make synth``.
 
 .. list-table::
    :header-rows: 1
@@ -176,12 +182,13 @@ The table gives the worst endpoint of each group by ideal clocks, from
      - Worst slack
      - Path
    * - Input to register
-     - +56.9 ps
-     - ``i_feat_tvalid`` to the sequence number ``u_ingest.seq_r[31]``
+     - +373.0 ps
+     - ``i_rst_n`` to the write signature of lane 27 of engine 0,
+       ``u_leaf.u_write_signature.signature_r[1]``
    * - Register to register
-     - +144.1 ps
-     - lane result ``u_leaf.result_r`` to the first adder level of
-       ``u_reduce``
+     - +116.3 ps
+     - first to second adder level of class 5 in ``u_reduce`` of engine 0,
+       ``gen_tree[1].sum_r[6][0]`` to ``gen_tree[2].sum_r[3][24]``
    * - Register to output
      - +825.4 ps
      - record FIFO macro to ``o_rec_tdata``
@@ -189,16 +196,32 @@ The table gives the worst endpoint of each group by ideal clocks, from
      - none
      - no path from an input to an output
 
-By the layout estimate the latest path is the leaf accumulator of a lane
-(``first_r`` of the engine to ``u_leaf.sum_r``), with 248 ps to spare.
+Both slack figures are set in the adder trees of ``u_reduce``. By ideal
+clocks the worst path is the register-to-register path in the table, with
+116.3 ps to spare. The first endpoint outside the adder trees is the decision
+register ``u_csr.thresh_r[1076]``, reached from the armed flag of the swap
+(``u_ingest.armed_r``) with 134.5 ps. By the layout estimate the latest path
+runs from the third to the fourth adder level of class 4 in engine 0
+(``gen_tree[3].sum_r[2][0]`` to ``gen_tree[4].sum_r[1][26]``), with 254 ps to
+spare.
+
+The path from ``i_feat_tvalid`` to the sequence number ``u_ingest.seq_r`` set
+the worst slack before the sequence-number logic was restructured. It no
+longer appears among the worst endpoints of the reports. Timed from
+``i_feat_tvalid`` alone, the netlist of ``make synth`` reaches the sequence
+number with 574.5 ps to spare, and the worst endpoint from that input is the
+event coordinate ``u_ingest.coord_r[0]``, with 391.8 ps.
 
 Open items
 ----------
 
-* The 16,005 nets over the slew limit and 1,640 over the capacitance limit are
-  left to the repair step of layout, as are the buffers of five nets that
-  drive up to 265 register pins each. The full-size design is not laid out,
-  so the repair of these nets at full size has not been shown.
+* The 18,965 nets over the slew limit and 1,677 over the capacitance limit are
+  left to the repair step of layout, as are the buffers of six nets that drive
+  16 to 265 register pins each. The worst slew (911 ps against a limit of
+  227 ps) is on the node write data of the lanes (``u_lane.write_data_r``).
+  Each bit drives every node RAM of its lane in both banks, 20 macros and the
+  flop levels, through 117 pins. The full-size design is not laid out, so the
+  repair of these nets at full size has not been shown.
 * Only the slow corner and setup are timed here. Hold and the fast corner are
   timed in the layout run at the reduced lane count.
 * ``make synth`` does not prove the full-size netlist equal to the RTL.
