@@ -8,14 +8,27 @@ module oph_tb_formal
 );
 
   localparam int CYCLES = 60000;
-  localparam int RESET_AT = CYCLES / 2;
+
+  // A load at 2 lanes takes about 5,000 cycles, so the bank run is longer
+  localparam int BANKS_CYCLES = 240000;
   localparam int FIFO_WIDTH = 4;
+  localparam int IMAGE_BEATS = image_beats(NUM_LANES_REDUCED);
+
+  // Faults that a model image can carry
+  typedef enum int {
+    FAULT_NONE,
+    FAULT_HEADER,
+    FAULT_CRC,
+    FAULT_READ,
+    FAULT_READBACK
+  } image_fault_e;
 
   logic clk;
   logic rst_n;
   string test_name;
   int seed;
   int cycle;
+  int run_cycles;
   int errors;
 
   // Clock
@@ -33,6 +46,7 @@ module oph_tb_formal
   logic run_csr;
   logic run_load;
   logic run_inflight;
+  logic run_banks;
 
   // Random helpers
   function automatic logic chance(input int percent);
@@ -333,6 +347,99 @@ module oph_tb_formal
     .o_dram_rready        (load_rready)
   );
 
+  // Ingest, events in flight and loader together, with a pipeline of fixed latency
+  logic banks_tvalid;
+  logic [AXIS_DATA_W-1:0] banks_tdata;
+  logic [FEAT_USER_W-1:0] banks_tuser;
+  logic banks_tlast;
+  logic banks_hold;
+  logic banks_swap_seq_write;
+  seq_t banks_swap_seq_data;
+  logic banks_swap_arm;
+  logic banks_swap_cancel;
+  logic banks_start;
+  logic banks_start_shadow;
+  logic [AXI_ADDR_W-1:0] banks_start_addr;
+  logic banks_arready;
+  logic banks_rvalid;
+  logic [AXI_DATA_W-1:0] banks_rdata;
+  logic [1:0] banks_rresp;
+  logic banks_rlast;
+  logic [NUM_ENGINES-1:0] banks_readback_done;
+  logic [NUM_ENGINES-1:0] banks_readback_mismatch;
+  logic [NUM_ENGINES-1:0] banks_readback_parity_err;
+  logic banks_tready;
+  seq_t banks_next_seq;
+  logic banks_burst_open;
+  logic banks_burst_last;
+  logic banks_rready;
+  logic banks_readback_open;
+  logic banks_beat_fire;
+  logic banks_taken;
+  logic banks_cleared;
+  int banks_beats_left;
+  int banks_request_wait;
+  int banks_request_kind;
+  int banks_fault_pick;
+  int banks_start_wait;
+  int banks_arm_wait;
+  int banks_image_beat;
+  int banks_readback_wait;
+  logic [31:0] banks_crc;
+  logic [AXI_DATA_W-1:0] banks_beat_data;
+  image_fault_e banks_fault;
+  image_header_t banks_header;
+  logic banks_swap_ready;
+  logic banks_waited;
+  logic banks_drained;
+
+  oph_formal_banks #(
+    .NUM_LANES(NUM_LANES_REDUCED)
+  ) u_banks (
+    .i_clk                (clk),
+    .i_rst_n              (rst_n && run_banks),
+    .i_feat_tvalid        (banks_tvalid),
+    .i_feat_tdata         (banks_tdata),
+    .i_feat_tuser         (banks_tuser),
+    .i_feat_tlast         (banks_tlast),
+    .i_hold               (banks_hold),
+    .i_swap_seq_write     (banks_swap_seq_write),
+    .i_swap_seq_data      (banks_swap_seq_data),
+    .i_swap_arm           (banks_swap_arm),
+    .i_swap_cancel        (banks_swap_cancel),
+    .i_start              (banks_start),
+    .i_start_shadow       (banks_start_shadow),
+    .i_start_addr         (banks_start_addr),
+    .i_dram_arready       (banks_arready),
+    .i_dram_rvalid        (banks_rvalid),
+    .i_dram_rdata         (banks_rdata),
+    .i_dram_rresp         (banks_rresp),
+    .i_dram_rlast         (banks_rlast),
+    .i_readback_done      (banks_readback_done),
+    .i_readback_mismatch  (banks_readback_mismatch),
+    .i_readback_parity_err(banks_readback_parity_err),
+    .o_feat_tready        (banks_tready),
+    .o_next_seq           (banks_next_seq),
+    .o_burst_open         (banks_burst_open),
+    .o_burst_last         (banks_burst_last),
+    .o_dram_rready        (banks_rready),
+    .o_readback_open      (banks_readback_open)
+  );
+
+  // Fold one image beat into a CRC-32, byte 0 first
+  function automatic logic [31:0] crc32_beat(input logic [31:0] crc,
+                                             input logic [AXI_DATA_W-1:0] beat);
+    logic [31:0] value;
+    value = crc;
+    for (int index = 0; index < AXI_DATA_W / 8; index++) begin
+      value = value ^ 32'(beat[index*8+:8]);
+      for (int bit_index = 0; bit_index < 8; bit_index++) begin
+        value = value[0] ? ((value >> 1) ^ 32'hEDB8_8320) : (value >> 1);
+      end
+    end
+    return value;
+  endfunction
+
   // Pick a register address, mostly mapped, some in the decision registers of bank 1
   function automatic logic [CSR_ADDR_W-1:0] csr_address();
     if (chance(20)) begin
@@ -568,6 +675,139 @@ module oph_tb_formal
     end
   end
 
+  // Bank ownership: traffic, loads that mostly succeed, and swaps followed by a
+  // background load of the old bank while its events are still in flight
+  always @(negedge clk) begin
+    if (run_banks) begin
+      // Stream: mostly whole events
+      if (banks_beat_fire) begin
+        banks_beats_left = banks_beats_left - 1;
+      end
+      if (banks_beats_left <= 0) begin
+        banks_beats_left = chance(95) ? BEATS_PER_EVENT : $urandom_range(1, 11);
+      end
+      banks_tvalid = chance(90);
+      banks_tlast = (banks_beats_left == 1);
+      banks_tdata = {4{$urandom()}};
+      banks_tuser = {$urandom(), $urandom()};
+      banks_hold = chance(1);
+
+      // Requests at least two cycles apart and one at a time, as the register block sends them
+      banks_swap_seq_write = 1'b0;
+      banks_swap_arm = 1'b0;
+      banks_swap_cancel = 1'b0;
+      banks_swap_seq_data = seq_t'($urandom());
+      banks_start = 1'b0;
+      banks_start_shadow = chance(50);
+      banks_start_addr = {$urandom(), $urandom()};
+      banks_start_addr[LOAD_ALIGN_BITS-1:0] = chance(3) ? LOAD_ALIGN_BITS'($urandom()) : '0;
+      if (banks_start_wait > 0) begin
+        banks_start_wait = banks_start_wait - 1;
+      end
+      if (banks_arm_wait > 0) begin
+        banks_arm_wait = banks_arm_wait - 1;
+      end
+      if (u_banks.swap_done && chance(80)) begin
+        banks_start_wait = $urandom_range(1, 40);
+      end
+      if (banks_request_wait > 0) begin
+        banks_request_wait = banks_request_wait - 1;
+      end else if (banks_start_wait == 1) begin
+        // Load the old bank in the background right after the swap
+        banks_start = 1'b1;
+        banks_start_shadow = 1'b1;
+        banks_request_wait = 1;
+      end else if (banks_arm_wait == 1) begin
+        banks_swap_arm = 1'b1;
+        banks_request_wait = 1;
+      end else if (chance(1)) begin
+        banks_request_wait = 1;
+        banks_request_kind = $urandom_range(99);
+        if (banks_request_kind < 30) begin
+          // A load, mostly in the background once a bank is valid
+          if ((!u_banks.load_busy && !u_banks.swap_armed) || chance(5)) begin
+            banks_start = 1'b1;
+            banks_start_shadow = (u_banks.bank_valid != '0) ? chance(65) : chance(30);
+          end
+        end else if (banks_request_kind < 70) begin
+          // A swap to the loaded inactive bank a few events ahead
+          banks_swap_ready = !u_banks.swap_armed && !u_banks.load_busy &&
+              u_banks.bank_valid[!u_banks.active_bank];
+          if (banks_swap_ready || chance(10)) begin
+            banks_swap_seq_write = 1'b1;
+            banks_swap_seq_data = banks_next_seq + seq_t'($urandom_range(20));
+            banks_arm_wait = $urandom_range(2, 10);
+          end
+        end else if (banks_request_kind < 80) begin
+          banks_swap_cancel = 1'b1;
+        end else if (banks_request_kind < 90) begin
+          banks_swap_arm = 1'b1;
+        end else begin
+          banks_swap_seq_write = 1'b1;
+          banks_swap_seq_data  = banks_next_seq + seq_t'($urandom_range(3)) - seq_t'(chance(20));
+        end
+      end
+
+      // DRAM: an image with a correct header and CRC unless this load carries a fault
+      if (banks_cleared) begin
+        banks_image_beat = 0;
+        banks_crc = '1;
+        banks_fault_pick = $urandom_range(99);
+        if (banks_fault_pick < 85) banks_fault = FAULT_NONE;
+        else if (banks_fault_pick < 89) banks_fault = FAULT_HEADER;
+        else if (banks_fault_pick < 93) banks_fault = FAULT_CRC;
+        else if (banks_fault_pick < 96) banks_fault = FAULT_READ;
+        else banks_fault = FAULT_READBACK;
+      end else if (banks_taken) begin
+        if (banks_image_beat < IMAGE_BEATS - 1) begin
+          banks_crc = crc32_beat(banks_crc, banks_beat_data);
+        end
+        banks_image_beat = banks_image_beat + 1;
+      end
+      banks_header = '0;
+      banks_header.magic = IMAGE_MAGIC ^ 32'(banks_fault == FAULT_HEADER);
+      banks_header.version = IMAGE_VERSION;
+      banks_header.lanes = 8'(NUM_LANES_REDUCED);
+      banks_header.slots = 8'(NUM_SLOTS);
+      banks_header.depth = 8'(DEPTH);
+      banks_header.classes = 8'(NUM_CLASSES);
+      banks_header.regions = 8'(NUM_REGIONS);
+      banks_header.beats = 32'(IMAGE_BEATS);
+      if (banks_image_beat == 0) begin
+        banks_beat_data = AXI_DATA_W'(banks_header);
+      end else if (banks_image_beat == IMAGE_BEATS - 1) begin
+        banks_beat_data = {
+          $urandom(), $urandom(), $urandom(), ~banks_crc ^ 32'(banks_fault == FAULT_CRC)
+        };
+      end else begin
+        banks_beat_data = {$urandom(), $urandom(), $urandom(), $urandom()};
+      end
+      banks_rdata   = banks_beat_data;
+      banks_arready = chance(70);
+      banks_rvalid  = banks_burst_open && chance(90);
+      banks_rlast   = banks_burst_last;
+      banks_rresp   = (banks_fault == FAULT_READ && chance(1)) ? 2'b10 : 2'b00;
+
+      // Engines: a readback of 5 to 60 cycles, failing only for a readback fault
+      if (u_banks.readback_start) begin
+        banks_readback_wait = $urandom_range(5, 60);
+      end else if (banks_readback_wait > 0) begin
+        banks_readback_wait = banks_readback_wait - 1;
+      end
+      banks_readback_done = {NUM_ENGINES{banks_readback_wait == 1 && banks_readback_open}};
+      banks_readback_mismatch = (banks_fault == FAULT_READBACK) ?
+        NUM_ENGINES'($urandom_range(1, 3)) : '0;
+      banks_readback_parity_err = (banks_fault == FAULT_READBACK) ? NUM_ENGINES'($urandom()) : '0;
+    end
+  end
+
+  // Sample the handshakes that the bank stimulus follows
+  always @(posedge clk) begin
+    banks_beat_fire <= banks_tvalid && banks_tready;
+    banks_taken <= banks_rvalid && banks_rready;
+    banks_cleared <= u_banks.load_clear;
+  end
+
   // Clear the result queues with the merge
   always @(posedge clk) begin
     if (!(rst_n && run_merge)) begin
@@ -596,6 +836,15 @@ module oph_tb_formal
   int seen_background_write;
   int seen_held_write;
   int seen_load_end;
+  int seen_banks_start;
+  int seen_banks_swap;
+  int seen_banks_done;
+  int seen_banks_error;
+  int seen_banks_background_done;
+  int seen_banks_waited;
+  int seen_banks_drained;
+  int seen_banks_shared_write;
+  int seen_banks_shared_readback;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -618,6 +867,30 @@ module oph_tb_formal
       seen_background_write += int'(u_load.load_we && u_load.shadow_r);
       seen_held_write += int'(u_csr.held_r && u_csr.write_waiting && !u_csr.write_held);
       seen_load_end += int'((u_load.done || u_load.error) && u_load.busy_r);
+      seen_banks_start += int'(u_banks.start_any);
+      seen_banks_swap += int'(u_banks.swap_done);
+      seen_banks_done += int'(u_banks.done);
+      seen_banks_error += int'(u_banks.error);
+      seen_banks_background_done += int'(u_banks.done && u_banks.shadow);
+      seen_banks_shared_write += int'(u_banks.load_we && u_banks.bank_busy[!u_banks.load_bank]);
+      seen_banks_shared_readback +=
+          int'(u_banks.readback_open_r && u_banks.bank_busy[!u_banks.load_bank]);
+      if (u_banks.waiting) begin
+        banks_waited = 1'b1;
+      end
+      if (u_banks.draining) begin
+        banks_drained = 1'b1;
+      end
+      if (u_banks.load_clear && banks_waited) begin
+        seen_banks_waited++;
+      end
+      if (u_banks.load_clear && banks_drained) begin
+        seen_banks_drained++;
+      end
+    end
+    if (!rst_n || u_banks.load_clear) begin
+      banks_waited  = 1'b0;
+      banks_drained = 1'b0;
     end
   end
 
@@ -647,11 +920,13 @@ module oph_tb_formal
     run_csr = (test_name == "formal_csr");
     run_load = (test_name == "formal_load");
     run_inflight = (test_name == "formal_inflight");
+    run_banks = (test_name == "formal_banks");
     if (!(run_fifo || run_merge || run_ingest || run_decide || run_rec || run_csr ||
-          run_load || run_inflight)) begin
+          run_load || run_inflight || run_banks)) begin
       $fatal(1, "unknown test %s", test_name);
     end
-    $display("formal: test %s, seed %0d, %0d cycles", test_name, seed, CYCLES);
+    run_cycles = run_banks ? BANKS_CYCLES : CYCLES;
+    $display("formal: test %s, seed %0d, %0d cycles", test_name, seed, run_cycles);
 
     // Idle inputs for the first edges
     ingest_beats_left = 0;
@@ -676,6 +951,16 @@ module oph_tb_formal
     decide_class_en = '1;
     decide_thresh = '0;
     decide_code = '0;
+    banks_beats_left = 0;
+    banks_request_wait = 0;
+    banks_start_wait = 0;
+    banks_arm_wait = 0;
+    banks_image_beat = 0;
+    banks_readback_wait = 0;
+    banks_crc = '1;
+    banks_fault = FAULT_NONE;
+    banks_waited = 1'b0;
+    banks_drained = 1'b0;
 
     // Reset, run, reset again in mid-traffic and run on
     // Reset moves on the falling edge, so that the units and the assertions'
@@ -683,12 +968,12 @@ module oph_tb_formal
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
-    for (cycle = 0; cycle < CYCLES; cycle++) begin
+    for (cycle = 0; cycle < run_cycles; cycle++) begin
       @(negedge clk);
-      if (cycle == RESET_AT) begin
+      if (cycle == run_cycles / 2) begin
         $display("formal: reset in mid-traffic at cycle %0d", cycle);
         rst_n = 1'b0;
-      end else if (cycle == RESET_AT + 3) begin
+      end else if (cycle == run_cycles / 2 + 3) begin
         rst_n = 1'b1;
       end
       if (cycle % 5000 == 0) begin
@@ -720,6 +1005,19 @@ module oph_tb_formal
       expect_seen("read response", seen_read, 300);
       expect_seen("write response", seen_write, 300);
       expect_seen("held write answered", seen_held_write, 10);
+    end
+
+    if (run_banks) begin
+      expect_seen("event started", seen_banks_start, 5000);
+      expect_seen("swap", seen_banks_swap, 10);
+      expect_seen("load done", seen_banks_done, 20);
+      expect_seen("background load done", seen_banks_background_done, 15);
+      expect_seen("load error", seen_banks_error, 3);
+      expect_seen("background load that waited for its bank", seen_banks_waited, 5);
+      expect_seen("direct load that drained events", seen_banks_drained, 3);
+      expect_seen("write with the other bank's events in flight", seen_banks_shared_write, 50000);
+      expect_seen("readback with the other bank's events in flight", seen_banks_shared_readback,
+                  300);
     end
 
     if (run_load) begin

@@ -21,4 +21,5 @@ dv/formal/oph_formal_rec.sv
 dv/formal/oph_formal_csr.sv
 dv/formal/oph_formal_load.sv
 dv/formal/oph_formal_inflight.sv
+dv/formal/oph_formal_banks.sv
 dv/formal/oph_tb_formal.sv

@@ -1,0 +1,531 @@
+// Bank ownership proof wrapper
+
+module oph_formal_banks
+  import oph_pkg::*;
+#(
+  parameter int NUM_LANES = NUM_LANES_REDUCED
+) (
+  input  logic                   i_clk,
+  input  logic                   i_rst_n,
+  input  logic                   i_feat_tvalid,
+  input  logic [AXIS_DATA_W-1:0] i_feat_tdata,
+  input  logic [FEAT_USER_W-1:0] i_feat_tuser,
+  input  logic                   i_feat_tlast,
+  input  logic                   i_hold,
+  input  logic                   i_swap_seq_write,
+  input  seq_t                   i_swap_seq_data,
+  input  logic                   i_swap_arm,
+  input  logic                   i_swap_cancel,
+  input  logic                   i_start,
+  input  logic                   i_start_shadow,
+  input  logic [ AXI_ADDR_W-1:0] i_start_addr,
+  input  logic                   i_dram_arready,
+  input  logic                   i_dram_rvalid,
+  input  logic [ AXI_DATA_W-1:0] i_dram_rdata,
+  input  logic [            1:0] i_dram_rresp,
+  input  logic                   i_dram_rlast,
+  input  logic [NUM_ENGINES-1:0] i_readback_done,
+  input  logic [NUM_ENGINES-1:0] i_readback_mismatch,
+  input  logic [NUM_ENGINES-1:0] i_readback_parity_err,
+  output logic                   o_feat_tready,
+  output seq_t                   o_next_seq,
+  output logic                   o_burst_open,
+  output logic                   o_burst_last,
+  output logic                   o_dram_rready,
+  output logic                   o_readback_open
+);
+
+  // Cycles from an event's start to its trigger, the span of the replaced pipeline
+  localparam int FLIGHT = LATENCY - INGEST_STAGES;
+  localparam int TOTAL_W = $clog2(FLIGHT + 1);
+  localparam int OUTSTANDING_W = $clog2(AXI_MAX_OUTSTANDING + 1) + 1;
+  localparam int BURST_BEAT_W = $clog2(AXI_BURST_BEATS);
+
+  // Loader states in declaration order
+  // The proof front end does not reach enumeration constants inside an
+  // instance, so the state register is compared with its encoding.
+  localparam int STATE_W = 3;
+  localparam logic [STATE_W-1:0] STATE_IDLE = 3'd0;
+  localparam logic [STATE_W-1:0] STATE_WAIT_CLOSED = 3'd1;
+  localparam logic [STATE_W-1:0] STATE_DRAIN = 3'd2;
+  localparam logic [STATE_W-1:0] STATE_FETCH = 3'd3;
+  localparam logic [STATE_W-1:0] STATE_READBACK = 3'd4;
+  localparam logic [STATE_W-1:0] STATE_WAIT_BANK = 3'd5;
+
+  // Ingest
+  logic closed;
+  logic [NUM_ENGINES-1:0] stage_we;
+  logic [BEAT_W-1:0] stage_beat;
+  logic [AXIS_DATA_W-1:0] stage_data;
+  logic [FEATURES_PER_BEAT-1:0] stage_invalid;
+  logic [NUM_ENGINES-1:0] start;
+  region_t start_region;
+  seq_t start_seq;
+  bank_t start_bank;
+  logic meta_valid;
+  event_meta_t meta;
+  bank_t active_bank;
+  logic swap_armed;
+  seq_t swap_seq;
+  logic swap_done;
+  seq_t swap_done_seq;
+  logic swap_refused;
+  logic count_accepted;
+  logic count_overrun;
+  logic count_rejected;
+  logic count_framing;
+
+  // Loader
+  logic load_request;
+  logic pipe_idle;
+  logic [NUM_BANKS-1:0] bank_valid;
+  bank_t load_bank;
+  logic load_busy;
+  logic done;
+  logic error;
+  load_error_e error_code;
+  logic [31:0] crc;
+  logic [31:0] cycles;
+  logic start_ignored;
+  logic dram_arvalid;
+  logic [AXI_ID_W-1:0] dram_arid;
+  logic [AXI_ADDR_W-1:0] dram_araddr;
+  logic [7:0] dram_arlen;
+  logic [2:0] dram_arsize;
+  logic [1:0] dram_arburst;
+  logic load_clear;
+  logic load_we;
+  load_section_e load_section;
+  logic [LEVEL_W-1:0] load_level;
+  model_addr_t load_addr;
+  logic [load_data_width(NUM_LANES)-1:0] load_data;
+  logic readback_start;
+
+  // Events in flight
+  logic [NUM_BANKS-1:0] bank_busy;
+  logic retire;
+  bank_t retire_bank;
+
+  oph_ingest u_ingest (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_feat_tvalid   (i_feat_tvalid),
+    .o_feat_tready   (o_feat_tready),
+    .i_feat_tdata    (i_feat_tdata),
+    .i_feat_tuser    (i_feat_tuser),
+    .i_feat_tlast    (i_feat_tlast),
+    .i_bank_valid    (bank_valid),
+    .i_hold          (i_hold),
+    .i_load_request  (load_request),
+    .i_load_busy     (load_busy),
+    .i_swap_seq_write(i_swap_seq_write),
+    .i_swap_seq_data (i_swap_seq_data),
+    .i_swap_arm      (i_swap_arm),
+    .i_swap_cancel   (i_swap_cancel),
+    .o_closed        (closed),
+    .o_stage_we      (stage_we),
+    .o_stage_beat    (stage_beat),
+    .o_stage_data    (stage_data),
+    .o_stage_invalid (stage_invalid),
+    .o_start         (start),
+    .o_start_region  (start_region),
+    .o_start_seq     (start_seq),
+    .o_start_bank    (start_bank),
+    .o_meta_valid    (meta_valid),
+    .o_meta          (meta),
+    .o_active_bank   (active_bank),
+    .o_swap_armed    (swap_armed),
+    .o_swap_seq      (swap_seq),
+    .o_next_seq      (o_next_seq),
+    .o_swap_done     (swap_done),
+    .o_swap_done_seq (swap_done_seq),
+    .o_swap_refused  (swap_refused),
+    .o_count_accepted(count_accepted),
+    .o_count_overrun (count_overrun),
+    .o_count_rejected(count_rejected),
+    .o_count_framing (count_framing)
+  );
+
+  oph_inflight u_inflight (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_accept     (meta_valid),
+    .i_accept_bank(meta.bank),
+    .i_retire     (retire),
+    .i_retire_bank(retire_bank),
+    .o_bank_busy  (bank_busy)
+  );
+
+  oph_load #(
+    .NUM_LANES(NUM_LANES)
+  ) u_load (
+    .i_clk                (i_clk),
+    .i_rst_n              (i_rst_n),
+    .i_start              (i_start),
+    .i_start_shadow       (i_start_shadow),
+    .i_start_addr         (i_start_addr),
+    .o_load_request       (load_request),
+    .i_ingest_closed      (closed),
+    .i_pipe_idle          (pipe_idle),
+    .i_active_bank        (active_bank),
+    .i_swap_armed         (swap_armed),
+    .i_bank_busy          (bank_busy),
+    .o_bank_valid         (bank_valid),
+    .o_load_bank          (load_bank),
+    .o_busy               (load_busy),
+    .o_done               (done),
+    .o_error              (error),
+    .o_error_code         (error_code),
+    .o_crc                (crc),
+    .o_cycles             (cycles),
+    .o_start_ignored      (start_ignored),
+    .o_dram_arvalid       (dram_arvalid),
+    .i_dram_arready       (i_dram_arready),
+    .o_dram_arid          (dram_arid),
+    .o_dram_araddr        (dram_araddr),
+    .o_dram_arlen         (dram_arlen),
+    .o_dram_arsize        (dram_arsize),
+    .o_dram_arburst       (dram_arburst),
+    .i_dram_rvalid        (i_dram_rvalid),
+    .o_dram_rready        (o_dram_rready),
+    .i_dram_rid           ('0),
+    .i_dram_rdata         (i_dram_rdata),
+    .i_dram_rresp         (i_dram_rresp),
+    .i_dram_rlast         (i_dram_rlast),
+    .o_load_clear         (load_clear),
+    .o_load_we            (load_we),
+    .o_load_section       (load_section),
+    .o_load_level         (load_level),
+    .o_load_addr          (load_addr),
+    .o_load_data          (load_data),
+    .o_readback_start     (readback_start),
+    .i_readback_done      (i_readback_done),
+    .i_readback_mismatch  (i_readback_mismatch),
+    .i_readback_parity_err(i_readback_parity_err)
+  );
+
+  // Carry every started event and its bank to its trigger
+  // The engines, merge and decide keep an event's bank and take exactly
+  // L - 1 cycles from start to trigger, so a delay line stands in for them.
+  logic start_any;
+  logic [FLIGHT-1:0] flight_r;
+  logic [FLIGHT-1:0] flight_bank_r;
+
+  assign start_any = |start;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flight_r <= '0;
+    end else begin
+      flight_r <= {flight_r[FLIGHT-2:0], start_any};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    flight_bank_r <= {flight_bank_r[FLIGHT-2:0], start_bank};
+  end
+
+  assign retire = flight_r[FLIGHT-1];
+  assign retire_bank = flight_bank_r[FLIGHT-1];
+  assign pipe_idle = (flight_r == '0);
+
+  // Bursts requested and beats returned
+  logic ar_fire;
+  logic r_fire;
+  logic burst_end;
+  logic [OUTSTANDING_W-1:0] open_r;
+  logic [BURST_BEAT_W-1:0] beat_r;
+
+  assign ar_fire = dram_arvalid && i_dram_arready;
+  assign r_fire = i_dram_rvalid && o_dram_rready;
+  assign burst_end = r_fire && i_dram_rlast;
+  assign o_burst_open = (open_r != '0);
+  assign o_burst_last = (beat_r == BURST_BEAT_W'(AXI_BURST_BEATS - 1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r <= '0;
+      beat_r <= '0;
+    end else begin
+      open_r <= open_r + OUTSTANDING_W'(ar_fire) - OUTSTANDING_W'(burst_end);
+      if (r_fire) begin
+        beat_r <= beat_r + 1'b1;
+      end
+    end
+  end
+
+  // Engines read the target bank back from the readback start to their done pulse
+  logic readback_open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      readback_open_r <= 1'b0;
+    end else if (readback_start) begin
+      readback_open_r <= 1'b1;
+    end else if (i_readback_done != '0) begin
+      readback_open_r <= 1'b0;
+    end
+  end
+
+  assign o_readback_open = readback_open_r;
+
+  // The loader clears, writes or reads back its bank
+  logic owning;
+
+  assign owning = load_clear || load_we || readback_start || readback_open_r;
+
+  // Count the events of one bank between start and trigger
+  function automatic logic [TOTAL_W-1:0] in_flight(
+    input logic [FLIGHT-1:0] flight, input logic [FLIGHT-1:0] flight_bank, input bank_t bank);
+    logic [TOTAL_W-1:0] total;
+    total = '0;
+    for (int stage = 0; stage < FLIGHT; stage++) begin
+      total = total + TOTAL_W'(flight[stage] && flight_bank[stage] == bank);
+    end
+    return total;
+  endfunction
+
+  // Check that no two flights are closer than an event slot
+  function automatic logic flights_spaced(input logic [FLIGHT-1:0] flight);
+    logic spaced;
+    spaced = 1'b1;
+    for (int stage = 0; stage < FLIGHT; stage++) begin
+      for (int gap = 1; gap < EVENT_SLOT_CYCLES; gap++) begin
+        if (stage + gap < FLIGHT && flight[stage] && flight[stage+gap]) begin
+          spaced = 1'b0;
+        end
+      end
+    end
+    return spaced;
+  endfunction
+
+  // Events of each bank in flight, the one started now included
+  logic [NUM_BANKS-1:0][TOTAL_W-1:0] flying;
+  logic [NUM_BANKS-1:0] busy_expected;
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      flying[bank] = in_flight(flight_r, flight_bank_r, bank_t'(bank));
+      busy_expected[bank] = (start_any && start_bank == bank_t'(bank)) || flying[bank] != '0;
+    end
+  end
+
+  // Loader state as its encoding
+  logic [STATE_W-1:0] state;
+  logic shadow;
+  logic loading;
+
+  assign state   = STATE_W'(u_load.state_r);
+  assign shadow  = u_load.shadow_r;
+  assign loading = (state == STATE_FETCH) || (state == STATE_READBACK);
+
+  // A load waits for events to leave: a background load for those of its bank,
+  // a direct load for all
+  logic waiting;
+  logic draining;
+
+  assign waiting  = (state == STATE_WAIT_BANK) && bank_busy[load_bank];
+  assign draining = (state == STATE_WAIT_CLOSED || state == STATE_DRAIN) && !pipe_idle;
+
+  // The loader proof's environment: a drained pipeline and a bank seen free of
+  // events, both as that proof tracks them
+  logic start_taken;
+  logic drained_r;
+  logic bank_quiet_r;
+
+  assign start_taken = i_start && load_busy && (!u_load.busy_r || done || error);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !load_request) begin
+      drained_r <= 1'b0;
+    end else if (closed && pipe_idle) begin
+      drained_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !load_busy || start_taken) begin
+      bank_quiet_r <= 1'b0;
+    end else if (u_load.busy_r && shadow && !bank_busy[load_bank]) begin
+      bank_quiet_r <= 1'b1;
+    end
+  end
+
+`ifdef FORMAL
+  // Start in reset
+  logic init_r = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+  end
+
+  reset_first_m :
+  assume property (@(posedge i_clk) !init_r || !i_rst_n);
+
+  // The register block sends a SWAP_SEQ write apart from an arm or cancel
+  request_one_m :
+  assume property (@(posedge i_clk) !(i_swap_seq_write && (i_swap_arm || i_swap_cancel)));
+
+  // DRAM returns 16-beat bursts only for requested reads
+  read_open_m :
+  assume property (@(posedge i_clk) !i_rst_n || !i_dram_rvalid || o_burst_open);
+
+  read_last_m :
+  assume property (@(posedge i_clk) !i_rst_n || !i_dram_rvalid || i_dram_rlast == o_burst_last);
+
+  // Both engines finish their readback together, and only after it started
+  readback_pair_m :
+  assume property (@(posedge i_clk) (i_readback_done == '0) || (i_readback_done == '1));
+
+  readback_open_m :
+  assume property (@(posedge i_clk) !i_rst_n || i_readback_done == '0 || readback_open_r);
+
+  // No event of the bank being loaded is in flight while the loader clears,
+  // writes or reads it back
+  owner_p :
+  assert property (@(posedge i_clk) !i_rst_n || !owning || !bank_busy[load_bank]);
+
+  owner_count_p :
+  assert property (@(posedge i_clk) !i_rst_n || !owning || u_inflight.count_r[load_bank] == '0);
+
+  owner_flight_p :
+  assert property (@(posedge i_clk) !i_rst_n || !owning || !busy_expected[load_bank]);
+
+  // A load keeps its kind and bank, and no swap is armed while it runs
+  load_kind_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   (32'(state) <= 32'(STATE_WAIT_BANK) &&
+                    u_load.busy_r == (state != STATE_IDLE) &&
+                    (shadow ? !(state == STATE_WAIT_CLOSED || state == STATE_DRAIN) :
+                              state != STATE_WAIT_BANK) &&
+                    (state == STATE_IDLE ||
+                     (!swap_armed && (shadow ? (load_bank != active_bank && !load_request) :
+                                               (load_bank == active_bank && load_request))))));
+
+  // The pipeline stays idle once drained, and a bank stays free once seen free,
+  // as the loader proof assumes
+  idle_kept_p :
+  assert property (@(posedge i_clk) !i_rst_n || !drained_r || pipe_idle);
+
+  quiet_kept_p :
+  assert property (@(posedge i_clk) !i_rst_n || !bank_quiet_r || !bank_busy[load_bank]);
+
+  // Strengthen the induction
+  busy_match_p :
+  assert property (@(posedge i_clk) !i_rst_n || bank_busy == busy_expected);
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_count
+    count_match_p :
+    assert property (@(posedge i_clk) !i_rst_n ||
+                     TOTAL_W'(u_inflight.count_r[bank]) == flying[bank]);
+  end
+
+  flight_spacing_p :
+  assert property (@(posedge i_clk) !i_rst_n || flights_spaced(flight_r));
+
+  meta_match_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   (meta_valid == start_any && (!start_any || meta.bank == start_bank)));
+
+  load_quiet_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   (shadow ? (!(state == STATE_WAIT_BANK || loading) ||
+                              !(start_any && start_bank == load_bank)) &&
+                             (!loading || !busy_expected[load_bank]) :
+                             (!(state == STATE_DRAIN || loading) || !start_any) &&
+                             (!loading || flight_r == '0)));
+
+  load_owner_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   ((!(load_clear || load_we) || loading) &&
+                    (!(readback_start || readback_open_r) || state == STATE_READBACK)));
+
+  load_state_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   (u_load.fetch_r == (state == STATE_FETCH) &&
+                    (state == STATE_FETCH ||
+                     (u_load.outstanding_r == '0 && !dram_arvalid && beat_r == '0 &&
+                      !u_load.beat_valid_r))));
+
+  load_burst_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   (32'(u_load.outstanding_r) == 32'(open_r) + 32'(dram_arvalid) +
+                    32'(u_load.burst_done) &&
+                    32'(u_load.outstanding_r) <= AXI_MAX_OUTSTANDING &&
+                    u_load.burst_beat_r == beat_r - BURST_BEAT_W'(u_load.beat_valid_r) &&
+                    (!u_load.beat_valid_r ||
+                     u_load.beat_last_r ==
+                     (u_load.burst_beat_r == BURST_BEAT_W'(AXI_BURST_BEATS - 1)))));
+
+  // Reachability of the checked events
+  write_c :
+  cover property (@(posedge i_clk) i_rst_n && load_we && !shadow);
+
+  background_write_c :
+  cover property (@(posedge i_clk) i_rst_n && load_we && shadow);
+`else
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
+  // The register block sends a SWAP_SEQ write apart from an arm or cancel
+  request_one_m :
+  assume property (!(i_swap_seq_write && (i_swap_arm || i_swap_cancel)));
+
+  // DRAM returns 16-beat bursts only for requested reads
+  read_open_m :
+  assume property (i_dram_rvalid |-> o_burst_open && i_dram_rlast == o_burst_last);
+
+  // Both engines finish their readback together, and only after it started
+  readback_open_m :
+  assume property (i_readback_done == '0 || (i_readback_done == '1 && readback_open_r));
+
+  // No event of the bank being loaded is in flight while the loader clears,
+  // writes or reads it back
+  owner_p :
+  assert property (owning |-> !bank_busy[load_bank])
+  else $error("oph_formal_banks: bank %0d owned by the loader with events in flight", load_bank);
+
+  owner_count_p :
+  assert property (owning |-> u_inflight.count_r[load_bank] == '0)
+  else
+    $error(
+      "oph_formal_banks: bank %0d owned by the loader with count %0d",
+      load_bank,
+      u_inflight.count_r[load_bank]
+    );
+
+  owner_flight_p :
+  assert property (owning |-> !busy_expected[load_bank])
+  else $error("oph_formal_banks: bank %0d owned by the loader with an event started", load_bank);
+
+  // A load keeps its kind and bank, and no swap is armed while it runs
+  load_kind_p :
+  assert property (state != STATE_IDLE |-> !swap_armed &&
+                   (shadow ? load_bank != active_bank && !load_request :
+                             load_bank == active_bank && load_request))
+  else
+    $error(
+      "oph_formal_banks: load of bank %0d with bank %0d active, armed %0b",
+      load_bank,
+      active_bank,
+      swap_armed
+    );
+
+  // The pipeline stays idle once drained, and a bank stays free once seen free,
+  // as the loader proof assumes
+  idle_kept_p :
+  assert property (drained_r |-> pipe_idle)
+  else $error("oph_formal_banks: event started after the drain");
+
+  quiet_kept_p :
+  assert property (bank_quiet_r |-> !bank_busy[load_bank])
+  else $error("oph_formal_banks: event of bank %0d started after it was seen free", load_bank);
+
+  // Busy exactly while an event of the bank is in flight
+  busy_match_p :
+  assert property (bank_busy == busy_expected)
+  else $error("oph_formal_banks: busy %b, events in flight %b", bank_busy, busy_expected);
+`endif
+
+endmodule
