@@ -95,7 +95,9 @@ $(GATES_NETLIST): $(RTL_FILES) $(SDC) tools/synth.tcl tools/synth_stages.tcl
 # The equivalence checker refuses inputs in its working folder and paths through symbolic
 # links, so the inputs are copied one folder below the job and it runs in the real folder.
 # The stages of synthesis name the macros as library cells, which the boxes file shadows, so
-# each stage gets the boxes appended. Without them the checker leaves the stages out.
+# each stage gets the boxes appended. Without them the checker leaves the stages out. Large
+# stages come packed with gzip, and the checker reads one gzip member and nothing behind it,
+# so a packed stage is unpacked before the boxes go on.
 equiv: $(if $(filter $(GATES_NETLIST),$(NETLIST)),$(GATES_NETLIST))
 	@echo "equiv: eqcheck, $(NETLIST) against the RTL at NUM_LANES=$(GATES_LANES)"
 	@test -f $(NETLIST) || { echo "FAIL  equiv: no netlist $(NETLIST)"; exit 1; }
@@ -114,7 +116,10 @@ equiv: $(if $(filter $(GATES_NETLIST),$(NETLIST)),$(GATES_NETLIST))
 	@echo "equiv: copying the netlist, hints and libraries"
 	cp $(NETLIST) $(EQUIV_DIR)/in/net.v
 	$(if $(EQUIV_HINTS),cp -r $(EQUIV_HINTS) $(EQUIV_DIR)/in/hints)
-	$(if $(EQUIV_HINTS),for stage in $(EQUIV_DIR)/in/hints/*.v; do cat $(EQUIV_DIR)/in/ref.v.boxes >> $$stage; done)
+	$(if $(EQUIV_HINTS),for stage in $(EQUIV_DIR)/in/hints/*.v; do \
+		if gzip -t $$stage 2> /dev/null; then gunzip -c $$stage > $$stage.plain && mv $$stage.plain $$stage; fi; \
+		cat $(EQUIV_DIR)/in/ref.v.boxes >> $$stage; \
+	done)
 	@for lib in $(EQUIV_LIBS); do \
 		name=$$(basename $$lib .gz); \
 		case $$lib in *.gz) gunzip -c $$lib > $(EQUIV_DIR)/in/lib/$$name ;; *) cp $$lib $(EQUIV_DIR)/in/lib/$$name ;; esac; \
