@@ -2,14 +2,15 @@ Ophiuroid-BDT layout
 ====================
 
 The block is placed and routed on ASAP7 at 575 MHz with two lanes per engine
-(``NUM_LANES`` = 2). Both engines, the ingest, merge, decide, loader, record
-FIFO and register block are laid out whole, from the same RTL and constraints
-as the full-size synthesis. Only the lane count is reduced. At 32 lanes the
-design holds over 1.1 million cells and 706 macros (see the document
-Synthesis), which is beyond the layout run's reach. The feature buffers keep
-their full size at any lane count, so the two-lane build still contains
-188,516 cells after synthesis. Every unit of the full design appears in it,
-and only the adder tree of ``oph_reduce`` is narrower than at 32 lanes.
+(``NUM_LANES`` = 2). Both engines with both model banks, the ingest, merge,
+decide, loader, record FIFO and register block are laid out whole, from the
+same RTL and constraints as the full-size synthesis. Only the lane count is
+reduced. At 32 lanes the design holds about 1.5 million cells and 1,410
+macros (see the document Synthesis), which is beyond the layout run's reach.
+The feature buffers keep their full size at any lane count, so the two-lane
+build still contains 225,189 cells after synthesis, 90 of them macros. Every
+unit of the full design appears in it, and only the adder tree of
+``oph_reduce`` is narrower than at 32 lanes.
 
 The layout runs the stock OpenROAD flow scripts on the platform ``asap7``.
 The settings are in ``syn/config.mk`` and use the flow's own variables only.
@@ -32,7 +33,7 @@ and runs the flow from floorplan to the final GDS in ``build/pnr``, taking the
 synthesized netlist as the flow's synthesis result. The flow never
 synthesizes the design again.
 
-The run takes about 7 minutes on four cores and needs about 3.4 GB of memory.
+The run takes about 10 minutes on four cores and needs about 3.6 GB of memory.
 You can give ``PNR_CORES=n`` to use another number of cores. Run one layout at
 a time, because a second run clears the same folder.
 
@@ -113,7 +114,7 @@ Layout settings
      - matches the halo of the platform's macro power grid
    * - Placement density
      - 0.55
-     - spreads the cells, which take about 30% of the rows
+     - spreads the cells, which take about 24% of the rows beside the macros
    * - Hold repair margin
      - 20 ps
      - extraction after routing gives about 5 ps less hold slack than the
@@ -122,7 +123,8 @@ Layout settings
 Results
 -------
 
-All figures below were measured by ``make pnr``.
+All figures below were measured by ``make pnr`` at 575 MHz and four cores, on
+a machine shared with other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -130,37 +132,43 @@ All figures below were measured by ``make pnr``.
    * - Figure
      - Value
    * - Cells after synthesis
-     - 188,516 (58,788 registers)
+     - 225,189 (225,099 standard cells, 69,196 of them registers, and 90
+       macros)
    * - Standard cells after layout, without taps and fillers
-     - 217,569
+     - 263,638
    * - Macros
-     - 46
+     - 90
    * - Die
-     - 375.41 um x 375.41 um
+     - 464.83 um x 464.83 um
+   * - Core area
+     - 212,220.5 um²
    * - Area of standard cells
-     - 32,669 um²
+     - 38,954.3 um²
    * - Area of macros
-     - 24,885 um²
+     - 49,208.2 um²
    * - Utilization of the core, cells and macros
-     - 41.8%
+     - 41.5%
    * - Worst setup slack, slow corner (WC)
-     - +116.27 ps
+     - +108.28 ps
    * - Worst hold slack, slow corner (WC)
-     - +38.71 ps
+     - +37.78 ps
    * - Worst setup slack, fast corner (BC)
-     - +608.22 ps
+     - +572.63 ps
    * - Worst hold slack, fast corner (BC)
-     - +14.59 ps
+     - +12.92 ps
    * - Router DRC violations
      - 0
    * - Routed nets
-     - 222,921 of 222,921
+     - 271,019 of 271,019
    * - Run time, four cores
-     - about 7 minutes (312 s in the flow)
+     - 9 min 29 s in all, of which 549 s in the flow (about 20 s is
+       synthesis)
+   * - Peak memory
+     - 3.6 GB, in detailed routing
 
-The macros are the 44 model RAMs of four lanes (four ``fakeram7_2048x39``,
-28 ``fakeram7_256x32`` and 12 ``fakeram7_64x25``) and the two
-``fakeregfile_128x64`` of the record FIFO.
+The macros are the 88 model RAMs of four lanes and two banks (eight
+``fakeram7_2048x39``, 56 ``fakeram7_256x32`` and 24 ``fakeram7_64x25``) and
+the two ``fakeregfile_128x64`` of the record FIFO.
 
 Worst paths
 -----------
@@ -172,29 +180,35 @@ Worst paths
      - Slack
      - Path
    * - Setup, WC
-     - +116.27 ps
-     - input ``i_feat_tvalid`` to the sequence number register of ``u_ingest``
+     - +108.28 ps
+     - input ``i_feat_tvalid`` to the coordinate register of ``u_ingest``
    * - Hold, WC
-     - +38.71 ps
-     - one threshold register of a level-5 lane stage to the next
+     - +37.78 ps
+     - first to second bank select register of level 5 in lane 1 of
+       engine 0
    * - Setup, BC
-     - +608.22 ps
+     - +572.63 ps
      - record FIFO macro to ``o_rec_tdata``
    * - Hold, BC
-     - +14.59 ps
-     - level 6 address register of lane 1 to its node RAM
+     - +12.92 ps
+     - leaf address register of bank 0, lane 0, engine 0 to its leaf RAM
 
 Notes
 -----
 
-* The architecture's estimate of about 110,000 cells and 44 macros for two
-  lanes is low. Synthesis gives 188,516 cells, and the record FIFO adds two
-  macros to the 44 model RAMs.
-* The clock tree has a latency of about 350 ps to 400 ps at the slow corner,
-  while the minimum input delay is 34.8 ps. Hold repair therefore places
-  delay buffers behind most inputs (15,165 hold buffers in all), and these
-  buffers lie on the latest setup path, which starts at an input.
+* The architecture estimates about 110,000 cells and 44 macros for two
+  lanes, for a single model bank. With two banks synthesis gives 225,189
+  cells, the model RAMs double to 88 macros, and the record FIFO adds two.
+* The layout closed with the settings above, which are those of the
+  single-bank layout. The larger die comes from the same 40% utilization.
+* The clock reaches the registers and macros about 340 ps to 460 ps after
+  ``i_clk`` at the slow corner, while the minimum input delay is 34.8 ps.
+  Hold repair therefore places delay buffers behind most inputs (15,323 hold
+  buffers in all, 10,889 after the clock tree and 4,434 after global
+  routing), and these buffers lie on the latest setup path, which starts at
+  an input.
 * ``make pnr`` does not prove the routed netlist equal to the RTL, and it runs
-  no DRC on the GDS beyond the router's own checks.
+  no DRC on the GDS beyond the router's own checks. The document Netlist
+  checks gives the proof and the gate-level test of the routed netlist.
 * The full-size design (32 lanes) is not laid out. Its timing is known only
   from synthesis.

@@ -25,7 +25,7 @@ You start both checks from the project root:
 Without further arguments both take the synthesized 2-lane netlist,
 ``build/gates/synth/oph_top.v``. If it is missing or older than the RTL,
 constraints or synthesis script, the target ``gates-synth`` builds it first
-(about 45 seconds on four threads). This is the same synthesis run as
+(about 40 seconds on four threads). This is the same synthesis run as
 ``make synth``, at two lanes, and it also keeps the intermediate stages of
 synthesis in ``build/gates/synth/stages`` for the equivalence checker. Keeping
 the stages does not change the netlist.
@@ -95,7 +95,11 @@ in ``build/gates/equiv/NAME/report.json`` and the full log in
 
 The inputs are copied into the subfolder ``in`` of the job folder, because
 the checker reads no input from its own working folder and no path through a
-symbolic link.
+symbolic link. Each copied stage gets the black-box declarations of the
+reference appended. Synthesis packs its stages with gzip once they grow large,
+as they do with two model banks, so the target unpacks a packed stage before
+appending to it. The checker reports whether the stages served in the
+``hints`` entry of ``report.json``.
 
 Gate-level test
 ---------------
@@ -121,9 +125,11 @@ It also reports how many of them are unknown before the first clock edge,
 which shows that the netlist really starts from X.
 
 Some top-level tests flip bits of the model RAMs through the hierarchy of the
-RTL. A flat netlist has no such hierarchy, so the wrapper gives those paths a
-target that stops the run with an error. The ``smoke`` test uses no backdoor
-access. The ``parity`` test does, and it stops at its first flip on a netlist.
+RTL, one RAM per bank (``gen_bank[b].u_ram`` under each level and leaf). A
+flat netlist has no such hierarchy, so the wrapper gives those paths a target
+that stops the run with an error. The ``smoke`` test and most swap tests use
+no backdoor access. The ``parity`` test does, and it stops at its first flip
+on a netlist.
 
 The target passes when the simulator exits with 0 and the log
 ``build/gates/sim/NAME/TEST_SEED/sim.log`` holds ``TEST PASSED`` and
@@ -134,7 +140,8 @@ Results
 
 The routed netlist is the one that ``make pnr`` leaves in
 ``build/pnr/results/asap7/oph_top/base/6_final.v``. Its synthesized netlist is
-byte for byte the one that ``make gates-synth`` writes. Times are wall-clock times on a shared machine with eight cores.
+byte for byte the one that ``make gates-synth`` writes. Times are wall-clock
+times on a shared machine with eight cores.
 
 .. list-table::
    :header-rows: 1
@@ -146,43 +153,54 @@ byte for byte the one that ``make gates-synth`` writes. Times are wall-clock tim
      - Time
    * - Synthesis
      - ``make gates-synth``
-     - synthesized, 188,151 standard cells and 46 macros
+     - synthesized, 225,099 standard cells and 90 macros
      - netlist written, self-check of synthesis proved
-     - 45 s
+     - 40 s
    * - Equivalence
      - ``make equiv``
      - synthesized
-     - equivalent, 46 macros compared at their pins, synthesis stages used
+     - equivalent, 90 macros compared at their pins, synthesis stages used
        as hints
-     - 1 min 20 s
+     - 1 min 26 s
    * - Equivalence
      - ``make equiv NETLIST=build/pnr/results/asap7/oph_top/base/6_final.v``
-     - routed, 217,569 standard cells and 46 macros
-     - equivalent, 46 macros compared at their pins, no hints
-     - 43 s
+     - routed, 263,638 standard cells and 90 macros
+     - equivalent, 90 macros compared at their pins, no hints
+     - 46 s
    * - Gate-level test
      - ``make gates``
      - synthesized
      - ``smoke`` seed 1 passed (300 events, 300 triggers, 300 records), all
        11 control outputs unknown before the first edge and known in each of
-       the 10,292 cycles after it
+       the 10,354 cycles after it
      - 10 s
    * - Gate-level test
      - ``make gates NETLIST=build/pnr/results/asap7/oph_top/base/6_final.v``
      - routed
      - ``smoke`` seed 1 passed with the same figures
-     - 13 s
+     - 12 s
+   * - Gate-level test
+     - ``make gates GATES_TEST=swap_direct_load`` (likewise
+       ``swap_registers``, ``swap_races`` and ``swap_write_hold``), each with
+       and without ``NETLIST=`` the routed netlist
+     - synthesized and routed
+     - all four passed at seed 1 on both netlists, every control output
+       known after reset (16,190 to 27,850 cycles), and
+       ``swap_direct_load`` swapped to bank 1 and back to bank 0
+     - 14 s to 21 s each
 
-The time of the proof varies with the load of the machine. The proof of the
-synthesized netlist took 1 min 20 s without hints, and between 1 min 18 s and
-1 min 53 s in three runs with them. That of the routed netlist took 48 s and
-41 s in two runs. No difference and no unknown control output was found.
+The time of the proof varies with the load of the machine. The checker itself
+took 1 min 20 s on the synthesized netlist with the stages as hints, and 49 s
+in an earlier run in which the stages were unreadable and left out. On the
+routed netlist it took 45 s. No difference and no unknown control output was
+found.
 
 Open items
 ----------
 
-* Only the ``smoke`` test runs on the netlist, at one seed. The tests that
-  use the RAM backdoor cannot run on a flat netlist.
+* ``make gates`` runs one test at one seed. The tests that use the RAM
+  backdoor (``parity``, ``swap_parity``, ``swap_load_errors`` and
+  ``swap_bg_load``) cannot run on a flat netlist.
 * The gate-level test runs without timing. Setup and hold are left to the
   timing of the layout run.
 * The full-size design (``NUM_LANES`` = 32) is neither proved nor simulated
