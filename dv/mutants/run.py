@@ -18,6 +18,7 @@ COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "waiver"
 MAX_WAIVERS = 2
 MAX_JOBS = 4
 LEFT_OUT = {"build", ".git"}
+TEMPORARY = shutil.ignore_patterns(".*.tmp", ".*.swp", "*~")
 
 COMPILE_ERROR = re.compile(r"^\S+:\d+: error:")
 RUNTIME_FAILURE = re.compile(r"^(ERROR:|FATAL:|TEST FAILED)")
@@ -48,17 +49,23 @@ def read_table(path):
                 sys.exit(f"run: {path}:{number}: expected {len(COLUMNS)} fields, got {len(fields)}")
             row = dict(zip(COLUMNS, fields))
             row["line"] = int(row["line"])
-            kind = row["waiver"].split(":", 1)[0] if ":" in row["waiver"] else row["waiver"]
-            if kind not in ("-", "waived", "eqy"):
-                sys.exit(f"run: {path}:{number}: waiver must be -, 'waived: reason' or 'eqy: reason'")
+            head = row["waiver"].split(":", 1)[0] if ":" in row["waiver"] else row["waiver"]
+            kind, *options = head.split() or [""]
+            unmatched = [name for option in options if option.startswith("unmatched=")
+                         for name in option[len("unmatched="):].split(",") if name]
+            known = all(option.startswith("unmatched=") for option in options)
+            if kind not in ("-", "waived", "eqy") or not known or (options and kind != "eqy"):
+                sys.exit(f"run: {path}:{number}: waiver must be -, 'waived: reason' or "
+                         "'eqy [unmatched=NAME,...]: reason'")
             row["waived"] = kind == "waived"
             row["prove"] = kind == "eqy"
+            row["unmatched"] = unmatched
             rows.append(row)
     return rows
 
 
 def copy_project(destination):
-    """Copy the project tree without its build folder and git data."""
+    """Copy the project tree without its build folder, git data and editors' temporary files."""
     if os.path.exists(destination):
         shutil.rmtree(destination)
     os.makedirs(destination)
@@ -68,7 +75,13 @@ def copy_project(destination):
         source = os.path.join(ROOT, name)
         target = os.path.join(destination, name)
         if os.path.isdir(source):
-            shutil.copytree(source, target, symlinks=True)
+            try:
+                shutil.copytree(source, target, symlinks=True, ignore=TEMPORARY)
+            except shutil.Error as error:
+                # A file that vanished while it was copied was an editor's temporary file
+                lost = [entry for entry in error.args[0] if not os.path.exists(entry[0])]
+                if len(lost) != len(error.args[0]):
+                    raise
         else:
             shutil.copy2(source, target)
 
@@ -182,6 +195,11 @@ def prove(copy, row, timeout):
         sections.append(f"[{name}]\n"
                         f"read_slang -DSYNTHESIS {' '.join(file_list(root))} --top {module} {lanes}\n"
                         f"prep -top {module}\nmemory_map\n")
+    # Leave the named nets out of the matching, so that a register whose reset value the fault
+    # changes is proved through the logic that reads it instead of being cut there
+    if row["unmatched"]:
+        sections.append("[match *]\n" + "".join(f"gold-nomatch {name}\ngate-nomatch {name}\n"
+                                                  for name in row["unmatched"]))
     sections.append("[partition *]\nmerge *\n")
     sections.append("[strategy sat]\nuse sat\ndepth 2\n")
     config = os.path.join(work, "mutant.eqy")
