@@ -199,8 +199,9 @@ module oph_tb_engine
 
     always @(backdoor_read_request) begin
       if (backdoor_lane == lane && backdoor_memory == MEMORY_LEAF) begin
-        backdoor_word = u_dut.gen_lane[lane].u_leaf.u_ram.backdoor_read(backdoor_address);
-        backdoor_ack  = 1'b1;
+        backdoor_word =
+          NODE_W'(u_dut.gen_lane[lane].u_leaf.u_ram.backdoor_read(backdoor_address));
+        backdoor_ack = 1'b1;
       end
     end
   end

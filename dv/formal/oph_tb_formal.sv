@@ -298,10 +298,12 @@ module oph_tb_formal
     merge_meta.seq = merge_push_seq;
     merge_meta.engine = merge_push_seq[0];
     merge_meta.region = region_t'($urandom());
-    merge_meta.coord = {$urandom(), $urandom()};
+    merge_meta.coord = coord_t'({$urandom(), $urandom()});
     merge_result_valid = '0;
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-      merge_result[engine].scores = {8{$urandom()}};
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        merge_result[engine].scores[class_index] = score_t'($urandom());
+      end
       merge_result[engine].parity_error = chance(5);
       merge_result[engine].seq = seq_t'($urandom());
       merge_result[engine].region = region_t'($urandom());
@@ -325,7 +327,7 @@ module oph_tb_formal
     end
     ingest_tlast = (ingest_beats_left == 1) || chance(1);
     ingest_tdata = {4{$urandom()}};
-    ingest_tuser = {$urandom(), $urandom()};
+    ingest_tuser = FEAT_USER_W'({$urandom(), $urandom()});
     ingest_model_valid = !chance(3);
     ingest_hold = chance(2);
     if (chance(1)) begin
@@ -335,7 +337,7 @@ module oph_tb_formal
     // Decide: events at any rate and changing thresholds
     decide_event_valid = chance(40);
     decide_event.parity_error = chance(5);
-    decide_event.meta = {$urandom(), $urandom(), $urandom()};
+    decide_event.meta = event_meta_t'({$urandom(), $urandom(), $urandom()});
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
       decide_event.scores[class_index] = score_t'($urandom());
     end
@@ -355,9 +357,10 @@ module oph_tb_formal
       rec_decision_percent = $urandom_range(30, 100);
     end
     rec_decision_valid = rec_allowed && chance(rec_decision_percent);
-    rec_decision = {
-      $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
-    };
+    rec_decision = decision_t'({
+      $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
+      $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+    });
     rec_tready = chance(rec_ready_percent);
 
     // Register block: a master that holds requests until taken
@@ -395,7 +398,7 @@ module oph_tb_formal
       load_beat = load_beat + 1;
     end
     load_start = chance(1);
-    load_start_addr = {$urandom(), $urandom()};
+    load_start_addr = AXI_ADDR_W'({$urandom(), $urandom()});
     if (!chance(10)) begin
       load_start_addr[LOAD_ALIGN_BITS-1:0] = '0;
     end
@@ -424,7 +427,7 @@ module oph_tb_formal
     load_readback_mismatch = NUM_ENGINES'($urandom());
     load_readback_parity_err = NUM_ENGINES'($urandom());
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-      csr_perr[engine] = {$urandom(), $urandom()};
+      csr_perr[engine] = parity_report_t'({$urandom(), $urandom()});
       csr_perr[engine].engine = engine[0];
     end
   end
@@ -546,6 +549,8 @@ module oph_tb_formal
     if (run_csr) begin
       expect_seen("read response", seen_read, 300);
       expect_seen("write response", seen_write, 300);
+      expect_seen("counter increment at the limit", u_csr.limits_seen, 1000);
+      expect_seen("counter clear with an increment at the limit", u_csr.limit_clears_seen, 5);
     end
 
     if (run_load) begin

@@ -53,7 +53,6 @@ module oph_tb_dram
   int beats_returned = 0;
   int errors = 0;
   longint first_request_cycle = -1;
-  longint last_beat_cycle = -1;
 
   initial begin
     o_arready = 1'b0;
@@ -88,7 +87,6 @@ module oph_tb_dram
     bursts = 0;
     beats_returned = 0;
     first_request_cycle = -1;
-    last_beat_cycle = -1;
   endtask
 
   function automatic bit idle();
@@ -131,7 +129,6 @@ module oph_tb_dram
       // Read data beat taken
       if (o_rvalid && i_rready) begin
         beats_returned++;
-        last_beat_cycle = i_cycle;
         if (beat == AXI_BURST_BEATS - 1) begin
           void'(burst_address.pop_front());
           void'(burst_due.pop_front());

@@ -53,6 +53,11 @@ module oph_tb_host
   logic [CSR_DATA_W-1:0] read_data_r[int];
   logic [1:0] read_response_r[int];
   longint read_cycle_r[int];
+
+  // Callers block on these events, not on wait() of the counts, because every inlined wait()
+  // adds a trigger that Verilator schedules at great cost
+  event write_done;
+  event read_done;
   int writes = 0;
   int reads = 0;
   int errors = 0;
@@ -213,7 +218,7 @@ module oph_tb_host
     write_launch_q.push_back(launch);
     write_mode_q.push_back(mode);
     write_posted++;
-    wait (write_served > ticket);
+    while (write_served <= ticket) @(write_done);
     response = write_response_r[ticket];
     bvalid_cycle = write_cycle_r[ticket];
     write_response_r.delete(ticket);
@@ -228,7 +233,7 @@ module oph_tb_host
     read_address_q.push_back(address);
     read_launch_q.push_back(launch);
     read_posted++;
-    wait (read_served > ticket);
+    while (read_served <= ticket) @(read_done);
     data = read_data_r[ticket];
     response = read_response_r[ticket];
     rvalid_cycle = read_cycle_r[ticket];
@@ -248,6 +253,7 @@ module oph_tb_host
       write_response_r[write_served] = response;
       write_cycle_r[write_served] = when;
       write_served++;
+      ->write_done;
     end
   end
 
@@ -263,6 +269,7 @@ module oph_tb_host
       read_response_r[read_served] = response;
       read_cycle_r[read_served] = when;
       read_served++;
+      ->read_done;
     end
   end
 

@@ -70,7 +70,12 @@ module oph_tb_sink
       MODE_RANDOM: o_tready <= ($urandom_range(99) < ready_percent);
       MODE_LONG_STALLS: o_tready <= ((i_cycle % stall_period) >= stall_cycles);
       MODE_CREDIT: o_tready <= (credit > 0);
-      default: o_tready <= 1'b0;
+      MODE_STOPPED: o_tready <= 1'b0;
+      default: begin
+        $error("sink: unknown mode %0d", mode);
+        errors++;
+        o_tready <= 1'b0;
+      end
     endcase
   end
 

@@ -26,7 +26,7 @@ module oph_tb_stream
   int line_beats;
   logic [31:0] line_mask;
   int line_gap[MAX_BEATS];
-  int line_region;
+  region_t line_region;
   logic [COORD_W-1:0] line_coord;
   logic [NUM_FEATURES-1:0] line_invalid;
   logic [NUM_FEATURES*FEATURE_W-1:0] line_features;
@@ -35,7 +35,6 @@ module oph_tb_stream
   // Progress seen by the tests
   int current_index = -1;
   int current_beat = -1;
-  longint current_first_cycle = -1;
   bit playing = 0;
   bit abort_request = 0;
   int beats_sent = 0;
@@ -90,11 +89,11 @@ module oph_tb_stream
 
   function automatic logic [FEAT_USER_W-1:0] beat_user(input int beat);
     logic [FEAT_USER_W-1:0] user;
-    user = {$urandom, $urandom};
+    user = FEAT_USER_W'({$urandom, $urandom});
     user[USER_INVALID_LSB+:FEATURES_PER_BEAT] =
         line_invalid[(beat % BEATS_PER_EVENT)*FEATURES_PER_BEAT+:FEATURES_PER_BEAT];
     if (beat == 0) begin
-      user[USER_REGION_LSB+:REGION_W] = REGION_W'(line_region);
+      user[USER_REGION_LSB+:REGION_W] = line_region;
       user[USER_COORD_LSB+:COORD_W]   = line_coord;
     end
     return user;
@@ -104,8 +103,8 @@ module oph_tb_stream
   task automatic idle();
     o_tvalid <= 1'b0;
     o_tdata  <= {$urandom, $urandom, $urandom, $urandom};
-    o_tuser  <= {$urandom, $urandom};
-    o_tlast  <= $urandom_range(1);
+    o_tuser  <= FEAT_USER_W'({$urandom, $urandom});
+    o_tlast  <= 1'($urandom_range(1));
     o_beat   <= -1;
   endtask
 
@@ -138,7 +137,6 @@ module oph_tb_stream
         current_index = line_index;
         current_beat  = b;
         @(posedge i_clk);
-        if (b == 0) current_first_cycle = i_cycle;
         if (!i_tready && i_rst_n && reset_sampled) begin
           $error("stream: TREADY low outside reset at cycle %0d", i_cycle);
           errors++;
@@ -161,6 +159,7 @@ module oph_tb_stream
   int play_served = 0;
   int play_segment_q[$];
   longint play_start_q[$];
+  event play_done;
 
   function automatic bit busy();
     return playing || play_posted > play_served;
@@ -172,7 +171,7 @@ module oph_tb_stream
     play_segment_q.push_back(segment);
     play_start_q.push_back(start_cycle);
     play_posted++;
-    wait (play_served > ticket);
+    while (play_served <= ticket) @(play_done);
   endtask
 
   initial begin
@@ -180,6 +179,7 @@ module oph_tb_stream
       wait (play_posted > play_served);
       do_play(play_segment_q.pop_front(), play_start_q.pop_front());
       play_served++;
+      ->play_done;
     end
   end
 
