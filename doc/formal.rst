@@ -246,6 +246,25 @@ as committed.
        write with no response pending is answered in the next cycle.
      - 4
      - proved
+   * - ``oph_csr``
+     - ``count_hold_p``, ``count_step_p``
+     - Each of the seven counters keeps its value without an increment and
+       steps by one with an increment below all ones.
+     - 4
+     - proved
+   * - ``oph_csr``
+     - ``count_limit_p``
+     - At all ones an increment leaves ``ACCEPTED`` and ``REC_SENT`` at 0 and
+       every other counter at all ones.
+     - 4
+     - proved
+   * - ``oph_csr``
+     - ``count_clear_p``
+     - A ``COUNT_CLEAR`` write leaves each counter it names at 0, or at 1 when
+       an increment reaches the counter at the same edge, in the first cycle
+       of the write's response, from any value up to all ones.
+     - 4
+     - proved
    * - ``oph_load``
      - ``ownership_p``
      - The model memories are cleared, written and read back only while the
@@ -279,6 +298,13 @@ Limits
 
 These points are not covered by the proofs:
 
+* A counter needs 2^32 increments to reach all ones, so no cover statement
+  reaches the limit. The induction proves the limit from any state, the cover
+  task reaches a clear with an increment in its cycle, and in ``formal_csr``
+  the wrapper sets each counter near all ones through the simulator's force
+  and release. That run requires at least 1,000 increments at the limit and 5
+  clears with an increment at the limit, and its checks skip the edge after
+  each such deposit.
 * The record FIFO's data is not followed through the register file. The
   proofs show that the output holds while stalled and that only whole records
   leave, and the top-level tests check the record contents.

@@ -162,6 +162,66 @@ module oph_formal_csr
     end
   end
 
+  // Counters of the counter table, with the cycle of a COUNT_CLEAR write taking effect
+  localparam int COUNTERS = 7;
+  localparam logic [CSR_ADDR_W-1:0] COUNT_CLEAR_ADDRESS = 12'h060;
+  // ACCEPTED and REC_SENT wrap, the others saturate
+  localparam logic [COUNTERS-1:0] COUNTER_WRAPS = 7'b001_0001;
+
+  logic [COUNTERS-1:0] increments;
+  logic [COUNTERS-1:0][CSR_DATA_W-1:0] count_values;
+
+  assign increments = {
+    i_count_parity,
+    i_count_rec_dropped,
+    i_count_rec_sent,
+    i_count_framing,
+    i_count_rejected,
+    i_count_overrun,
+    i_count_accepted
+  };
+
+  for (genvar i = 0; i < COUNTERS; i++) begin : gen_count_value
+    assign count_values[i] = u_csr.gen_counter[i].u_counter.o_count;
+  end
+
+  // Word address, counter bits and byte 0 strobe of the last write
+  logic [CSR_ADDR_W-1:2] write_word_r;
+  logic [COUNTERS-1:0] write_bits_r;
+  logic write_byte0_r;
+  logic bvalid_r;
+  logic b_fire_r;
+  logic [COUNTERS-1:0] increments_r;
+  logic [COUNTERS-1:0][CSR_DATA_W-1:0] count_values_r;
+
+  always_ff @(posedge i_clk) begin
+    if (aw_fire) write_word_r <= i_csr_awaddr[CSR_ADDR_W-1:2];
+    if (w_fire) begin
+      write_bits_r  <= i_csr_wdata[COUNTERS-1:0];
+      write_byte0_r <= i_csr_wstrb[0];
+    end
+    increments_r   <= increments;
+    count_values_r <= count_values;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bvalid_r <= 1'b0;
+      b_fire_r <= 1'b0;
+    end else begin
+      bvalid_r <= o_csr_bvalid;
+      b_fire_r <= b_fire;
+    end
+  end
+
+  // A write takes effect in the first cycle of its response
+  logic write_effect;
+  logic [COUNTERS-1:0] count_clear;
+
+  assign write_effect = o_csr_bvalid && (!bvalid_r || b_fire_r);
+  assign count_clear = (write_effect && write_byte0_r &&
+                        write_word_r == COUNT_CLEAR_ADDRESS[CSR_ADDR_W-1:2]) ? write_bits_r : '0;
+
 `ifdef FORMAL
   // Start in reset
   logic init_r = 1'b1;
@@ -226,6 +286,37 @@ module oph_formal_csr
                     2'(read_line_r[0]) + 2'(read_line_r[1]) + 2'(u_csr.rvalid_r) ==
                     2'(u_csr.read_busy_r)));
 
+  // Counters step by one, stop or wrap at all ones, and a clear keeps an increment of its cycle
+  for (genvar i = 0; i < COUNTERS; i++) begin : gen_count_formal
+    count_hold_p :
+    assert property (@(posedge i_clk) !i_rst_n || reset_r || count_clear[i] || increments_r[i] ||
+                     count_values[i] == count_values_r[i]);
+
+    count_step_p :
+    assert property (@(posedge i_clk) !i_rst_n || reset_r || count_clear[i] || !increments_r[i] ||
+                     &count_values_r[i] || count_values[i] == count_values_r[i] + 1'b1);
+
+    count_limit_p :
+    assert property (@(posedge i_clk) !i_rst_n || reset_r || count_clear[i] || !increments_r[i] ||
+                     !(&count_values_r[i]) ||
+                     count_values[i] == (COUNTER_WRAPS[i] ? '0 : '1));
+
+    count_clear_p :
+    assert property (@(posedge i_clk) !i_rst_n || reset_r || !count_clear[i] ||
+                     count_values[i] == CSR_DATA_W'(increments_r[i]));
+
+    count_clear_increment_c :
+    cover property (@(posedge i_clk) i_rst_n && !reset_r && count_clear[i] && increments_r[i]);
+  end
+
+  // Tie the captured write to the block's own address and data buffers
+  write_held_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   ((!u_csr.aw_full_r || u_csr.aw_address_r == {write_word_r, 2'b00}) &&
+                    (!u_csr.w_full_r ||
+                     (write_bits_r == u_csr.w_data_r[COUNTERS-1:0] &&
+                      write_byte0_r == u_csr.w_strb_r[0]))));
+
   // Reachability of the checked events
   read_c :
   cover property (@(posedge i_clk) i_rst_n && r_fire && !reset_r);
@@ -286,6 +377,74 @@ module oph_formal_csr
   write_latency_p :
   assert property (write_ready_r |-> o_csr_bvalid)
   else $error("oph_formal_csr: complete write not answered");
+
+  // Move each counter near its limit now and then, because random traffic never takes it there.
+  // A deposit waits for an edge that left the counter alone, so that the counter's own assertions
+  // hold, and the checks here skip the edge that follows it.
+  logic [CSR_DATA_W-1:0] deposit_value[COUNTERS];
+  logic deposited[COUNTERS] = '{default: 1'b0};
+  int limits_seen = 0;
+  int limit_clears_seen = 0;
+
+  for (genvar i = 0; i < COUNTERS; i++) begin : gen_count_deposit
+    logic touched_r;
+
+    always @(posedge i_clk) begin
+      touched_r <= u_csr.gen_counter[i].u_counter.i_increment ||
+          u_csr.gen_counter[i].u_counter.i_clear;
+    end
+
+    always @(negedge i_clk) begin
+      deposited[i] = 1'b0;
+      if (i_rst_n && !touched_r && !(&count_values[i]) && $urandom_range(299) == 0) begin
+        deposited[i] = 1'b1;
+        deposit_value[i] = '1 - CSR_DATA_W'($urandom_range(3));
+        force u_csr.gen_counter[i].u_counter.count_r = deposit_value[i];
+        #1;
+        release u_csr.gen_counter[i].u_counter.count_r;
+      end
+    end
+  end
+
+  // Counters step by one, stop or wrap at all ones, and a clear keeps an increment of its cycle
+  for (genvar i = 0; i < COUNTERS; i++) begin : gen_count_simulation
+    count_hold_p :
+    assert property (!reset_r && !deposited[i] && !count_clear[i] && !increments_r[i] |->
+                     count_values[i] == count_values_r[i])
+    else $error("oph_formal_csr: counter %0d moved without an increment", i);
+
+    count_step_p :
+    assert property (!reset_r && !deposited[i] && !count_clear[i] && increments_r[i] &&
+                     !(&count_values_r[i]) |->
+                     count_values[i] == count_values_r[i] + 1'b1)
+    else
+      $error("oph_formal_csr: counter %0d did not step from 0x%08h", i, $sampled(count_values_r[i]));
+
+    count_limit_p :
+    assert property (!reset_r && !deposited[i] && !count_clear[i] && increments_r[i] &&
+                     &count_values_r[i] |->
+                     count_values[i] == (COUNTER_WRAPS[i] ? '0 : '1))
+    else $error("oph_formal_csr: counter %0d reads 0x%08h after an increment at the limit", i,
+                $sampled(count_values[i]));
+
+    count_clear_p :
+    assert property (!reset_r && !deposited[i] && count_clear[i] |->
+                     count_values[i] == CSR_DATA_W'(increments_r[i]))
+    else
+      $error("oph_formal_csr: counter %0d reads 0x%08h after a clear", i, $sampled(count_values[i]));
+  end
+
+  // Count the increments at the limit for the testbench's minimum
+  always @(posedge i_clk) begin
+    if (i_rst_n && !reset_r) begin
+      for (int i = 0; i < COUNTERS; i++) begin
+        if (!deposited[i] && increments_r[i] && &count_values_r[i]) begin
+          limits_seen++;
+          if (count_clear[i]) limit_clears_seen++;
+        end
+      end
+    end
+  end
 `endif
 
 endmodule

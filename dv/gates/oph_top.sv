@@ -131,6 +131,26 @@ module oph_top
     end
   end
 
+  // Give the register block probes of the testbench a target
+  // The counter pulses and parity reports stay low and the counters take no deposit, so a test
+  // that needs them fails on the netlist.
+  if (1) begin : u_csr
+    localparam int COUNTERS = 7;
+    logic i_count_accepted = 1'b0;
+    logic i_count_overrun = 1'b0;
+    logic i_count_rejected = 1'b0;
+    logic i_count_framing = 1'b0;
+    logic i_count_rec_sent = 1'b0;
+    logic i_count_rec_dropped = 1'b0;
+    logic i_count_parity = 1'b0;
+    logic [NUM_ENGINES-1:0] i_perr_valid = '0;
+    for (genvar i = 0; i < COUNTERS; i++) begin : gen_counter
+      if (1) begin : u_counter
+        logic [31:0] count_r;
+      end
+    end
+  end
+
   // Check the control outputs for X
   oph_gates_xcheck u_xcheck (
     .i_clk(i_clk),

@@ -839,6 +839,121 @@ def test_csr_map(inputs):
     inputs.stream.add_events(0, inputs.split(events), gap_fraction=0.2)
 
 
+def test_perr_both(inputs):
+    ens = inputs.ensemble(depth_min=7, depth_max=7, disabled_fraction=0.0)
+    image = inputs.add_ensemble_image(ens)
+    events = inputs.events(260, ens, threshold_hit_fraction=0.0)
+    config = inputs.add_config(inputs.tuned_config(ens, events))
+    inputs.add_variant(image, config)
+    inputs.stream.add_events(0, inputs.split(events))
+    addresses, _ = node_paths(ens, events, inputs.lanes)
+
+    # An even event reads a level-6 word of the last lane at slot s + 8 alone in engine 0, and
+    # the next event a level-6 word of lane 0 at slot s alone in engine 1, in the same cycle.
+    # Engine 1's word sits in the lower lane, so only the engine order can pick engine 0's.
+    level = 6
+    lanes = inputs.lanes
+    slots = model.NUM_SLOTS
+    half = slots // 2
+    for target in range(100, 160, 2):
+        picks = []
+        for tree0 in range((lanes - 1) * slots + half, lanes * slots):
+            tree1 = tree0 - (lanes - 1) * slots - half
+            private = True
+            for event, tree in ((target, tree0), (target + 1, tree1)):
+                mine = addresses[level][event, tree]
+                for other in range(event - 12, event + 13):
+                    if other != event and addresses[level][other, tree] == mine:
+                        private = False
+            if private:
+                picks = [(tree0, int(addresses[level][target, tree0])),
+                         (tree1, int(addresses[level][target + 1, tree1]))]
+                break
+        if picks:
+            break
+    if not picks:
+        raise SystemExit("gen: no pair of private reads found")
+    inputs.manifest["both_event"] = target
+    inputs.manifest["both_level"] = level
+    for engine, (tree, address) in enumerate(picks):
+        inputs.manifest[f"both_{engine}_lane"] = tree // slots
+        inputs.manifest[f"both_{engine}_slot"] = tree % slots
+        inputs.manifest[f"both_{engine}_address"] = address
+
+
+def test_perr_clear(inputs):
+    ens = inputs.ensemble(depth_min=7, depth_max=7, disabled_fraction=0.0)
+    image = inputs.add_ensemble_image(ens)
+    events = inputs.events(120, ens)
+    config = inputs.add_config(inputs.tuned_config(ens, events))
+    inputs.add_variant(image, config)
+    addresses, leaf = node_paths(ens, events, inputs.lanes)
+    slots = model.NUM_SLOTS
+    offsets = 7
+
+    # The primer event reads two level-6 words of lane 0 in different slots, and the race event
+    # one leaf word of the last lane
+    primer = 0
+    race = 1
+    inputs.manifest["clear_primer_lane"] = 0
+    inputs.manifest["clear_primer_level"] = 6
+    inputs.manifest["clear_primer_address_0"] = int(addresses[6][primer, 2])
+    inputs.manifest["clear_primer_address_1"] = int(addresses[6][primer, 9])
+    last = inputs.lanes - 1
+    inputs.manifest["clear_race_lane"] = last
+    inputs.manifest["clear_race_address"] = int(leaf[race, last * slots + 5])
+
+    # Calibration, then a primer and a race event per offset, then ordinary traffic
+    split = inputs.split(events)
+    stream = inputs.stream
+    stream.add_events(0, [split[race]], state=LIVE)
+    for i in range(offsets):
+        stream.add_events(1 + 2 * i, [split[primer]], state=LIVE)
+        stream.add_events(2 + 2 * i, [split[race]], state=LIVE)
+    stream.add_events(1 + 2 * offsets, split[2:], gap_fraction=0.2, state=LIVE)
+    inputs.manifest["clear_offsets"] = offsets
+    inputs.manifest["clear_first_offset"] = -3
+
+
+def test_counter_limits(inputs):
+    _, events = basic(inputs, 200)
+    pool = iter(inputs.split(events))
+    stream = inputs.stream
+    counters = 7
+    cases = 7
+    eighth = 7
+
+    # Seven single cases per counter: calibration, three steps to the limit, three clears. The
+    # record FIFO is filled before the REC_DROPPED cases, and segments are numbered in play order.
+    segment = 0
+    for counter in range(counters):
+        if counter == 5:
+            stream.add_events(segment, [next(pool) for _ in range(42)])
+            inputs.manifest["limit_fill_segment"] = segment
+            segment += 1
+        inputs.manifest[f"limit_{counter}_segment"] = segment
+        for _ in range(cases):
+            if counter == 1:
+                # A one-beat event, then an overrun 4 cycles after its beat
+                stream.add(segment, next(pool), [0], 1)
+                stream.add(segment, next(pool), [3] + [0] * 7)
+                reference = 4
+            elif counter == 2:
+                stream.add(segment, next(pool), state=CLOSED)
+                reference = eighth
+            elif counter == 3:
+                # TLAST on the third beat
+                stream.add(segment, next(pool), [0] * 3, 3)
+                reference = 2
+            else:
+                stream.add(segment, next(pool))
+                reference = eighth
+            segment += 1
+        inputs.manifest[f"limit_{counter}_reference"] = reference
+    stream.add_events(segment, list(pool), gap_fraction=0.2)
+    inputs.manifest["limit_tail_segment"] = segment
+
+
 TESTS = {
     "smoke": test_smoke,
     "full_rate": lambda inputs: test_full_rate(inputs, 200000),
@@ -869,6 +984,10 @@ TESTS = {
     "reload_5": test_reload,
     "parity_5": test_parity,
     "smoke_17": test_smoke,
+    "perr_both": test_perr_both,
+    "perr_both_5": test_perr_both,
+    "perr_clear_race": test_perr_clear,
+    "counter_limits": test_counter_limits,
 }
 
 

@@ -436,18 +436,21 @@ module oph_tb_top
     end
   end
 
-  // Flip one bit of a model word in both engines
+  // Flip one bit of a model word in one engine, or in both
+  task automatic backdoor_flip(input int engine, input int lane, input int memory,
+                               input int address, input int bit_index);
+    flip_engine = engine;
+    flip_lane = lane;
+    flip_memory = memory;
+    flip_address = address;
+    flip_bit = bit_index;
+    flip_request++;
+    #1;
+  endtask
+
   task automatic backdoor_flip_both(input int lane, input int memory, input int address,
                                     input int bit_index);
-    for (int e = 0; e < NUM_ENGINES; e++) begin
-      flip_engine = e;
-      flip_lane = lane;
-      flip_memory = memory;
-      flip_address = address;
-      flip_bit = bit_index;
-      flip_request++;
-      #1;
-    end
+    for (int e = 0; e < NUM_ENGINES; e++) backdoor_flip(e, lane, memory, address, bit_index);
   endtask
 
   // -------------------------------------------------------------------------
@@ -580,7 +583,7 @@ module oph_tb_top
       if (reg_address("CLASS_EN", r) != CSR_ADDR_W'(12'h100 + 4 * r)) wrong++;
       if (reg_address("CODE", r) != CSR_ADDR_W'(12'h140 + 4 * r)) wrong++;
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (reg_address("THRESH", r, c) != CSR_ADDR_W'(12'h200 + 32 * r + 4 * c)) wrong++;
+        if (reg_address("THRESH", r, c) != CSR_ADDR_W'('h200 + 32 * r + 4 * c)) wrong++;
       end
     end
     if (field("CTRL.HOLD") != 32'h1) wrong++;
@@ -794,7 +797,7 @@ module oph_tb_top
            "load of image %0d: LOAD_STATUS 0x%08h, expected error code %0d", image, data, error_code
            ));
     end
-    expect_valid = (model_valid >= 0) ? model_valid : (error_code == 0);
+    expect_valid = (model_valid >= 0) ? model_valid : int'(error_code == 0);
     reg_read("STATUS", data);
     if (field_get(
         data, "STATUS.MODEL_VALID"
@@ -1824,7 +1827,7 @@ module oph_tb_top
     int first_offset;
     int index;
     int outcome;
-    int last_accepted;
+    bit last_accepted;
     int bursts;
     logic [31:0] data;
     logic [31:0] status;
@@ -1997,7 +2000,7 @@ module oph_tb_top
         wait_cycles(10);
         planned = cycle + 20 + write_latency;
         load_start(0, started, planned - write_latency);
-        u_host.read(reg_address(view ? "IRQ_STATUS" : "STATUS"), data, response, rvalid_cycle,
+        u_host.read(reg_address(view != 0 ? "IRQ_STATUS" : "STATUS"), data, response, rvalid_cycle,
                     planned + duration + offset - read_latency);
         load_wait(0, 0, ended);
         if (rvalid_cycle != irq_rise + offset || irq_rise != planned + duration) begin
@@ -2010,11 +2013,11 @@ module oph_tb_top
                ));
         end
         $display("tb: %s read completing %0d cycles from o_irq: 0x%08h",
-                 view ? "IRQ_STATUS" : "STATUS", offset, data);
-        if (view == 0 && field_get(data, "STATUS.MODEL_VALID")) valid_from = offset;
-        if (view == 0 && !field_get(data, "STATUS.LOAD_BUSY")) idle_from = offset;
-        if (view == 0 && !field_get(data, "STATUS.INGEST_CLOSED")) open_from = offset;
-        if (view == 1 && field_get(data, "IRQ.LOAD_DONE")) done_from = offset;
+                 view != 0 ? "IRQ_STATUS" : "STATUS", offset, data);
+        if (view == 0 && field_get(data, "STATUS.MODEL_VALID") != 0) valid_from = offset;
+        if (view == 0 && field_get(data, "STATUS.LOAD_BUSY") == 0) idle_from = offset;
+        if (view == 0 && field_get(data, "STATUS.INGEST_CLOSED") == 0) open_from = offset;
+        if (view == 1 && field_get(data, "IRQ.LOAD_DONE") != 0) done_from = offset;
       end
     end
     $display(
@@ -2071,7 +2074,7 @@ module oph_tb_top
           old_variant = k % 2;
           new_variant = 1 - old_variant;
           planned = ((cycle + 100) & ~longint'(7)) + k % EVENT_SLOT_CYCLES;
-          value = new_variant ? mf("thresh_high") : mf("thresh_low");
+          value = new_variant != 0 ? mf("thresh_high") : mf("thresh_low");
 
           // Triggers from 8 cycles after BVALID use the new value
           u_sb.set_variant(new_variant, planned + EVENT_SLOT_CYCLES - LATENCY);
@@ -2404,6 +2407,413 @@ module oph_tb_top
   endtask
 
   // -------------------------------------------------------------------------
+  // Parity log races and counter limits
+
+  // Increment pulses and engine parity reports as the register block takes them
+  longint count_pulse[COUNTERS] = '{default: -1};
+  int perr_meetings = 0;
+
+  always @(posedge clk) begin
+    if (u_dut.u_csr.i_count_accepted === 1'b1) count_pulse[COUNTER_ACCEPTED] = cycle;
+    if (u_dut.u_csr.i_count_overrun === 1'b1) count_pulse[COUNTER_OVERRUN] = cycle;
+    if (u_dut.u_csr.i_count_rejected === 1'b1) count_pulse[COUNTER_REJECTED] = cycle;
+    if (u_dut.u_csr.i_count_framing === 1'b1) count_pulse[COUNTER_FRAMING] = cycle;
+    if (u_dut.u_csr.i_count_rec_sent === 1'b1) count_pulse[COUNTER_REC_SENT] = cycle;
+    if (u_dut.u_csr.i_count_rec_dropped === 1'b1) count_pulse[COUNTER_REC_DROPPED] = cycle;
+    if (u_dut.u_csr.i_count_parity === 1'b1) count_pulse[COUNTER_PARITY] = cycle;
+    if (u_dut.u_csr.i_perr_valid === '1) perr_meetings++;
+  end
+
+  // Counter backdoor, a value forced between clock edges and released at once
+  int deposit_request = 0;
+  int deposit_index = 0;
+  logic [31:0] deposit_value = '0;
+
+  for (genvar i = 0; i < COUNTERS; i++) begin : gen_deposit
+    always @(deposit_request) begin
+      if (deposit_index == i) begin
+        force u_dut.u_csr.gen_counter[i].u_counter.count_r = deposit_value;
+        #1;
+        release u_dut.u_csr.gen_counter[i].u_counter.count_r;
+      end
+    end
+  end
+
+  task automatic counter_deposit(input int index, input logic [31:0] value);
+    @(negedge clk);
+    deposit_index = index;
+    deposit_value = value;
+    deposit_request++;
+    #2;
+  endtask
+
+  function automatic string counter_name(input int index);
+    case (index)
+      COUNTER_ACCEPTED: return "ACCEPTED";
+      COUNTER_OVERRUN: return "OVERRUN";
+      COUNTER_REJECTED: return "REJECTED";
+      COUNTER_FRAMING: return "FRAMING";
+      COUNTER_REC_SENT: return "REC_SENT";
+      COUNTER_REC_DROPPED: return "REC_DROPPED";
+      default: return "PARITY";
+    endcase
+  endfunction
+
+  // ACCEPTED and REC_SENT wrap at the limit, the others saturate
+  function automatic bit counter_wraps(input int index);
+    return index == COUNTER_ACCEPTED || index == COUNTER_REC_SENT;
+  endfunction
+
+  // Parity errors from both engines in one cycle: engine 0 at slot s + 8 of an even event, engine
+  // 1 at slot s of the next event
+  task automatic test_perr_both();
+    int target;
+    int level;
+    int lane[NUM_ENGINES];
+    int address[NUM_ENGINES];
+    longint first;
+    longint seq;
+    logic [31:0] data;
+    bringup();
+    program_config(0);
+    load(0);
+    target = int'(mf("both_event"));
+    level  = int'(mf("both_level"));
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      lane[e] = int'(mf($sformatf("both_%0d_lane", e)));
+      address[e] = int'(mf($sformatf("both_%0d_address", e)));
+    end
+    u_sb.expect_parity(target);
+    u_sb.expect_parity(target + 1);
+    enable_irq(field("IRQ.LOAD_DONE") | field("IRQ.LOAD_ERR") | field("IRQ.PARITY"));
+    fork
+      play(0);
+      begin
+        while (u_sb.first_cycle_of(target) < 0) @(posedge clk);
+        first = u_sb.first_cycle_of(target);
+        for (int e = 0; e < NUM_ENGINES; e++) begin
+          backdoor_flip(e, lane[e], level, address[e], NODE_W - 1);
+        end
+        while (cycle < first + EVENT_SLOT_CYCLES + 7 + 60) @(posedge clk);
+        for (int e = 0; e < NUM_ENGINES; e++) begin
+          backdoor_flip(e, lane[e], level, address[e], NODE_W - 1);
+        end
+        while (u_sb.seq_of(target + 1) < 0) @(posedge clk);
+        wait_cycles(4);
+      end
+    join
+    seq = u_sb.seq_of(target);
+    $display("tb: events %0d and %0d (seq %0d and %0d), %0d cycles with both engines reporting",
+             target, target + 1, seq, seq + 1, perr_meetings);
+
+    // Engines take accepted events in turn from engine 0, so an even sequence number is engine 0's
+    if (seq[0] != 1'b0) fail($sformatf("event %0d has the odd seq %0d", target, seq));
+    if (perr_meetings == 0) fail("the two engines' parity errors did not meet in one cycle");
+    if (irq !== 1'b1) fail("o_irq not raised by the parity errors");
+    reg_expect("PERR_STATUS", field("PERR_STATUS.VALID") | field("PERR_STATUS.OVERFLOW"));
+    reg_expect("PERR_SEQ", 32'(seq));
+    reg_read("PERR_WHERE", data);
+    $display("tb: PERR_WHERE 0x%08h: engine %0d lane %0d memory %0d address %0d", data, field_get(
+             data, "PERR_WHERE.ENGINE"), field_get(data, "PERR_WHERE.LANE"), field_get(
+             data, "PERR_WHERE.MEMORY"), field_get(data, "PERR_WHERE.ADDRESS"));
+    if (field_get(
+            data, "PERR_WHERE.ENGINE"
+        ) != 0 || field_get(
+            data, "PERR_WHERE.LANE"
+        ) != lane[0] || field_get(
+            data, "PERR_WHERE.MEMORY"
+        ) != level || field_get(
+            data, "PERR_WHERE.ADDRESS"
+        ) != address[0]) begin
+      fail($sformatf(
+           "PERR_WHERE 0x%08h, expected engine 0 lane %0d memory %0d address %0d",
+           data,
+           lane[0],
+           level,
+           address[0]
+           ));
+    end
+    reg_expect("COUNTER", 2, COUNTER_PARITY);
+    reg_expect("IRQ_STATUS", field("IRQ.PARITY"), -1, -1, field("IRQ.PARITY"));
+    reg_write("PERR_STATUS", field("PERR_STATUS.VALID"));
+    reg_write("IRQ_STATUS", field("IRQ.PARITY"));
+    reg_expect("PERR_STATUS", 0);
+    final_checks();
+  endtask
+
+  // PERR_STATUS cleared around the cycle in which a parity error is reported, with VALID and
+  // OVERFLOW set by an earlier event
+  task automatic test_perr_clear_race();
+    int latency;
+    int offsets;
+    int first_offset;
+    int primer_lane;
+    int primer_level;
+    int primer_address[2];
+    int race_lane;
+    int race_address;
+    int index;
+    int cause_delay;
+    longint planned;
+    longint target;
+    longint seq;
+    logic [31:0] status;
+    logic [31:0] where;
+    logic [31:0] logged_seq;
+    bringup();
+    program_config(0);
+    load(0);
+    measure_write_latency(latency);
+    offsets = int'(mf("clear_offsets"));
+    first_offset = int'(mf("clear_first_offset"));
+    primer_lane = int'(mf("clear_primer_lane"));
+    primer_level = int'(mf("clear_primer_level"));
+    for (int a = 0; a < 2; a++) begin
+      primer_address[a] = int'(mf($sformatf("clear_primer_address_%0d", a)));
+    end
+    race_lane = int'(mf("clear_race_lane"));
+    race_address = int'(mf("clear_race_address"));
+
+    // Time the race error by o_irq, which rises one cycle after the PARITY cause is set
+    enable_irq(field("IRQ.LOAD_DONE") | field("IRQ.LOAD_ERR") | field("IRQ.PARITY"));
+    index = segment_first(0);
+    u_sb.expect_parity(index);
+    backdoor_flip_both(race_lane, MEMORY_LEAF, race_address, LEAF_WORD_W - 1);
+    wait_cycles(10);
+    planned  = cycle + 20;
+    irq_rise = -1;
+    u_stream.play_segment(0, planned);
+    wait_decided();
+    backdoor_flip_both(race_lane, MEMORY_LEAF, race_address, LEAF_WORD_W - 1);
+    cause_delay = int'(irq_rise - 1 - (planned + 7));
+    $display("tb: PARITY cause set %0d cycles after the eighth beat, o_irq at cycle %0d",
+             cause_delay, irq_rise);
+    if (irq_rise < 0) begin
+      fail("o_irq not raised by the race event's parity error");
+      cause_delay = 0;
+    end
+    reg_expect("PERR_STATUS", field("PERR_STATUS.VALID"));
+    reg_write("PERR_STATUS", field("PERR_STATUS.VALID"));
+    reg_write("IRQ_STATUS", field("IRQ.PARITY"));
+    enable_irq(field("IRQ.LOAD_DONE") | field("IRQ.LOAD_ERR"));
+
+    for (int i = 0; i < offsets; i++) begin
+      int offset;
+      offset = first_offset + i;
+
+      // Primer: errors in two slots leave VALID and OVERFLOW set
+      index  = segment_first(1 + 2 * i);
+      u_sb.expect_parity(index);
+      for (int a = 0; a < 2; a++) begin
+        backdoor_flip_both(primer_lane, primer_level, primer_address[a], NODE_W - 1);
+      end
+      u_stream.play_segment(1 + 2 * i);
+      wait_decided();
+      for (int a = 0; a < 2; a++) begin
+        backdoor_flip_both(primer_lane, primer_level, primer_address[a], NODE_W - 1);
+      end
+      reg_expect("PERR_STATUS", field("PERR_STATUS.VALID") | field("PERR_STATUS.OVERFLOW"));
+
+      // Race event, its error reported at eighth beat + cause_delay
+      index = segment_first(2 + 2 * i);
+      u_sb.expect_parity(index);
+      backdoor_flip_both(race_lane, MEMORY_LEAF, race_address, LEAF_WORD_W - 1);
+      wait_cycles(10);
+      planned = cycle + 20 + latency;
+      target  = planned + 7 + cause_delay + offset;
+      fork
+        u_stream.play_segment(2 + 2 * i, planned);
+        reg_write("PERR_STATUS", field("PERR_STATUS.VALID"), -1, -1, target - latency);
+      join
+      if (last_bvalid != target) begin
+        fail($sformatf("PERR_STATUS clear BVALID at cycle %0d, planned %0d", last_bvalid, target));
+      end
+      wait_decided();
+      backdoor_flip_both(race_lane, MEMORY_LEAF, race_address, LEAF_WORD_W - 1);
+      seq = u_sb.seq_of(index);
+      reg_read("PERR_STATUS", status);
+      reg_read("PERR_WHERE", where);
+      reg_read("PERR_SEQ", logged_seq);
+      $display(
+          "tb: PERR_STATUS clear %0d cycles from the error: PERR_STATUS 0x%08h, PERR_WHERE 0x%08h, PERR_SEQ %0d (race seq %0d)",
+          offset, status, where, logged_seq, seq);
+
+      // A clear before or with the error leaves it captured, a later clear empties the log
+      if (offset <= 0) begin
+        if (status !== field("PERR_STATUS.VALID")) begin
+          fail($sformatf(
+               "clear %0d cycles from the error: PERR_STATUS 0x%08h, expected VALID only",
+               offset,
+               status
+               ));
+        end
+        if (logged_seq !== 32'(seq) || field_get(
+                where, "PERR_WHERE.ENGINE"
+            ) != 32'(seq[0]) || field_get(
+                where, "PERR_WHERE.LANE"
+            ) != race_lane || field_get(
+                where, "PERR_WHERE.MEMORY"
+            ) != MEMORY_LEAF || field_get(
+                where, "PERR_WHERE.ADDRESS"
+            ) != race_address) begin
+          fail($sformatf("clear %0d cycles from the error: the race error was not captured", offset
+               ));
+        end
+      end else if (status !== 0) begin
+        fail($sformatf(
+             "clear %0d cycles after the error: PERR_STATUS 0x%08h, expected 0", offset, status));
+      end
+      reg_write("PERR_STATUS", field("PERR_STATUS.VALID"));
+    end
+    reg_write("IRQ_STATUS", field("IRQ.PARITY"));
+    play(1 + 2 * offsets);
+    final_checks();
+  endtask
+
+  // Play one case of a counter, its first beat at a planned cycle when given, and wait until its
+  // increment has landed. PARITY cases read a root node word with its parity bit flipped.
+  task automatic limit_case(input int index, input int case_index, input longint first = -1);
+    int segment;
+    segment = int'(mf($sformatf("limit_%0d_segment", index))) + case_index;
+    if (index == COUNTER_PARITY) begin
+      u_sb.expect_parity(segment_first(segment));
+      backdoor_flip_both(0, 0, 0, NODE_W - 1);
+    end
+    u_stream.play_segment(segment, first);
+    wait_decided();
+    wait_cycles(40);
+    if (index == COUNTER_PARITY) backdoor_flip_both(0, 0, 0, NODE_W - 1);
+    if (first >= 0 && u_sb.first_cycle_of(segment_first(segment)) != first) begin
+      fail($sformatf(
+           "case %0d of %s started at cycle %0d, planned %0d",
+           case_index,
+           counter_name(
+               index
+           ),
+           u_sb.first_cycle_of(
+               segment_first(segment)
+           ),
+           first
+           ));
+    end
+  endtask
+
+  // Every counter taken to its limit and past it, and cleared at the limit with an increment
+  // before, in and after the clear's cycle
+  task automatic test_counter_limits();
+    int latency;
+    longint planned;
+    longint reference;
+    longint target;
+    longint landed[COUNTERS];
+    longint clear_delay;
+    logic [31:0] data;
+    logic [31:0] expected;
+    bringup();
+    program_config(0);
+    load(0);
+    measure_write_latency(latency);
+    for (int index = 0; index < COUNTERS; index++) begin
+      if (index == COUNTER_REJECTED) hold(1);
+      if (index == COUNTER_REC_DROPPED) begin
+        u_sink.set_mode(3);
+        play(int'(mf("limit_fill_segment")));
+        wait_decided();
+        wait_cycles(40);
+      end
+      reference = mf($sformatf("limit_%0d_reference", index));
+
+      // Time the increment at the register block
+      wait_cycles(10);
+      planned = cycle + 20;
+      count_pulse[index] = -1;
+      limit_case(index, 0, planned);
+      landed[index] = count_pulse[index] - (planned + reference);
+      if (count_pulse[index] < 0) fail($sformatf("%s never incremented", counter_name(index)));
+
+      // An outcome shows from the second cycle after its beat, and a clear in that cycle keeps it.
+      // The other counters take their increments along the same path as ACCEPTED.
+      clear_delay = (index <= COUNTER_FRAMING) ? 2 : landed[index] + 2 - landed[COUNTER_ACCEPTED];
+      $display(
+          "tb: %s increment reaches the register block %0d cycles after its beat, same-cycle clear at beat + %0d",
+          counter_name(index), landed[index], clear_delay);
+
+      // Up to the limit and past it
+      counter_deposit(index, 32'hFFFF_FFFE);
+      reg_expect("COUNTER", 32'hFFFF_FFFE, index);
+      for (int step = 1; step <= 3; step++) begin
+        limit_case(index, step);
+        expected = counter_wraps(index) ? 32'hFFFF_FFFE + 32'(step) : 32'hFFFF_FFFF;
+        reg_read("COUNTER", data, index);
+        $display("tb: %s after %0d increments from 0xFFFFFFFE: 0x%08h", counter_name(index), step,
+                 data);
+        if (data !== expected) begin
+          fail($sformatf(
+               "%s after %0d increments from 0xFFFFFFFE reads 0x%08h, expected 0x%08h",
+               counter_name(
+                   index
+               ),
+               step,
+               data,
+               expected
+               ));
+        end
+      end
+
+      // Clear at the limit
+      counter_deposit(index, 32'hFFFF_FFFF);
+      reg_write("COUNT_CLEAR", 32'h1 << index);
+      reg_expect("COUNTER", 0, index);
+
+      // Clear at the limit, one cycle before, in and after the increment's cycle
+      for (int offset = -1; offset <= 1; offset++) begin
+        counter_deposit(index, 32'hFFFF_FFFF);
+        wait_cycles(10);
+        planned = cycle + 20 + latency;
+        target  = planned + reference + clear_delay + offset;
+        fork
+          limit_case(index, 5 + offset, planned);
+          reg_write("COUNT_CLEAR", 32'h1 << index, -1, -1, target - latency);
+        join
+        if (last_bvalid != target) begin
+          fail($sformatf("COUNT_CLEAR BVALID at cycle %0d, planned %0d", last_bvalid, target));
+        end
+        expected = (offset <= 0) ? 32'd1 : 32'd0;
+        reg_read("COUNTER", data, index);
+        $display("tb: %s at the limit cleared %0d cycles from its increment: 0x%08h", counter_name(
+                 index), offset, data);
+        if (data !== expected) begin
+          fail($sformatf(
+               "%s cleared %0d cycles from an increment at the limit reads 0x%08h, expected 0x%08h",
+               counter_name(
+                   index
+               ),
+               offset,
+               data,
+               expected
+               ));
+        end
+      end
+
+      if (index == COUNTER_REJECTED) hold(0);
+      if (index == COUNTER_REC_DROPPED) begin
+        u_sink.set_mode(0);
+        wait_idle();
+        u_sb.settle_drops();
+      end
+    end
+
+    // Ordinary traffic from cleared counters
+    wait_idle();
+    u_sb.settle_drops();
+    reg_write("COUNT_CLEAR", 32'h7F);
+    u_sb.zero_totals();
+    compare_generator_totals = 0;
+    play(int'(mf("limit_tail_segment")));
+    final_checks();
+  endtask
+
+  // -------------------------------------------------------------------------
   // Main
 
   initial begin
@@ -2455,6 +2865,9 @@ module oph_tb_top
       "reload_1", "reload_5": test_reload();
       "parity_5": test_parity();
       "smoke_17": test_smoke();
+      "perr_both", "perr_both_5": test_perr_both();
+      "perr_clear_race": test_perr_clear_race();
+      "counter_limits": test_counter_limits();
       default: $fatal(1, "tb: unknown test %s", test_name);
     endcase
     $finish;
