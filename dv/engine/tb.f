@@ -10,3 +10,4 @@ rtl/oph_engine.sv
 -f rtl/macros.f
 dv/engine/oph_tb_engine_pkg.sv
 dv/engine/oph_tb_engine.sv
+-f dv/cover/engine.f

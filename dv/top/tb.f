@@ -8,3 +8,4 @@ dv/top/oph_tb_sink.sv
 dv/top/oph_tb_trigger.sv
 dv/top/oph_tb_scoreboard.sv
 dv/top/oph_tb_top.sv
+-f dv/cover/top.f

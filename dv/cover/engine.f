@@ -1,0 +1,3 @@
+dv/cover/oph_cover_lane.sv
+dv/cover/oph_cover_reduce.sv
+dv/cover/oph_cover_engine.sv

@@ -1,0 +1,89 @@
+// Loader cover points
+
+module oph_cover_load
+  import oph_pkg::*;
+(
+  input logic        i_clk,
+  input logic        i_rst_n,
+  input logic        i_start,
+  input logic        i_pipe_idle,
+  input logic        i_busy,
+  input logic        i_done,
+  input logic        i_error,
+  input load_error_e i_error_code,
+  input logic        i_start_ignored
+);
+
+  logic error_r;
+  logic error_rise;
+  logic busy_r;
+
+  // Count each error once, on its first cycle, and a start only when no load was busy
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      error_r <= 1'b0;
+      busy_r  <= 1'b0;
+    end else begin
+      error_r <= i_error;
+      busy_r  <= i_busy;
+    end
+  end
+
+  assign error_rise = i_error && !error_r;
+
+  // Load results
+  c_load_done :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_done && !i_error);
+
+  c_error_header :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    error_rise && i_error_code == LOAD_ERR_HEADER);
+
+  c_error_geometry :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    error_rise && i_error_code == LOAD_ERR_GEOMETRY);
+
+  c_error_read :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    error_rise && i_error_code == LOAD_ERR_READ);
+
+  c_error_crc :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    error_rise && i_error_code == LOAD_ERR_CRC);
+
+  c_error_readback :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    error_rise && i_error_code == LOAD_ERR_READBACK);
+
+  c_error_parity :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    error_rise && i_error_code == LOAD_ERR_PARITY);
+
+  c_error_misaligned :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    error_rise && i_error_code == LOAD_ERR_MISALIGNED);
+
+  // Starts
+  c_start_in_flight :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_start && !busy_r && !i_pipe_idle);
+
+  c_start_ignored :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_start_ignored);
+
+  // Reset in the middle of a load
+  c_reset_in_load :
+  cover property (@(posedge i_clk) i_rst_n && i_busy ##1 !i_rst_n);
+
+endmodule
+
+bind oph_load oph_cover_load u_cover (
+  .i_clk          (i_clk),
+  .i_rst_n        (i_rst_n),
+  .i_start        (i_start),
+  .i_pipe_idle    (i_pipe_idle),
+  .i_busy         (o_busy),
+  .i_done         (o_done),
+  .i_error        (o_error),
+  .i_error_code   (o_error_code),
+  .i_start_ignored(o_start_ignored)
+);
