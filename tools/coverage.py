@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Measure line and branch coverage of the RTL by running the CI tests in Verilator."""
+"""Measure line, branch and cover point coverage of the RTL by running the CI tests in Verilator."""
 
 import argparse
 import concurrent.futures
@@ -15,8 +15,10 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from run_tests import FAIL_MARKER, PASS_MARKER, read_registry, run_step  # noqa: E402
 
 RTL_FILE = re.compile(r"^rtl/[^/]+\.sv$")
+COVER_DIR = "dv/cover"
 POINT_TYPES = ("line", "branch")
-
+COVER_LABEL = re.compile(r"\b(c_\w+)\s*:\s*cover\s+property\b")
+DATA_LINE = re.compile(r"^C '(.*)' (\d+)$")
 
 OUTPUT_LOCK = threading.Lock()
 
@@ -28,14 +30,63 @@ def progress(message):
 
 
 # -------------------------------------------------------------------------
+# Plan
+
+def parse_lanes(items):
+    """Map each bench to the lane counts of its coverage models, from BENCH:L1,L2 items."""
+    plan = {}
+    for item in items:
+        bench, _, counts = item.partition(":")
+        if not bench or not counts or not all(count.isdigit() for count in counts.split(",")):
+            sys.exit(f"FAIL  --lanes {item}: expected BENCH:L1,L2")
+        plan[bench] = [count for count in counts.split(",")]
+    return plan
+
+
+def plan_runs(tests, lanes_plan):
+    """Give every test the lane count it runs at. A bench in the plan runs each test at its
+    registered count when that count has a model, and at the bench's first count otherwise."""
+    runs = []
+    for test in tests:
+        counts = lanes_plan.get(test["bench"])
+        lanes = test["lanes"] if not counts or test["lanes"] in counts else counts[0]
+        runs.append(dict(test, lanes=lanes, registered=test["lanes"]))
+    return runs
+
+
+def read_times(path):
+    times = {}
+    if os.path.isfile(path):
+        with open(path) as listing:
+            for text in listing:
+                words = text.split()
+                if len(words) == 2:
+                    try:
+                        times[words[0]] = float(words[1])
+                    except ValueError:
+                        pass
+    return times
+
+
+def write_times(path, times):
+    with open(path, "w") as listing:
+        for name in sorted(times):
+            listing.write(f"{name} {times[name]:.1f}\n")
+
+
+# -------------------------------------------------------------------------
 # Models and runs
 
 def model_dir(build, bench, lanes):
     return os.path.join(build, "model", f"{bench}_{lanes}")
 
 
+def run_dir(build, run, seed):
+    return os.path.join(build, "run", run["bench"], f"{run['name']}_{seed}")
+
+
 def write_config(build):
-    """Count points in the RTL only. The testbenches are left out to keep the models small."""
+    """Count lines and branches in the RTL only. Cover points are counted everywhere."""
     path = os.path.join(build, "testbench_off.vlt")
     with open(path, "w") as config:
         config.write("`verilator_config\n")
@@ -43,7 +94,7 @@ def write_config(build):
     return path
 
 
-def build_model(bench, lanes, build, timeout, c_flags, config):
+def build_model(bench, lanes, build, timeout, c_flags, build_jobs, config):
     out_dir = model_dir(build, bench, lanes)
     os.makedirs(out_dir, exist_ok=True)
     bench_dir = os.path.join("dv", bench)
@@ -57,37 +108,36 @@ def build_model(bench, lanes, build, timeout, c_flags, config):
                "--timescale", "1ps/1ps", "-Wno-fatal", "-Wno-TIMESCALEMOD", "-Wno-lint", "-Wno-style",
                config, "-f", os.path.join(bench_dir, "tb.f"), *c_files,
                "--top-module", f"oph_tb_{bench}", f"-GNUM_LANES={lanes}",
-               "-CFLAGS", c_flags, "--build-jobs", "1",
+               "-CFLAGS", c_flags, "--build-jobs", str(build_jobs),
                "-Mdir", out_dir, "-o", "Vtb"]
-    start = time.monotonic()
     failure = run_step(command, os.path.join(out_dir, "build.log"), timeout)
     if not failure and not os.path.isfile(binary):
         failure = "no model binary"
-    return failure, time.monotonic() - start
+    return failure
 
 
-def run_test(test, seed, build, timeout):
-    bench = test["bench"]
+def run_test(run, seed, build, timeout):
+    bench = run["bench"]
     bench_dir = os.path.join("dv", bench)
-    out_dir = os.path.join(build, "run", bench, f"{test['name']}_{seed}")
+    out_dir = run_dir(build, run, seed)
     os.makedirs(out_dir, exist_ok=True)
     data_file = os.path.join(out_dir, "coverage.dat")
     if os.path.exists(data_file):
         os.remove(data_file)
 
-    # Generate the same inputs as the simulator runner
+    # Generate the same inputs as the simulator runner, for the lane count of the model
     generator = os.path.join(bench_dir, "gen.py")
     if os.path.isfile(generator):
-        command = [sys.executable, generator, "--test", test["name"], "--seed", str(seed),
-                   "--lanes", test["lanes"], "--out", out_dir]
+        command = [sys.executable, generator, "--test", run["name"], "--seed", str(seed),
+                   "--lanes", run["lanes"], "--out", out_dir]
         failure = run_step(command, os.path.join(out_dir, "gen.log"), timeout)
         if failure:
             return f"generator {failure}, see {out_dir}/gen.log"
 
     # Run the model with the runner's plusargs
     sim_log = os.path.join(out_dir, "sim.log")
-    binary = os.path.join(model_dir(build, bench, test["lanes"]), "Vtb")
-    command = [binary, f"+TEST={test['name']}", f"+SEED={seed}", f"+DIR={out_dir}",
+    binary = os.path.join(model_dir(build, bench, run["lanes"]), "Vtb")
+    command = [binary, f"+TEST={run['name']}", f"+SEED={seed}", f"+DIR={out_dir}",
                f"+verilator+seed+{seed}", f"+verilator+coverage+file+{data_file}"]
     failure = run_step(command, sim_log, timeout)
     if failure:
@@ -103,6 +153,65 @@ def run_test(test, seed, build, timeout):
     if not os.path.isfile(data_file):
         return f"no coverage data in {out_dir}"
     return None
+
+
+def run_all(args, runs, models, config, times):
+    """Build the models and run the tests on one pool. A test starts as soon as its model is
+    built, longest first by the last run's times, so that the small benches run while the
+    top-level model is still compiling."""
+    failures = []
+
+    def build(model):
+        bench, lanes = model
+        progress(f"build {bench} lanes={lanes}")
+        start = time.monotonic()
+        failure = build_model(bench, lanes, args.build, args.timeout, args.c_flags, args.build_jobs, config)
+        return failure, time.monotonic() - start
+
+    def test(run):
+        start = time.monotonic()
+        failure = run_test(run, args.seed, args.build, args.timeout)
+        return failure, time.monotonic() - start
+
+    def test_label(run):
+        moved = "" if run["lanes"] == run["registered"] else f" (registered at {run['registered']})"
+        return f"{run['bench']}/{run['name']} lanes={run['lanes']}{moved} seed={args.seed}"
+
+    def test_key(run):
+        return f"test:{run['bench']}/{run['name']}"
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        pending = {}
+        for model in models:
+            pending[pool.submit(build, model)] = ("build", model)
+        while pending:
+            done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, item = pending.pop(future)
+                failure, seconds = future.result()
+                if kind == "build":
+                    bench, lanes = item
+                    name = f"build {bench} lanes={lanes}"
+                    times[f"build:{bench}_{lanes}"] = seconds
+                    waiting = [run for run in runs if (run["bench"], run["lanes"]) == item]
+                    if failure:
+                        failures.append(name)
+                        failures += [f"{test_label(run)}: model not built" for run in waiting]
+                        progress(f"FAIL  {name} ({seconds:.0f} s): {failure}")
+                        continue
+                    progress(f"PASS  {name} ({seconds:.0f} s), starting {len(waiting)} tests")
+                    waiting.sort(key=lambda run: -times.get(test_key(run), 0.0))
+                    for run in waiting:
+                        pending[pool.submit(test, run)] = ("test", run)
+                else:
+                    name = test_label(item)
+                    times[test_key(item)] = seconds
+                    if failure:
+                        failures.append(name)
+                        progress(f"FAIL  {name} ({seconds:.0f} s): {failure}")
+                    else:
+                        progress(f"PASS  {name} ({seconds:.0f} s)")
+    return failures
 
 
 # -------------------------------------------------------------------------
@@ -126,26 +235,55 @@ def parse_span(text, line):
     return lines or {line}
 
 
+def read_data(path):
+    """Yield the fields and count of every point of a data file."""
+    with open(path, errors="replace") as data:
+        for text in data:
+            match = DATA_LINE.match(text.rstrip("\n"))
+            if match:
+                yield parse_key(match.group(1)), int(match.group(2))
+
+
 def read_points(path):
     """Sum the merged points of the RTL over instances and models, by file, line and kind."""
     points = {}
-    pattern = re.compile(r"^C '(.*)' (\d+)$")
-    with open(path, errors="replace") as data:
-        for text in data:
-            match = pattern.match(text.rstrip("\n"))
-            if not match:
-                continue
-            fields = parse_key(match.group(1))
-            kind = fields.get("t")
-            name = fields.get("f", "")
-            if kind not in POINT_TYPES or not RTL_FILE.match(name):
-                continue
-            line = int(fields["l"])
-            key = (name, line, kind, fields.get("o", ""))
-            point = points.setdefault(key, {"count": 0, "span": set()})
-            point["count"] += int(match.group(2))
-            point["span"] |= parse_span(fields.get("S", ""), line)
+    for fields, count in read_data(path):
+        kind = fields.get("t")
+        name = fields.get("f", "")
+        if kind not in POINT_TYPES or not RTL_FILE.match(name):
+            continue
+        line = int(fields["l"])
+        key = (name, line, kind, fields.get("o", ""))
+        point = points.setdefault(key, {"count": 0, "span": set()})
+        point["count"] += count
+        point["span"] |= parse_span(fields.get("S", ""), line)
     return points
+
+
+def is_cover_file(name):
+    return name.startswith(COVER_DIR + "/") or bool(RTL_FILE.match(name))
+
+
+def read_covers(path):
+    """Sum the cover points of the plan and of the RTL by file and label."""
+    covers = {}
+    for fields, count in read_data(path):
+        name = fields.get("f", "")
+        if fields.get("t") != "user" or not is_cover_file(name):
+            continue
+        key = (name, fields.get("o", ""))
+        covers[key] = covers.get(key, 0) + count
+    return covers
+
+
+def declared_covers():
+    """List the labelled cover properties of the plan's bind modules and of the RTL."""
+    declared = []
+    for path in sorted(glob.glob(os.path.join(COVER_DIR, "*.sv")) + glob.glob("rtl/*.sv")):
+        with open(path, errors="replace") as source:
+            text = source.read()
+        declared += [(path, label) for label in COVER_LABEL.findall(text)]
+    return declared
 
 
 def read_waivers(path):
@@ -269,22 +407,61 @@ def write_missed(files, path):
                     missed.write(f"{name}:{number}: branch {comment}: {text[number - 1].strip()}\n")
 
 
+def cover_report(merged, data_files, path):
+    """Write every declared cover point with its hits and the tests that hit it most.
+    Return the problems: a point that is missing from the data or never hit."""
+    declared = declared_covers()
+    totals = read_covers(merged)
+    by_test = {}
+    for data_file in data_files:
+        test = os.path.basename(os.path.dirname(data_file)).rsplit("_", 1)[0]
+        for key, count in read_covers(data_file).items():
+            if count:
+                by_test.setdefault(key, []).append((count, test))
+
+    problems = []
+    with open(path, "w") as report:
+        report.write(f"{'cover point':<44} {'hits':>10}  tests with most hits\n")
+        for key in declared:
+            file_name, label = key
+            name = f"{os.path.basename(file_name)[:-3]}.{label}"
+            if key not in totals:
+                problems.append(f"{name}: not in the coverage data")
+                report.write(f"{name:<44} {'missing':>10}\n")
+                continue
+            tests = sorted(by_test.get(key, []), reverse=True)
+            named = ", ".join(f"{test} {count}" for count, test in tests[:3])
+            more = f" and {len(tests) - 3} more" if len(tests) > 3 else ""
+            report.write(f"{name:<44} {totals[key]:>10}  {named}{more}\n")
+            if not totals[key]:
+                problems.append(f"{name}: never hit")
+        for key in sorted(set(totals) - set(declared)):
+            problems.append(f"{key[0]}.{key[1]}: in the data but not declared as 'c_NAME : cover property'")
+    return problems
+
+
+def merge(build, data_files):
+    merged = os.path.join(build, "coverage.dat")
+    progress(f"merging {len(data_files)} data files into {merged}")
+    for command in (["verilator_coverage", "--write", merged, *data_files],
+                    ["verilator_coverage", "--write-info", os.path.join(build, "coverage.info"), merged],
+                    ["verilator_coverage", "--annotate", os.path.join(build, "annotate"),
+                     "--annotate-min", "1", merged]):
+        try:
+            result = subprocess.run(command, capture_output=True, text=True)
+        except OSError as error:
+            progress(f"FAIL  {command[0]}: {error}")
+            return None
+        if result.returncode:
+            progress(f"FAIL  {' '.join(command[:2])}: exit code {result.returncode}\n{result.stderr}")
+            return None
+    if not os.path.isfile(merged):
+        progress(f"FAIL  no merged data in {merged}")
+        return None
+    return merged
+
+
 # -------------------------------------------------------------------------
-
-def run_parallel(jobs, work, items, label):
-    failures = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {pool.submit(work, item): item for item in items}
-        for future in concurrent.futures.as_completed(futures):
-            name = label(futures[future])
-            failure, seconds = future.result()
-            if failure:
-                failures.append(name)
-                progress(f"FAIL  {name} ({seconds:.0f} s): {failure}")
-            else:
-                progress(f"PASS  {name} ({seconds:.0f} s)")
-    return failures
-
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
@@ -292,77 +469,56 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--build", default="build/coverage")
     parser.add_argument("--waivers", default="dv/coverage_waivers.txt")
-    parser.add_argument("--jobs", type=int, default=3, help="builds or runs at a time")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="builds and runs at a time")
+    parser.add_argument("--build-jobs", type=int, default=2, help="C++ compile jobs of one model")
+    parser.add_argument("--lanes", action="append", default=[], metavar="BENCH:L1,L2",
+                        help="lane counts of a bench's models; its other tests run at the first")
     parser.add_argument("--timeout", type=int, default=1800, help="seconds for each build or run")
     parser.add_argument("--c-flags", default="-O0", help="C++ flags of the models, for a short compile")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--report-only", action="store_true", help="merge and report the last runs again")
     args = parser.parse_args()
+    wall_start = time.monotonic()
 
     tests = [test for test in read_registry(args.list) if test["ci"]]
     if not tests:
         sys.exit(f"FAIL  no test in {args.list} is marked for CI")
-    # Interleave the benches, top-level first, so that the bench locks rarely hold a worker
-    pairs = sorted({(test["bench"], test["lanes"]) for test in tests},
-                   key=lambda pair: (pair[0] != "top", int(pair[1])))
-    models = sorted(pairs, key=lambda pair: [other for other in pairs if other[0] == pair[0]].index(pair))
-    tests = sorted(tests, key=lambda test: test["bench"] != "top")
+    runs = plan_runs(tests, parse_lanes(args.lanes))
+    models = sorted({(run["bench"], run["lanes"]) for run in runs},
+                    key=lambda model: (model[0] != "top", model[0], int(model[1])))
     os.makedirs(args.build, exist_ok=True)
+    times_path = os.path.join(args.build, "times.txt")
+    times = read_times(times_path)
     failures = []
 
     if not args.report_only:
-        # Build one model for each bench and lane count
-        # Build one bench at a time, because a top-level model takes about 14 GB to convert
+        progress(f"{len(models)} models ({' '.join(f'{bench}_{lanes}' for bench, lanes in models)}), "
+                 f"{len(runs)} tests, {args.jobs} jobs")
         config = write_config(args.build)
-        locks = {bench: threading.Lock() for bench, _ in models}
-
-        def locked_build(model):
-            with locks[model[0]]:
-                progress(f"build {model[0]} lanes={model[1]}")
-                return build_model(model[0], model[1], args.build, args.timeout, args.c_flags, config)
-
-        progress(f"building {len(models)} models, {args.jobs} at a time")
-        failures += run_parallel(args.jobs, locked_build, models,
-                                 lambda model: f"build {model[0]} lanes={model[1]}")
-
-        # Run every CI test in its model
-        built = [test for test in tests
-                 if os.path.isfile(os.path.join(model_dir(args.build, test["bench"], test["lanes"]), "Vtb"))]
-        progress(f"running {len(built)} tests, {args.jobs} at a time")
-
-        def timed_run(test):
-            start = time.monotonic()
-            return run_test(test, args.seed, args.build, args.timeout), time.monotonic() - start
-
-        failures += run_parallel(
-            args.jobs, timed_run, built,
-            lambda test: f"{test['bench']}/{test['name']} lanes={test['lanes']} seed={args.seed}")
-        failures += [f"{test['bench']}/{test['name']}: model not built" for test in tests if test not in built]
+        failures = run_all(args, runs, models, config, times)
+        write_times(times_path, times)
 
     # Merge the data of every run
-    data_files = sorted(glob.glob(os.path.join(args.build, "run", "*", f"*_{args.seed}", "coverage.dat")))
-    wanted = {os.path.join(args.build, "run", test["bench"], f"{test['name']}_{args.seed}", "coverage.dat")
-              for test in tests}
-    data_files = [path for path in data_files if path in wanted]
+    wanted = [os.path.join(run_dir(args.build, run, args.seed), "coverage.dat") for run in runs]
+    data_files = [path for path in wanted if os.path.isfile(path)]
     if args.report_only:
-        failures += [f"no coverage data at {path}" for path in sorted(wanted - set(data_files))]
+        failures += [f"no coverage data at {path}" for path in wanted if path not in data_files]
     if not data_files:
         progress("FAIL  no coverage data to merge")
         return 1
-    merged = os.path.join(args.build, "coverage.dat")
-    progress(f"merging {len(data_files)} data files into {merged}")
-    for command in (["verilator_coverage", "--write", merged, *data_files],
-                    ["verilator_coverage", "--write-info", os.path.join(args.build, "coverage.info"), merged],
-                    ["verilator_coverage", "--annotate", os.path.join(args.build, "annotate"),
-                     "--annotate-min", "1", merged]):
-        result = subprocess.run(command, capture_output=True, text=True)
-        if result.returncode:
-            progress(f"FAIL  {' '.join(command[:2])}: exit code {result.returncode}\n{result.stderr}")
-            return 1
+    merged = merge(args.build, data_files)
+    if not merged:
+        return 1
 
     # Count lines and branches of rtl/*.sv after the waivers
     points = read_points(merged)
+    if not points:
+        progress(f"FAIL  no line or branch point of rtl/ in {merged}")
+        return 1
     waivers = read_waivers(args.waivers if os.path.isfile(args.waivers) else "")
+    if not waivers:
+        progress(f"FAIL  no waivers read from {args.waivers}")
+        return 1
     problems = apply_waivers(points, waivers)
     for problem in problems:
         progress(f"FAIL  waiver {problem}")
@@ -373,6 +529,15 @@ def main():
     write_missed(files, os.path.join(args.build, "missed.txt"))
     with open(report_path) as report:
         sys.stdout.write(report.read())
+
+    # Report the cover points
+    covers_path = os.path.join(args.build, "covers.txt")
+    cover_problems = cover_report(merged, data_files, covers_path)
+    sys.stdout.write("\n")
+    with open(covers_path) as report:
+        sys.stdout.write(report.read())
+    for problem in cover_problems:
+        progress(f"FAIL  cover point {problem}")
 
     # Judge against the target
     line_percent = percent(line_hit, line_total)
@@ -389,7 +554,10 @@ def main():
             progress(f"  failed: {name}")
     if problems:
         progress(f"FAIL  {len(problems)} waivers do not match the source")
-    return 1 if below or failures or problems else 0
+    if cover_problems:
+        progress(f"FAIL  {len(cover_problems)} cover points missing or never hit")
+    progress(f"took {time.monotonic() - wall_start:.0f} s")
+    return 1 if below or failures or problems or cover_problems else 0
 
 
 if __name__ == "__main__":

@@ -9,10 +9,14 @@ MACRO_LIBS := $(foreach macro,$(MACRO_NAMES),$(PLATFORM_LIB_DIR)/$(macro).lib)
 ELAB_DIR := $(BUILD)/elab
 SYNTH_DIR := $(BUILD)/synth
 
-.PHONY: $(addprefix lint-,$(SHIPPED_LANES)) $(addprefix elab-,$(SHIPPED_LANES))
+TB_LINT_WAIVERS := dv/lint.vlt
+TB_BENCHES := top engine load formal
 
-# Lint with Verilator and slang, one shipped build at a time
-lint: $(addprefix lint-,$(SHIPPED_LANES))
+.PHONY: $(addprefix lint-,$(SHIPPED_LANES)) $(addprefix elab-,$(SHIPPED_LANES)) \
+	$(addprefix lint-tb-,$(TB_BENCHES))
+
+# Lint with Verilator and slang, one shipped build at a time, then every testbench
+lint: $(addprefix lint-,$(SHIPPED_LANES)) $(addprefix lint-tb-,$(TB_BENCHES))
 
 $(addprefix lint-,$(SHIPPED_LANES)): lint-%:
 	@echo "lint: Verilator -Wall, NUM_LANES=$*"
@@ -20,6 +24,16 @@ $(addprefix lint-,$(SHIPPED_LANES)): lint-%:
 		--top-module $(TOP) -GNUM_LANES=$*
 	@echo "lint: slang, NUM_LANES=$*"
 	slang -q -Werror -f $(RTL_LIST) -f $(MACRO_LIST) --top $(TOP) -G NUM_LANES=$*
+
+# Any warning that the testbench waivers do not name fails, at every shipped lane count
+$(addprefix lint-tb-,$(TB_BENCHES)): lint-tb-%:
+	@for lanes in $(SHIPPED_LANES); do \
+		echo "lint: Verilator -Wall, testbench dv/$*, NUM_LANES=$$lanes"; \
+		verilator --lint-only --quiet-stats -Wall --timing --timescale 1ps/1ps \
+			$(LINT_WAIVERS) $(TB_LINT_WAIVERS) \
+			-f dv/$*/tb.f $(wildcard dv/$*/*.c) --top-module oph_tb_$* -GNUM_LANES=$$lanes \
+			|| exit 1; \
+	done
 
 # Check drivers, loops and latches with gatesyn, macros as black boxes
 elab: $(addprefix elab-,$(SHIPPED_LANES))
@@ -258,14 +272,17 @@ pnr:
 	fi; \
 	exit $$status
 
-# Measure line and branch coverage of the RTL with the CI tests in Verilator
+# Measure line, branch and cover point coverage of the RTL with the CI tests in Verilator
+# The top-level bench is built at 2 lanes only, and its tests of other lane counts run there,
+# because the other lane counts reach no line or branch that these models miss.
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_WAIVERS := dv/coverage_waivers.txt
-COVERAGE_JOBS ?= 3
+COVERAGE_JOBS ?= $(shell nproc)
+COVERAGE_LANES ?= top:2
 
 .PHONY: coverage
 
 coverage:
-	@echo "coverage: Verilator models of the CI tests, results in $(COVERAGE_DIR)"
+	@echo "coverage: Verilator models of the CI tests, $(COVERAGE_JOBS) jobs, results in $(COVERAGE_DIR)"
 	python3 tools/coverage.py --list $(TEST_LIST) --seed $(SEED) --build $(COVERAGE_DIR) \
-		--waivers $(COVERAGE_WAIVERS) --jobs $(COVERAGE_JOBS)
+		--waivers $(COVERAGE_WAIVERS) --jobs $(COVERAGE_JOBS) $(addprefix --lanes ,$(COVERAGE_LANES))

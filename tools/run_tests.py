@@ -6,6 +6,7 @@ import glob
 import os
 import subprocess
 import sys
+import threading
 import time
 
 PASS_MARKER = "TEST PASSED"
@@ -25,22 +26,42 @@ def read_registry(path):
     return tests
 
 
-def run_step(command, log_path, timeout):
+def run_step(command, log_path, timeout, echo=False):
+    """Run one command into its log, and onto the console as well when echo is set."""
+    expired = threading.Event()
     with open(log_path, "w") as log:
         log.write("$ " + " ".join(command) + "\n")
         log.flush()
         try:
-            result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
-        except subprocess.TimeoutExpired:
-            log.write(f"\ntime-out after {timeout} s\n")
-            return "time-out"
+            process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                       text=True, errors="replace", bufsize=1)
         except OSError as error:
             log.write(f"\n{error}\n")
             return str(error)
-    return None if result.returncode == 0 else f"exit code {result.returncode}"
+
+        # Kill the command at the time-out; the loop below then sees the end of its output
+        def expire():
+            expired.set()
+            process.kill()
+
+        timer = threading.Timer(timeout, expire)
+        timer.start()
+        try:
+            for line in process.stdout:
+                log.write(line)
+                if echo:
+                    sys.stdout.write(line)
+                    sys.stdout.flush()
+            returncode = process.wait()
+        finally:
+            timer.cancel()
+        if expired.is_set():
+            log.write(f"\ntime-out after {timeout} s\n")
+            return "time-out"
+    return None if returncode == 0 else f"exit code {returncode}"
 
 
-def run_test(test, seed, build, timeout):
+def run_test(test, seed, build, timeout, echo=False):
     bench = test["bench"]
     bench_dir = os.path.join("dv", bench)
     out_dir = os.path.join(build, bench, f"{test['name']}_{seed}")
@@ -54,7 +75,7 @@ def run_test(test, seed, build, timeout):
     if os.path.isfile(generator):
         command = [sys.executable, generator, "--test", test["name"], "--seed", str(seed),
                    "--lanes", test["lanes"], "--out", out_dir]
-        failure = run_step(command, os.path.join(out_dir, "gen.log"), timeout)
+        failure = run_step(command, os.path.join(out_dir, "gen.log"), timeout, echo)
         if failure:
             return f"generator {failure}, see {out_dir}/gen.log"
 
@@ -63,7 +84,7 @@ def run_test(test, seed, build, timeout):
     command = ["poppy", "sim", "-f", file_list, *sorted(glob.glob(os.path.join(bench_dir, "*.c"))),
                "--top", f"oph_tb_{bench}", "--seed", str(seed), "-G", f"NUM_LANES={test['lanes']}",
                f"+TEST={test['name']}", f"+SEED={seed}", f"+DIR={out_dir}"]
-    failure = run_step(command, sim_log, timeout)
+    failure = run_step(command, sim_log, timeout, echo)
     if failure:
         return f"simulator {failure}, see {sim_log}"
 
@@ -101,7 +122,7 @@ def main():
         label = f"{test['bench']}/{test['name']} lanes={test['lanes']} seed={args.seed}"
         print(f"RUN   {label}", flush=True)
         start = time.monotonic()
-        failure = run_test(test, args.seed, args.build, args.timeout)
+        failure = run_test(test, args.seed, args.build, args.timeout, echo=bool(args.test))
         seconds = time.monotonic() - start
         if failure:
             failures.append(label)
