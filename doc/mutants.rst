@@ -50,7 +50,8 @@ cannot kill anything.
 
 The run prints one line per fault as it finishes, writes
 ``build/mutants/results.tsv`` and ends with a summary. It exits non-zero
-unless every row is killed, proved equivalent or waived.
+unless every row is killed, proved equivalent, proved equivalent under the
+protocol or waived.
 
 .. list-table:: Verdicts
    :header-rows: 1
@@ -64,6 +65,10 @@ unless every row is killed, proved equivalent or waived.
      - Pass
    * - equivalent
      - The test passed, and eqy proved the faulty module equal to the product
+     - Pass
+   * - protocol equivalent
+     - The test passed, and the unit's miter proved the faulty unit equal to
+       the product under the unit's input protocol
      - Pass
    * - survived (waived)
      - The test passed, and the row carries a written reason
@@ -281,8 +286,126 @@ The waiver column holds one of these:
   register's value through the logic that reads it to the next matched net.
   Name the register and the nets between it and the first register that
   cannot see the difference.
+* ``miter:`` and a reason, for a fault that is equivalent only under the
+  input protocol of its unit. After the test passes, the run proves the faulty
+  unit with the unit's miter, described below, and counts the row as
+  protocol equivalent only if the proof closes.
 * ``waived:`` and a reason, for a fault that survives without a proof. At most
   two rows are waived.
+
+Miter proofs under the input protocol
+-------------------------------------
+
+Some faults change a port of their unit only at times when the engine never
+looks at it. eqy can't prove such a fault equivalent, because it compares the
+ports in every cycle and knows nothing of the unit's inputs. A row whose
+waiver column begins with ``miter:`` is proved instead with a formal miter in
+SymbiYosys, which drives the product's unit and the faulty copy from the same
+inputs and compares their outputs. This is neither an eqy nor an mcy proof.
+It shows the fault equivalent only for the inputs and the times that its
+assumptions allow, and these are listed below.
+
+After the row's test passes, ``run.py`` copies ``oph_miter_<unit>.sby`` into
+``build/mutants/<id>/miter/``, writes the product's unit there as the module
+``oph_<unit>_gold`` and the faulty copy as ``oph_<unit>_gate``, and runs
+SymbiYosys on it, with ``make``'s ``MUTANT_TIMEOUT`` as its wall-clock limit.
+The row counts only if the prove task closes by k-induction and the cover task
+reaches a compared readback with both readback outputs set. A miter exists for
+``oph_lane`` and ``oph_leaf``, and the fault must lie in the unit's own file.
+You can rerun a proof by hand with ``sby -f oph_miter_<unit>.sby`` in that
+folder.
+
+.. list-table:: Files of the miters, in ``dv/mutants/``
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``oph_miter_lane.sv``, ``oph_miter_lane.sby``
+     - The lane miter and its proof and cover tasks
+   * - ``oph_miter_leaf.sv``, ``oph_miter_leaf.sby``
+     - The leaf miter and its proof and cover tasks
+   * - ``oph_miter_clears.sv``
+     - Counts the cycles since reset, notes the two readback clears and holds
+       the reset and clear assumptions
+   * - ``oph_miter_tags.sv``
+     - Flat view of the leaf's slot tag tables, bound into both copies so that
+       the miter can compare them
+   * - ``oph_miter_ram_sp.sv``
+     - The RAM wrapper's ports only, read as a blackbox and cut
+
+The miters assume the following and nothing else. Walk, load and readback
+commands, banks, levels, addresses and data are free in every cycle, including
+combinations that the engine never drives.
+
+.. list-table:: Assumptions of the miters
+   :header-rows: 1
+
+   * - Assumption
+     - Reason
+   * - Reset is asserted in the first cycle. It may be asserted again at any
+       time.
+     - As in every formal proof of the project.
+   * - Both copies power up with the same value in every register and the same
+       contents in every RAM.
+     - The copies stand for two netlists of the same flops and macros, so only
+       the faulty line may make them differ.
+   * - Every RAM is cut at its wrapper. Its read word is free in every cycle,
+       and both copies read the same word from the same RAM.
+     - The miter asserts that both copies drive every RAM port alike in every
+       cycle (enable, write, address and write data are registers that it
+       compares), so two RAMs with the same contents return the same word.
+   * - ``i_clear_write`` and ``i_clear_read`` are 0 in the first two cycles
+       after reset.
+     - In the engine both come from registers that reset to 0 and follow the
+       loader's ``o_load_clear`` and ``o_readback_start``, which are reset
+       registers too, so no clear reaches a lane or leaf before the third
+       cycle after reset.
+
+The miter asserts that every output of the unit is equal in both copies in
+every cycle, except the readback outputs (``o_readback_mismatch`` and
+``o_readback_parity_err``). These must be equal from the second cycle after
+both a write clear and a read clear have been seen since the last reset,
+because each signature reaches its output through one more register. The
+engine uses them only within that time. *Ophiuroid-BDT
+unit interfaces* (``oph_engine``) has every load begin with ``i_load_clear``
+before its first write, and a readback start after the last write. The engine
+passes both on to every lane and leaf a cycle later and samples the lanes'
+readback outputs only at the end of the readback, which takes over 2,000
+cycles.
+
+To let the induction close, the miter also asserts that every register of the
+two copies is equal in every cycle, with these exceptions. The readback
+strobes and valids (``write_r``, ``readback_r``, ``readback_data_valid_r``
+and ``readback_word_valid_r``) are equal from the second or third cycle after
+reset, when a changed reset value has left them. The signatures and the
+readback parity flag are equal once their clear has been seen, and the
+mismatch register once both clears have been seen. These assertions are
+proved along with the outputs, so they add no assumption.
+
+Both proofs close by k-induction at depth 10, the lane's in about 15 seconds
+and the leaf's in about a minute. They also close at depth 3. At depth 2 the
+induction fails, because it may start from an unreachable state in which
+``readback_r`` differs in the first cycle after reset. A depth of 10 lets the
+base case reach the compared readback outputs. Each miter was checked on
+faults that are not equivalent. Every one of them fails the base case by step
+7, where step 0 is the reset cycle, at a readback output or the register that
+drives it.
+
+.. list-table:: Faults that the miters must not prove
+   :header-rows: 1
+
+   * - Fault
+     - Failed assertion
+   * - Leaf write strobe stuck at 1 after reset (``write_r <= 1'b1;`` in
+       place of ``write_r <= i_leaf_write;``)
+     - ``o_readback_mismatch`` of the leaf, step 7
+   * - M37 with the clear of the leaf write signature tied to 0
+     - ``o_readback_mismatch`` of the leaf, step 6
+   * - M04 with the read clear left out of the lane's readback parity flag
+     - ``o_readback_parity_err`` of the lane, step 6
+   * - Clear of the lane read signature tied to 0
+     - ``mismatch_r`` of the lane, which drives ``o_readback_mismatch``,
+       step 7
 
 Changes for the model banks
 ---------------------------
@@ -404,7 +527,8 @@ Results
 
 The first run used the 30 drawn rows on the RTL they were drawn from: 25 were
 killed and 5 survived. The table as it stands now was run at seed 1 after the
-model banks.
+model banks, with the miter route for M04 and M37, and ``make mutants``
+passes.
 
 .. list-table:: Results of the current table, seed 1
    :header-rows: 1
@@ -416,13 +540,12 @@ model banks.
        M49
    * - equivalent
      - 2: M12, M32
+   * - protocol equivalent
+     - 2: M04, M37
    * - survived (waived)
-     - 2: M01, M04
-   * - survived
-     - 1: M37
+     - 1: M01
 
-``make mutants`` therefore fails on M37, which is a known issue. M47 is
-killed by the load testbench's cycle watchdog, because the load with the
+M47 is killed by the load testbench's cycle watchdog, because the load with the
 fault never ends. Every other kill is a checker error or a failed assertion.
 
 .. list-table:: Survivors
@@ -442,10 +565,12 @@ fault never ends. Every other kill is a checker error or a failed assertion.
        included.
    * - M04
      - The readback data valid of a lane resets to 1
-     - Waived. The one spurious valid after reset only changes the read
-       signature and the readback parity flag of the lane, and both are
-       cleared when a readback starts, before the engine samples them. Every CI
-       test of the engine testbench passes with the fault at seed 1.
+     - Protocol equivalent. The one spurious valid after reset only adds a
+       word to the read signature of the lane and may set its readback parity
+       flag, and the read clear at the start of a readback resets both before
+       the engine samples them. Every CI test of the engine testbench passes
+       with the fault at seed 1, and the lane miter proves the lane equal to
+       the product under its input protocol.
    * - M11
      - The pad of the right lane in the first adder level uses ``<=``
      - Killed by ``engine_random3``, which now is a CI test at 3 lanes.
@@ -464,15 +589,15 @@ fault never ends. Every other kill is a checker error or a failed assertion.
        reset.
    * - M37
      - The write strobe of the leaf signature resets to 1
-     - Not resolved. The strobe adds one word to the leaf write signature in
-       the first cycle after reset, and every load clears that signature with
-       ``i_load_clear`` before its first write, so the engine never reports
-       the word. Every CI test of the engine testbench passes with the fault
-       at seed 1. The fault is equivalent only under that load protocol. The
-       leaf's own mismatch output shows the word, so eqy cannot prove the
-       leaf equal to the product, and the two waivers are taken by M01 and
-       M04, which are of the same kind.
+     - Protocol equivalent. The strobe adds one word to the leaf write
+       signature in the first cycle after reset, and every load clears that
+       signature with ``i_load_clear`` before its first write, so the engine
+       never reports the word. The leaf's own mismatch output shows it until
+       then, so eqy can't prove the leaf equal to the product. Every CI test
+       of the engine testbench passes with the fault at seed 1, and the leaf
+       miter proves the leaf equal to the product under its input protocol.
 
-The run takes about 10 minutes on four cores. The proofs of M12 and M32 take
-about 9 and 6 minutes and run side by side. The tests take under a minute in
+The run takes about 11 minutes on four cores. The proofs of M12 and M32 take
+about 10 and 6 minutes and run side by side, and the miters of M04 and M37
+take under half a minute and about a minute. The tests take under a minute in
 all, the longest being ``swap_full_rate`` at up to 45 seconds.

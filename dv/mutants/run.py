@@ -54,11 +54,12 @@ def read_table(path):
             unmatched = [name for option in options if option.startswith("unmatched=")
                          for name in option[len("unmatched="):].split(",") if name]
             known = all(option.startswith("unmatched=") for option in options)
-            if kind not in ("-", "waived", "eqy") or not known or (options and kind != "eqy"):
-                sys.exit(f"run: {path}:{number}: waiver must be -, 'waived: reason' or "
-                         "'eqy [unmatched=NAME,...]: reason'")
+            if (kind not in ("-", "waived", "eqy", "miter") or not known
+                    or (options and kind != "eqy")):
+                sys.exit(f"run: {path}:{number}: waiver must be -, 'waived: reason', "
+                         "'eqy [unmatched=NAME,...]: reason' or 'miter: reason'")
             row["waived"] = kind == "waived"
-            row["prove"] = kind == "eqy"
+            row["prove"] = kind if kind in ("eqy", "miter") else None
             row["unmatched"] = unmatched
             rows.append(row)
     return rows
@@ -220,6 +221,45 @@ def prove(copy, row, timeout):
     return "survived", f"eqy exited {code}, see {log_path}"
 
 
+def prove_miter(copy, row, timeout):
+    """Prove the faulty unit equal to the product's under its input protocol with a miter."""
+    module = os.path.splitext(os.path.basename(row["file"]))[0]
+    unit = module[len("oph_"):] if module.startswith("oph_") else module
+    config = os.path.join(copy, "dv", "mutants", f"oph_miter_{unit}.sby")
+    if not os.path.isfile(config):
+        return "survived", f"no miter for {module}, dv/mutants/oph_miter_{unit}.sby is missing"
+    work = os.path.join(copy, "miter")
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    shutil.copy2(config, work)
+
+    # Rename the product's module and the faulty one, so that the miter holds both
+    header = re.compile(rf"^module\s+{module}\b", re.MULTILINE)
+    for name, root in (("gold", ROOT), ("gate", copy)):
+        with open(os.path.join(root, row["file"])) as handle:
+            text, count = header.subn(f"module {module}_{name}", handle.read())
+        if count != 1:
+            return "survived", f"{row['file']} does not declare {module} exactly once"
+        with open(os.path.join(work, f"{module}_{name}.sv"), "w") as handle:
+            handle.write(text)
+
+    log_path = os.path.join(work, "miter.log")
+    command = ["sby", "-f", "--sequential", os.path.basename(config)]
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(command, cwd=work, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "survived", f"the miter found no answer within {timeout} s"
+    if code == 0:
+        return "protocol equivalent", (f"the miter proved {module} equal to the product under "
+                                       f"its input protocol, see {log_path}")
+    return "survived", f"the miter exited {code}, see {log_path}"
+
+
 def run_mutant(row, seed, timeout, build):
     copy = os.path.join(build, row["id"])
     start = time.monotonic()
@@ -234,8 +274,11 @@ def run_mutant(row, seed, timeout, build):
     status, detail = verdict(copy, code)
     if status == "passed":
         status = "survived"
-        if row["prove"]:
+        if row["prove"] == "eqy":
             status, detail = prove(copy, row, timeout)
+            seconds = time.monotonic() - start
+        elif row["prove"] == "miter":
+            status, detail = prove_miter(copy, row, timeout)
             seconds = time.monotonic() - start
     return status, detail, seconds
 
@@ -293,7 +336,7 @@ def main():
             outcome = run_mutant(row, args.seed, args.timeout, args.build)
         status, detail, seconds = outcome
         waived = " (waived)" if row["waived"] and status == "survived" else ""
-        say(f"{row['id']:4} {status + waived:18} {row['test']:24} {seconds:4.0f} s  "
+        say(f"{row['id']:4} {status + waived:19} {row['test']:24} {seconds:4.0f} s  "
             f"{row['file']}:{row['line']}  {detail}")
         return row["id"], outcome
 
@@ -320,14 +363,16 @@ def main():
     failures = []
     for row in rows:
         status = results[row["id"]][0]
-        if status in ("killed", "equivalent") or (status == "survived" and row["waived"]):
+        if (status in ("killed", "equivalent", "protocol equivalent")
+                or (status == "survived" and row["waived"])):
             continue
         failures.append(f"{row['id']} {status}")
     if failures:
         say("run: FAIL, not killed and not waived: " + ", ".join(failures))
         return 1
     say(f"run: PASS, {counts.get('killed', 0)} killed, {counts.get('equivalent', 0)} proved "
-        f"equivalent, {counts.get('survived, waived', 0)} waived")
+        f"equivalent, {counts.get('protocol equivalent', 0)} proved equivalent under the "
+        f"protocol, {counts.get('survived, waived', 0)} waived")
     return 0
 
 
