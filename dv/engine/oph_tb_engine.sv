@@ -87,7 +87,7 @@ module oph_tb_engine
   int events_lost;
   longint cycle;
   longint watchdog_limit;
-  bank_t test_bank;
+  int test_bank;
 
   // Expected results in start order
   typedef struct packed {
@@ -557,7 +557,7 @@ module oph_tb_engine
   task automatic plan_add(input event_t event_data, input int gap, input int bank = -1);
     plan_t entry;
     entry.data = event_data;
-    entry.bank = (bank < 0) ? test_bank : bank_t'(bank);
+    entry.bank = bank_t'((bank < 0) ? test_bank : bank);
     entry.data.seq = next_seq;
     next_seq = next_seq + 2;
     entry.start = (plan.size() == 0) ? 32'(gap) : plan[$].start + 32'(gap);
@@ -784,7 +784,7 @@ module oph_tb_engine
       end
       while (flip_queue.size() > 0 && int'(flip_queue[0].cycle) == step) begin
         flip = flip_queue.pop_front();
-        backdoor_flip(flip.bank, flip.lane, flip.memory, flip.address, flip.bit_index);
+        backdoor_flip(int'(flip.bank), flip.lane, flip.memory, flip.address, flip.bit_index);
       end
     end
     @(negedge i_clk);
@@ -1095,7 +1095,7 @@ module oph_tb_engine
     end
     $display("parity %s: event %0d seq 0x%08h, lane %0d memory %0d slot %0d address %0d bit %0d",
              label, index, plan[index].data.seq, lane, memory, slot, address, bit_index);
-    schedule_flip(index, plan[index].bank, lane, memory, address, bit_index);
+    schedule_flip(index, int'(plan[index].bank), lane, memory, address, bit_index);
     words.push_back('{lane: lane, memory: memory, address: address});
     expect_reports(index, words);
 
@@ -1132,7 +1132,7 @@ module oph_tb_engine
     foreach (words[word]) begin
       $display("parity %s: event %0d seq 0x%08h, lane %0d memory %0d address %0d", label, index,
                plan[index].data.seq, words[word].lane, words[word].memory, words[word].address);
-      schedule_flip(index, plan[index].bank, words[word].lane, words[word].memory,
+      schedule_flip(index, int'(plan[index].bank), words[word].lane, words[word].memory,
                     words[word].address,
                     (words[word].memory == MEMORY_LEAF) ? LEAF_PARITY_BIT : NODE_PARITY_BIT);
     end
@@ -1610,9 +1610,9 @@ module oph_tb_engine
       test_name = test_name.substr(0, test_name.len() - 2);
     end
     void'($urandom(seed));
-    test_bank = bank_t'($urandom_range(NUM_BANKS - 1, 0));
+    test_bank = int'($urandom_range(NUM_BANKS - 1, 0));
     model = models[test_bank];
-    i_load_bank = test_bank;
+    i_load_bank = bank_t'(test_bank);
     $display("oph_tb_engine: test %s, seed %0d, %0d lanes, ENGINE_STAGES %0d, bank %0d", test_name,
              seed, NUM_LANES, ENGINE_STAGES, test_bank);
     apply_reset();

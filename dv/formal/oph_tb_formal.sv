@@ -469,7 +469,6 @@ module oph_tb_formal
     merge_meta.engine = merge_push_seq[0];
     merge_meta.region = region_t'($urandom());
     merge_meta.bank = bank_t'($urandom());
-    merge_meta.coord = {$urandom(), $urandom()};
     merge_meta.coord = coord_t'({$urandom(), $urandom()});
     merge_result_valid = '0;
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
@@ -645,7 +644,6 @@ module oph_tb_formal
         load_bank_busy[bank] = 1'b0;
       end
     end
-    load_start_addr = {$urandom(), $urandom()};
     load_start_addr = AXI_ADDR_W'({$urandom(), $urandom()});
     if (!chance(10)) begin
       load_start_addr[LOAD_ALIGN_BITS-1:0] = '0;
@@ -694,7 +692,7 @@ module oph_tb_formal
       banks_tvalid = chance(90);
       banks_tlast = (banks_beats_left == 1);
       banks_tdata = {4{$urandom()}};
-      banks_tuser = {$urandom(), $urandom()};
+      banks_tuser = FEAT_USER_W'({$urandom(), $urandom()});
       banks_hold = chance(1);
 
       // Requests at least two cycles apart and one at a time, as the register block sends them
@@ -704,7 +702,7 @@ module oph_tb_formal
       banks_swap_seq_data = seq_t'($urandom());
       banks_start = 1'b0;
       banks_start_shadow = chance(50);
-      banks_start_addr = {$urandom(), $urandom()};
+      banks_start_addr = AXI_ADDR_W'({$urandom(), $urandom()});
       banks_start_addr[LOAD_ALIGN_BITS-1:0] = chance(3) ? LOAD_ALIGN_BITS'($urandom()) : '0;
       if (banks_start_wait > 0) begin
         banks_start_wait = banks_start_wait - 1;
@@ -1010,6 +1008,8 @@ module oph_tb_formal
       expect_seen("read response", seen_read, 300);
       expect_seen("write response", seen_write, 300);
       expect_seen("held write answered", seen_held_write, 10);
+      expect_seen("counter increment at the limit", u_csr.limits_seen, 1000);
+      expect_seen("counter clear with an increment at the limit", u_csr.limit_clears_seen, 5);
     end
 
     if (run_banks) begin
@@ -1023,8 +1023,6 @@ module oph_tb_formal
       expect_seen("write with the other bank's events in flight", seen_banks_shared_write, 50000);
       expect_seen("readback with the other bank's events in flight", seen_banks_shared_readback,
                   300);
-      expect_seen("counter increment at the limit", u_csr.limits_seen, 1000);
-      expect_seen("counter clear with an increment at the limit", u_csr.limit_clears_seen, 5);
     end
 
     if (run_load) begin

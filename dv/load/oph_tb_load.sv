@@ -209,6 +209,17 @@ module oph_tb_load
     .i_readback_parity_err(readback_parity_err)
   );
 
+  // Register block outputs left unread
+  logic                                                     unused_hold;
+  logic                                                     unused_swap_seq_write;
+  seq_t                                                     unused_swap_seq_data;
+  logic                                                     unused_swap_arm;
+  logic                                                     unused_swap_cancel;
+  logic                                                     unused_irq;
+  logic   [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] unused_class_en;
+  score_t [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] unused_thresh;
+  code_t  [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] unused_code;
+
   // Register block, for the LOAD_CTRL decode and the load status
   oph_csr #(
     .NUM_LANES(NUM_LANES)
@@ -232,14 +243,14 @@ module oph_tb_load
     .i_csr_rready        (1'b1),
     .o_csr_rdata         (csr_rdata),
     .o_csr_rresp         (csr_rresp),
-    .o_hold              (),
+    .o_hold              (unused_hold),
     .o_load_start        (csr_load_start),
     .o_load_shadow       (csr_load_shadow),
     .o_load_addr         (csr_load_addr),
-    .o_swap_seq_write    (),
-    .o_swap_seq_data     (),
-    .o_swap_arm          (),
-    .o_swap_cancel       (),
+    .o_swap_seq_write    (unused_swap_seq_write),
+    .o_swap_seq_data     (unused_swap_seq_data),
+    .o_swap_arm          (unused_swap_arm),
+    .o_swap_cancel       (unused_swap_cancel),
     .i_bank_valid        (bank_valid),
     .i_active_bank       (active_bank),
     .i_bank_busy         (bank_busy),
@@ -267,10 +278,10 @@ module oph_tb_load
     .i_count_parity      (1'b0),
     .i_perr_valid        ('0),
     .i_perr              (csr_perr),
-    .o_irq               (),
-    .o_class_en          (),
-    .o_thresh            (),
-    .o_code              ()
+    .o_irq               (unused_irq),
+    .o_class_en          (unused_class_en),
+    .o_thresh            (unused_thresh),
+    .o_code              (unused_code)
   );
 
   oph_tb_load_dram #(

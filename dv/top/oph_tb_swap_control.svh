@@ -77,10 +77,10 @@
   task automatic decision_write(input int config_index, input int bank);
     logic [31:0] value[DECISION_REGISTERS];
     logic [1:0] response;
-    longint when;
+    longint unused_cycle;
     decision_values(config_index, value);
     for (int k = 0; k < DECISION_REGISTERS; k++) begin
-      u_host.write(decision_address(bank, k), value[k], 4'hF, response, when);
+      u_host.write(decision_address(bank, k), value[k], 4'hF, response, unused_cycle);
       if (response !== RESP_OKAY) begin
         fail($sformatf("write of decision register %0d of bank %0d answered %0d", k, bank, response
              ));
@@ -117,12 +117,12 @@
     logic [31:0] value[DECISION_REGISTERS];
     logic [31:0] data;
     logic [1:0] response;
-    longint when;
+    longint unused_cycle;
     int wrong;
     decision_values(config_index, value);
     wrong = 0;
     for (int k = 0; k < DECISION_REGISTERS; k++) begin
-      u_host.read(decision_address(bank, k), data, response, when);
+      u_host.read(decision_address(bank, k), data, response, unused_cycle);
       if (response !== RESP_OKAY || data !== decision_readback(k, value[k])) wrong++;
     end
     if (wrong != 0) begin
@@ -135,12 +135,12 @@
   task automatic decision_reset_expect(input string what);
     logic [31:0] data;
     logic [1:0] response;
-    longint when;
+    longint unused_cycle;
     int wrong;
     wrong = 0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       for (int k = 0; k < DECISION_REGISTERS; k++) begin
-        u_host.read(decision_address(bank, k), data, response, when);
+        u_host.read(decision_address(bank, k), data, response, unused_cycle);
         if (response !== RESP_OKAY || data !== ((k < NUM_REGIONS) ? 32'hFF : 32'h0)) wrong++;
       end
     end
@@ -416,15 +416,14 @@
 
   // Bank 0 from a direct load, bank 1 from a background load, each with its configuration
   task automatic swap_setup();
-    longint started;
-    longint ended;
+    longint unused_cycle;
     bringup();
     program_config(0);
     load(0);
     decision_write(1, 1);
     decision_expect(1, 1);
-    shadow_start(1, started);
-    shadow_wait(1, 0, 0, 2'b11, ended);
+    shadow_start(1, unused_cycle);
+    shadow_wait(1, 0, 0, 2'b11, unused_cycle);
     swap_irq_on();
   endtask
 
@@ -460,8 +459,7 @@
 
   // A swap armed for sequence number 0 after reset, with bank 0 never loaded
   task automatic test_swap_after_reset();
-    longint started;
-    longint ended;
+    longint unused_cycle;
     int first;
     bringup();
     swap_reset_expect("after reset");
@@ -471,9 +469,9 @@
     // Load bank 1 while events are rejected
     fork
       begin
-        shadow_start(1, started);
+        shadow_start(1, unused_cycle);
         status_expect("background load running, no bank valid", 0, 2'b00, 1, 0);
-        shadow_wait(1, 0, 0, 2'b10, ended);
+        shadow_wait(1, 0, 0, 2'b10, unused_cycle);
       end
       play(0);
     join
@@ -729,8 +727,7 @@
     int codes[9];
     int offsets[9];
     logic [1:0] valid_after[9];
-    longint started;
-    longint ended;
+    longint unused_cycle;
     longint next;
     longint bvalid_cycle;
     int beats_before;
@@ -767,7 +764,7 @@
       fork
         play(k);
         begin
-          shadow_start(images[k], started, offsets[k]);
+          shadow_start(images[k], unused_cycle, offsets[k]);
           if (codes[k] != 7) begin
             status_expect($sformatf("background load %0d running", k), 0, 2'b01, 1, 0);
           end
@@ -783,7 +780,7 @@
             end
             $display("tb: word 0 of node level 0 lane 0 in bank 1 corrupted at cycle %0d", cycle);
           end
-          shadow_wait(images[k], codes[k], 0, valid_after[k], ended);
+          shadow_wait(images[k], codes[k], 0, valid_after[k], unused_cycle);
           busy_at_end = u_stream.busy();
         end
       join
@@ -835,7 +832,7 @@
     int misaligned[4];
     logic [31:0] done_bank0;
     longint started;
-    longint ended;
+    longint unused_cycle;
     longint next;
     longint swap_seq;
     longint bvalid_cycle;
@@ -881,7 +878,7 @@
         reg_expect("SWAP_SEQ", 32'(next + 1000));
         swap_write("SWAP_CTRL", field("SWAP_CTRL.ARM"), bvalid_cycle);
         refused_check("arm during a background load", bvalid_cycle, 0, next + 1000);
-        shadow_wait(1, 0, 0, 2'b11, ended);
+        shadow_wait(1, 0, 0, 2'b11, unused_cycle);
       end
     join
     wait_idle();
@@ -893,7 +890,7 @@
     reg_write("SWAP_SEQ", 32'(next));
     swap_write("SWAP_CTRL", field("SWAP_CTRL.ARM"), bvalid_cycle);
     refused_check("arm during a direct load", bvalid_cycle, 0, next);
-    load_wait(0, 0, ended);
+    load_wait(0, 0, unused_cycle);
     status_expect("after the direct load", 0, 2'b11);
     reg_expect("LOAD_STATUS", done_bank0);
 
@@ -937,7 +934,7 @@
     swap_write("SWAP_CTRL", field("SWAP_CTRL.CANCEL"), bvalid_cycle);
     quiet_check("cancel", bvalid_cycle, 0, swap_seq);
     shadow_start(1, started);
-    shadow_wait(1, 0, 0, 2'b11, ended);
+    shadow_wait(1, 0, 0, 2'b11, unused_cycle);
     play(3);
     final_checks();
   endtask
@@ -1026,8 +1023,7 @@
 
   // Reset during a background load and during an armed swap
   task automatic test_swap_reset();
-    longint started;
-    longint ended;
+    longint unused_cycle;
     longint next;
     longint bvalid_cycle;
     int bursts;
@@ -1042,7 +1038,7 @@
       play(0);
       begin
         wait_index(segment_first(0) + 20);
-        shadow_start(1, started);
+        shadow_start(1, unused_cycle);
         status_expect("background load running", 0, 2'b01, 1, 0);
         wait_cycles(int'(mf("reset_after_cycles")));
         $display("tb: reset during a background load at cycle %0d, %0d bursts issued", cycle,
@@ -1070,8 +1066,8 @@
     program_config(0);
     load(0);
     decision_write(1, 1);
-    shadow_start(1, started);
-    shadow_wait(1, 0, 0, 2'b11, ended);
+    shadow_start(1, unused_cycle);
+    shadow_wait(1, 0, 0, 2'b11, unused_cycle);
     u_sb.set_variant_seq(1, 0);
     swap_arm_quiet("arm for the first event", 0);
     fork
@@ -1109,19 +1105,17 @@
 
   // Decision register writes to a bank with no event of it in flight
   task automatic test_swap_write_at_once();
-    longint started;
-    longint ended;
+    longint unused_cycle;
     longint next;
     longint swap_seq;
-    longint last_write;
     int latency;
     int longest;
     int swap_index;
     bringup();
     program_config(0);
     load(0);
-    shadow_start(1, started);
-    shadow_wait(1, 0, 0, 2'b11, ended);
+    shadow_start(1, unused_cycle);
+    shadow_wait(1, 0, 0, 2'b11, unused_cycle);
     swap_irq_on();
     measure_write_latency(latency);
 
@@ -1130,7 +1124,7 @@
       play(0);
       begin
         wait_index(segment_first(0) + 20);
-        decision_write_timed(1, 1, longest, last_write);
+        decision_write_timed(1, 1, longest, unused_cycle);
         if (longest != latency) begin
           fail($sformatf("write to idle bank 1 under traffic took %0d cycles, expected %0d",
                          longest, latency));
@@ -1151,7 +1145,7 @@
       play(1);
       begin
         wait_index(segment_first(1) + 5);
-        decision_write_timed(int'(mf("config_b2")), 1, longest, last_write);
+        decision_write_timed(int'(mf("config_b2")), 1, longest, unused_cycle);
         if (longest != latency) begin
           fail($sformatf("write to the armed bank took %0d cycles, expected %0d", longest, latency
                ));
@@ -1168,7 +1162,7 @@
     record_banks_expect("events after the swap", swap_seq, segment_events(1) - 100, 1);
 
     // Write bank 0 once its events have left, and swap back
-    decision_write_timed(int'(mf("config_a2")), 0, longest, last_write);
+    decision_write_timed(int'(mf("config_a2")), 0, longest, unused_cycle);
     if (longest != latency) begin
       fail($sformatf("write to bank 0 after its events left took %0d cycles, expected %0d",
                      longest, latency));

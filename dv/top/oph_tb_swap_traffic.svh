@@ -131,9 +131,9 @@
 
   task automatic program_bank_config(input int config_index, input int bank);
     recipe_t recipe;
-    longint  first;
+    longint unused_cycle;
     read_recipe(config_index, recipe);
-    write_recipe(recipe, bank, -1, first);
+    write_recipe(recipe, bank, -1, unused_cycle);
     expect_recipe(recipe, bank);
     $display("tb: configuration %0d written to bank %0d", config_index, bank);
   endtask
@@ -355,8 +355,7 @@
   task automatic test_swap_full_rate();
     longint started;
     longint ended;
-    longint armed;
-    longint seen;
+    longint unused_cycle;
     longint next_seq;
     longint swap_seq[$];
     int swap_bank[$];
@@ -395,8 +394,8 @@
           read_next_seq(next_seq);
           next_seq += mf($sformatf("step_%0d_ahead", k));
           u_sb.set_variant_seq(variant, next_seq);
-          swap_arm(next_seq, armed);
-          swap_wait(next_seq, bank, seen);
+          swap_arm(next_seq, unused_cycle);
+          swap_wait(next_seq, bank, unused_cycle);
           swap_seq.push_back(next_seq);
           swap_bank.push_back(bank);
           active = bank;
@@ -416,9 +415,7 @@
 
   task automatic test_swap_direct_load();
     longint started;
-    longint ended;
-    longint armed;
-    longint seen;
+    longint unused_cycle;
     longint next_seq;
     longint first_swap;
     longint second_swap;
@@ -430,7 +427,7 @@
     program_config(0);
     load(0);
     background_load_start(1, started);
-    background_load_wait(1, 0, ended, 1);
+    background_load_wait(1, 0, unused_cycle, 1);
     program_bank_config(1, 1);
     read_recipe(0, recipe_a);
     read_recipe(1, recipe_b);
@@ -442,8 +439,8 @@
         read_next_seq(next_seq);
         first_swap = next_seq + mf("swap_ahead");
         u_sb.set_variant_seq(1, first_swap);
-        swap_arm(first_swap, armed);
-        swap_wait(first_swap, 1, seen);
+        swap_arm(first_swap, unused_cycle);
+        swap_wait(first_swap, 1, unused_cycle);
 
         // Direct load of model C with bank 1 active: it must write bank 1 in place
         wait_cycles(200);
@@ -466,7 +463,7 @@
           ) != 1) begin
           fail($sformatf("during the direct load into bank 1 STATUS is 0x%08h", data));
         end
-        load_wait(2, 0, ended);
+        load_wait(2, 0, unused_cycle);
         reg_read("STATUS", data);
         if (field_get(
             data, "STATUS.ACTIVE_BANK"
@@ -489,8 +486,8 @@
         read_next_seq(next_seq);
         second_swap = next_seq + mf("swap_ahead");
         u_sb.set_variant_seq(0, second_swap);
-        swap_arm(second_swap, armed);
-        swap_wait(second_swap, 0, seen);
+        swap_arm(second_swap, unused_cycle);
+        swap_wait(second_swap, 0, unused_cycle);
       end
     join
     final_checks();
@@ -524,9 +521,7 @@
 
   task automatic test_swap_write_hold();
     longint started;
-    longint ended;
-    longint armed;
-    longint seen;
+    longint unused_cycle;
     longint next_seq;
     longint swaps[3];
     longint eighth;
@@ -550,7 +545,7 @@
     program_config(0);
     load(0);
     background_load_start(1, started);
-    background_load_wait(1, 0, ended, 1);
+    background_load_wait(1, 0, unused_cycle, 1);
     program_bank_config(1, 1);
     read_recipe(2, recipe_new);
     read_recipe(3, recipe_c);
@@ -564,7 +559,7 @@
         read_next_seq(next_seq);
         swaps[0] = next_seq + mf("swap_ahead");
         u_sb.set_variant_seq(1, swaps[0]);
-        swap_arm(swaps[0], armed);
+        swap_arm(swaps[0], unused_cycle);
 
         // Every bank 0 register written with BVALID due in the cycle after the swap. Events of
         // bank 0 stay in flight for L cycles, so the first write must wait for the last of them.
@@ -594,13 +589,13 @@
                ));
         end
 
-        // Reads go on while the write is held, which is seen only when the write was held
+        // Reads go on while the write is held, which is unused_cycle only when the write was held
         if (response !== RESP_OKAY) fail("STATUS read during the write hold not answered OKAY");
         if (first_bvalid > eighth + 12 && read_cycle >= first_bvalid) begin
           fail("a register read did not complete while the write was held");
         end
         if (field_get(data, "STATUS.ACTIVE_BANK") != 1) fail("ACTIVE_BANK not 1 after the swap");
-        swap_wait(swaps[0], 1, seen);
+        swap_wait(swaps[0], 1, unused_cycle);
         if (u_sb.last_trigger_in_bank(0) != old_last) begin
           fail(
             $sformatf(
@@ -614,7 +609,7 @@
         read_next_seq(next_seq);
         swaps[1] = next_seq + mf("swap_ahead");
         u_sb.set_variant_seq(2, swaps[1]);
-        swap_arm(swaps[1], armed);
+        swap_arm(swaps[1], unused_cycle);
         predict_eighth(int'(swaps[1]), 4, eighth);
         dram_request_rise = -1;
         reg_write("LOAD_CTRL", field("LOAD_CTRL.SHADOW"), -1, -1, eighth + 2 - latency);
@@ -643,8 +638,8 @@
                "background load read DRAM at cycle %0d with bank 1 events in flight", first_request
                ));
         end
-        swap_wait(swaps[1], 0, seen, 2'b01);
-        background_load_wait(2, 0, ended, 1);
+        swap_wait(swaps[1], 0, unused_cycle, 2'b01);
+        background_load_wait(2, 0, unused_cycle, 1);
         if (u_sb.last_trigger_in_bank(1) != old_last) begin
           fail(
             $sformatf(
@@ -668,8 +663,8 @@
         read_next_seq(next_seq);
         swaps[2] = next_seq + mf("swap_ahead");
         u_sb.set_variant_seq(3, swaps[2]);
-        swap_arm(swaps[2], armed);
-        swap_wait(swaps[2], 1, seen);
+        swap_arm(swaps[2], unused_cycle);
+        swap_wait(swaps[2], 1, unused_cycle);
       end
     join
     final_checks();

@@ -644,7 +644,7 @@ module oph_tb_top
       if (bank_reg_address("CLASS_EN", 1, r) != CSR_ADDR_W'(12'h500 + 4 * r)) wrong++;
       if (bank_reg_address("CODE", 1, r) != CSR_ADDR_W'(12'h540 + 4 * r)) wrong++;
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (bank_reg_address("THRESH", 1, r, c) != CSR_ADDR_W'(12'h600 + 32 * r + 4 * c)) wrong++;
+        if (bank_reg_address("THRESH", 1, r, c) != CSR_ADDR_W'(32'h600 + 32 * r + 4 * c)) wrong++;
       end
     end
     if (wrong != 0) fail($sformatf("%0d register offsets or fields of the header differ", wrong));
