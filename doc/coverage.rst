@@ -84,22 +84,22 @@ Models and lane counts
 
 The lane counts were chosen from one run with a model for every registered
 bench and lane count (top-level models at 1, 2, 5, 17 and 32 lanes), compared
-point by point. Every one of the 697 line and branch points of the RTL is
-present in the 2-lane top-level model, so no RTL line drops out of the figures
-at 2 lanes. No point was reached only by a top-level test at 1, 5, 17 or 32
-lanes. In fact no point was reached by the top-level tests alone, because the
-engine, loader and formal benches also reach every point that they reach. The
-top-level tests that are registered at other lane counts therefore run on the
-2-lane model, with inputs generated for 2 lanes, and their runs at the
-registered lane counts stay in ``make test``.
+point by point with the run of the plan above. Each of the five top-level
+models holds all 811 line and branch points of the RTL in the data, so no RTL
+line drops out of the figures at 2 lanes. No point was reached only by a
+top-level test at 1, 5, 17 or 32 lanes, and both runs gave the same figures
+and the same missed points. The top-level tests that are registered at other
+lane counts therefore run on the 2-lane model, with inputs generated for 2
+lanes, and their runs at the registered lane counts stay in ``make test``.
 
-Among the unit benches one point depends on the lane count. Line 165 of
-``oph_ram_sp.sv`` (a backdoor flip in the third macro row of a wrapper) is
-reached only by ``engine_parity32``, so the 32-lane engine model stays. The
-3-lane engine model and the 6-lane and 32-lane loader models reach no point of
-their own. They stay because their tests are in CI and each of them builds in
-about a minute while the top-level model compiles, so they add no time to the
-run.
+Two points are reached by one model only. Line 165 of ``oph_ram_sp.sv`` (a
+backdoor flip in the third macro row of a wrapper) is reached only by the
+top-level tests ``perr_both``, ``perr_both_5`` and ``perr_clear_race``, and the
+``else`` arm at line 229 of ``oph_load.sv`` only by the 2-lane loader model.
+The 3-lane and 32-lane engine models and the 6-lane and 32-lane loader models
+reach no point of their own. They stay because their tests are in CI and each
+of them builds in under two minutes while the top-level model compiles, so
+they add no time to the run.
 
 Results
 -------
@@ -137,14 +137,15 @@ procedural block or function, and it is hit when any point that spans it was
 counted. A branch is one arm of an ``if`` or of a conditional operator. Case
 items are counted as lines. Points of one source line are added up over every
 instance and every model. Continuous assignments carry no points, so
-``oph_top.sv`` and ``oph_pkg.sv``, which hold none of the above, do not appear
-in the table.
+``oph_pkg.sv`` does not appear in the table. The points of ``oph_top.sv`` lie
+in the register that its assertions use to follow a load's readback.
 
 Figures
 ~~~~~~~
 
-These figures were measured by ``make coverage`` with seed 1 over 66 CI tests
-of the top-level, engine, loader and formal benches.
+These figures were measured by ``make coverage`` with seed 1 over 88 CI tests:
+44 of the top-level bench, 16 of the engine bench, 19 of the loader bench and 9
+of the formal bench.
 
 .. list-table:: Coverage per unit
    :header-rows: 1
@@ -160,9 +161,9 @@ of the top-level, engine, loader and formal benches.
      - 6 / 6
      - 100.0
    * - ``oph_csr.sv``
-     - 217 / 217
+     - 281 / 281
      - 100.0
-     - 74 / 74
+     - 80 / 80
      - 100.0
    * - ``oph_csr_counter.sv``
      - 11 / 11
@@ -170,14 +171,14 @@ of the top-level, engine, loader and formal benches.
      - 4 / 4
      - 100.0
    * - ``oph_decide.sv``
-     - 62 / 63
-     - 98.4
+     - 64 / 65
+     - 98.5
      - 21 / 22
      - 95.5
    * - ``oph_engine.sv``
-     - 174 / 174
+     - 192 / 192
      - 100.0
-     - 46 / 46
+     - 50 / 50
      - 100.0
    * - ``oph_fbuf.sv``
      - 34 / 34
@@ -189,25 +190,30 @@ of the top-level, engine, loader and formal benches.
      - 100.0
      - 12 / 12
      - 100.0
-   * - ``oph_ingest.sv``
-     - 104 / 104
+   * - ``oph_inflight.sv``
+     - 13 / 13
      - 100.0
-     - 26 / 26
+     - 2 / 2
+     - 100.0
+   * - ``oph_ingest.sv``
+     - 145 / 145
+     - 100.0
+     - 42 / 42
      - 100.0
    * - ``oph_lane.sv``
-     - 53 / 53
+     - 62 / 62
      - 100.0
      - 14 / 14
      - 100.0
    * - ``oph_leaf.sv``
-     - 56 / 56
+     - 85 / 85
      - 100.0
-     - 20 / 20
+     - 26 / 26
      - 100.0
    * - ``oph_load.sv``
-     - 247 / 247
+     - 264 / 264
      - 100.0
-     - 80 / 80
+     - 90 / 90
      - 100.0
    * - ``oph_merge.sv``
      - 11 / 11
@@ -225,17 +231,17 @@ of the top-level, engine, loader and formal benches.
      - 4 / 4
      - 100.0
    * - ``oph_ram_sp.sv``
-     - 27 / 36
-     - 75.0
+     - 28 / 36
+     - 77.8
      - 4 / 5
      - 80.0
    * - ``oph_rec.sv``
-     - 90 / 90
+     - 91 / 91
      - 100.0
      - 36 / 36
      - 100.0
    * - ``oph_reduce.sv``
-     - 38 / 38
+     - 45 / 45
      - 100.0
      - 8 / 8
      - 100.0
@@ -244,27 +250,35 @@ of the top-level, engine, loader and formal benches.
      - 100.0
      - 2 / 2
      - 100.0
+   * - ``oph_top.sv``
+     - 7 / 7
+     - 100.0
+     - 2 / 2
+     - 100.0
    * - Total
-     - 1173 / 1216
-     - 96.5
-     - 371 / 376
-     - 98.7
+     - 1382 / 1424
+     - 97.1
+     - 417 / 422
+     - 98.8
 
 Every missed point of the RAM wrappers lies in their simulation-only backdoor,
 which the testbenches use to read, write and flip words of the model memories.
 No CI test calls the backdoor of ``oph_ram_1r1w`` (the record buffer) or
 ``backdoor_write`` of ``oph_ram_sp``. A test that flips or reads a record
 buffer word through the backdoor would reach the first, and a test that
-preloads a model memory through the backdoor would reach the second. Line 166
-of ``oph_ram_sp.sv`` needs a flip in the fourth row of a wrapper built from
-four macro rows.
+preloads a model memory through the backdoor would reach the second.
 
 Verilator 5.052 places no counter in an ``if`` arm that ends in ``return``, so
-such an arm reads as missed even when it runs. This is the case for lines 43
-and 44 of ``oph_decide.sv`` (the higher class wins the argmax) and for the case
+such an arm reads as missed even when it runs. This is the case for lines 44
+and 45 of ``oph_decide.sv`` (the higher class wins the argmax) and for the case
 items at lines 151 to 154 of ``oph_ram_sp.sv`` (the backdoor read, which every
 parity test runs through ``backdoor_flip``). These points are left in the
 figures as missed and are not waived.
+
+Every line and branch of the bank feature is hit: the swap logic of
+``oph_ingest.sv``, the bank registers and write hold of ``oph_csr.sv``, the
+background load of ``oph_load.sv``, the bank selects of the engine and the
+in-flight counts of ``oph_inflight.sv``.
 
 Exclusions
 ~~~~~~~~~~
@@ -315,6 +329,13 @@ The benches list the bind modules in their file lists (``dv/cover/top.f``,
 runs them too, and Verilator counts them with ``--coverage-user``. The two
 saturation covers of ``oph_reduce`` itself are counted the same way.
 
+The swap points of the model banks are in ``oph_cover_bank``, which is bound
+to ``oph_ingest`` beside ``oph_cover_ingest``, because the ingest checks the
+swap requests and picks each event's bank. The points of the bank feature that
+belong to another unit are in that unit's bind module: the held decision
+register write in ``oph_cover_csr``, the background load's wait in
+``oph_cover_load`` and the parity error of bank 1 in ``oph_cover_engine``.
+
 A cover property counts every clock cycle in which it matches, outside reset
 unless it watches the reset. Verilator adds up the counts of one label over
 every instance and every run: a label in a generate loop or in an arrayed
@@ -337,40 +358,40 @@ not check them.
      - Tests with most hits
    * - ``oph_cover_reduce.c_clamp_high``
      - A class total above 2^24-1 is clamped to the upper rail
-     - 3,060
-     - ``engine_random32``, ``engine_random3``, ``engine_random``
+     - 3,271
+     - ``engine_random32``, ``engine_banks32``, ``engine_random3``
    * - ``oph_cover_reduce.c_clamp_low``
      - A class total below -2^24 is clamped to the lower rail
-     - 1,953
-     - ``engine_random3``, ``engine_random32``, ``corners_5``
+     - 2,565
+     - ``engine_random3``, ``engine_banks32``, ``engine_random32``
    * - ``oph_reduce.c_saturate_high``, ``c_saturate_low``
      - The same per class, in the RTL
-     - 5,419 and 3,976
-     - ``engine_random32``, ``corners``
+     - 5,780 and 4,703
+     - ``engine_random32``, ``corners_5``, ``corners_1``
    * - ``oph_cover_lane.c_feature_equal``
      - A valid feature equal to the node threshold at a compare, counted
        once per lane and cycle
-     - 582,304
-     - ``engine_random32``, ``engine_saturate32``, ``engine_random3``
+     - 574,790
+     - ``engine_random32``, ``engine_banks32``, ``engine_saturate32``
    * - ``oph_cover_engine.c_all_invalid``
      - An event starts with all 64 features invalid
-     - 475
-     - ``engine_all_invalid`` (200), ``stress``, ``hold``
+     - 528
+     - ``engine_all_invalid`` (200), ``stress``, ``swap_load_errors``
    * - ``oph_cover_csr.c_accepted``
      - Event accepted
-     - 16,677
-     - ``full_rate_ci``, ``hold``, ``reset_short``
+     - 30,496
+     - ``swap_load_errors``, ``swap_bg_load``, ``swap_full_rate``
    * - ``oph_cover_csr.c_overrun``
      - Event overrun
-     - 1,053
+     - 1,055
      - ``stress``, ``outcomes``, ``framing_edges``
    * - ``oph_cover_csr.c_rejected``
      - Event rejected
-     - 7,330
+     - 8,391
      - ``stress``, ``reload_5``, ``reload_1``
    * - ``oph_cover_csr.c_framing``
      - Event with a framing error
-     - 743
+     - 436
      - ``stress``, ``outcomes``, ``framing_edges``
    * - ``oph_cover_csr.c_accepted_clear``
      - Accepted in the cycle of its counter clear
@@ -399,7 +420,7 @@ not check them.
    * - ``oph_cover_csr.c_perr_both``
      - Parity errors from both engines in one cycle
      - 2
-     - ``perr_both``, ``perr_both_5``
+     - ``perr_both_5``, ``perr_both``
    * - ``oph_cover_csr.c_perr_clear``
      - A parity error in the cycle of a ``PERR_STATUS`` clear
      - 1
@@ -414,84 +435,127 @@ not check them.
      - ``counter_limits``
    * - ``oph_cover_decide.c_trigger_pass``
      - A decision that passes its threshold
-     - 11,343
-     - ``hold``, ``full_rate_ci``, ``stress``
+     - 20,900
+     - ``swap_load_errors``, ``swap_bg_load``, ``hold``
    * - ``oph_cover_decide.c_trigger_fail``
      - A decision that fails its threshold
-     - 5,319
-     - ``full_rate_ci``, ``hold``, ``load_inflight``
+     - 9,561
+     - ``swap_load_errors``, ``swap_bg_load``, ``full_rate_ci``
    * - ``oph_cover_decide.c_parity_flagged``
      - A decision carrying the parity error flag
-     - 30
-     - ``perr_clear_race``, ``counter_limits``, ``perr_both_5``
+     - 32
+     - ``perr_clear_race``, ``counter_limits``, ``swap_parity``
    * - ``oph_cover_engine.c_parity_node``
      - A parity error reported on a node read
-     - 39
-     - ``perr_clear_race``, ``counter_limits``, ``engine_parity``
+     - 44
+     - ``perr_clear_race``, ``counter_limits``, ``engine_parity32``
    * - ``oph_cover_engine.c_parity_leaf``
      - A parity error reported on a leaf read
-     - 16
-     - ``perr_clear_race``, ``engine_parity``, ``engine_parity32``
+     - 21
+     - ``perr_clear_race``, ``engine_parity32``, ``engine_parity``
    * - ``oph_cover_rec.c_fifo_full``
      - The record FIFO holds 42 records with the sink stalled
-     - 1,907
+     - 2,016
      - ``counter_limits``, ``rec_backpressure``, ``rec_fill``
    * - ``oph_cover_rec.c_drop_full``
      - A record dropped because the FIFO has no room for its three beats
-     - 59
-     - ``rec_backpressure``, ``counter_limits``, ``stress``
+     - 62
+     - ``rec_backpressure``, ``stress``, ``counter_limits``
    * - ``oph_cover_load.c_load_done``
      - A load ends without error
-     - 115
-     - ``load_edges``, ``stress``, ``corners_5``
+     - 166
+     - ``load_edges``, ``load_shadow_wait``, ``stress``
    * - ``oph_cover_load.c_error_header``
      - Load error 1, header
-     - 3
-     - ``load_errors``, ``load_bad_magic``
+     - 4
+     - ``load_errors``, ``swap_load_errors``, ``load_bad_magic``
    * - ``oph_cover_load.c_error_geometry``
      - Load error 2, geometry
-     - 3
-     - ``load_errors``, ``load_bad_geometry``
+     - 4
+     - ``load_errors``, ``swap_load_errors``, ``load_bad_geometry``
    * - ``oph_cover_load.c_error_read``
      - Load error 3, read response
-     - 2
-     - ``load_read_error``, ``load_errors``
+     - 3
+     - ``swap_load_errors``, ``load_read_error``, ``load_errors``
    * - ``oph_cover_load.c_error_crc``
      - Load error 4, CRC
-     - 3
-     - ``load_errors``, ``load_crc_error_6``, ``load_crc_error``
+     - 4
+     - ``swap_load_errors``, ``load_errors``, ``load_crc_error_6``
    * - ``oph_cover_load.c_error_readback``
      - Load error 5, readback mismatch
-     - 2
-     - ``load_readback_parity``, ``load_readback_mismatch``
+     - 4
+     - ``swap_load_errors``, ``load_shadow_error``, ``load_readback_parity``
    * - ``oph_cover_load.c_error_parity``
      - Load error 6, readback parity
-     - 2
-     - ``load_readback_parity``
+     - 5
+     - ``load_readback_parity``, ``swap_load_errors``, ``swap_bg_load``
    * - ``oph_cover_load.c_error_misaligned``
      - Load error 7, misaligned address
-     - 3
-     - ``load_misaligned``, ``load_errors``
+     - 5
+     - ``load_misaligned``, ``swap_load_errors``, ``load_errors``
    * - ``oph_cover_load.c_start_in_flight``
      - A load starts while events are in the pipeline
-     - 14
-     - ``stress``, ``reload_5``, ``reload_1``
+     - 30
+     - ``swap_load_errors``, ``swap_refused``, ``stress``
    * - ``oph_cover_load.c_start_ignored``
      - A start while a load is busy is ignored
-     - 6
-     - ``load_start_busy``, ``load_edges``, ``load_errors``
+     - 17
+     - ``load_start_armed``, ``swap_refused``, ``load_start_busy``
    * - ``oph_cover_load.c_reset_in_load``
      - Reset while a load runs
-     - 2
-     - ``reset_short``, ``reset_load``
+     - 3
+     - ``swap_reset``, ``reset_short``, ``reset_load``
    * - ``oph_cover_ingest.c_reset_full_rate``
      - Reset after 16 beats back to back (two events at full rate)
-     - 1
-     - ``reset_traffic``
+     - 3
+     - ``swap_reset``, ``reset_traffic``
    * - ``oph_cover_ingest.c_load_request_traffic``
      - Beats arrive in the cycle in which a load asks the ingest to close
-     - 9
-     - ``stress``, ``reload_5``, ``reload_1``
+     - 13
+     - ``stress``, ``swap_direct_load``, ``reload_5``
+   * - ``oph_cover_bank.c_swap_done``
+     - A swap to the other bank at the event with ``SWAP_SEQ``
+     - 29
+     - ``swap_races``, ``swap_write_hold``, ``swap_write_at_once``
+   * - ``oph_cover_bank.c_arm_refused``
+     - An arm is refused when it is checked
+     - 17
+     - ``swap_load_errors``, ``swap_races``, ``swap_registers``
+   * - ``oph_cover_bank.c_seq_write_refused``
+     - A ``SWAP_SEQ`` write is refused because a swap is armed
+     - 4
+     - ``swap_races``, ``swap_registers``
+   * - ``oph_cover_bank.c_background_traffic``
+     - An event is accepted while a background load runs
+     - 7,553
+     - ``swap_load_errors``, ``swap_bg_load``, ``swap_write_hold``
+   * - ``oph_cover_bank.c_bank1_engine0``
+     - An event of bank 1 starts in engine 0
+     - 1,068
+     - ``swap_write_hold``, ``swap_full_rate``, ``swap_parity``
+   * - ``oph_cover_bank.c_bank1_engine1``
+     - An event of bank 1 starts in engine 1
+     - 1,072
+     - ``swap_write_hold``, ``swap_full_rate``, ``swap_parity``
+   * - ``oph_cover_csr.c_write_held``
+     - A decision register write is ready to commit and held because
+       events of its bank are in flight, so its ``BVALID`` is delayed
+     - 65
+     - ``swap_write_hold``
+   * - ``oph_cover_csr.c_write_held_swap``
+     - The same for a write to the active bank, held because a swap
+       with ``SWAP_SEQ`` equal to ``NEXT_SEQ`` can come
+     - 1
+     - ``swap_write_hold``
+   * - ``oph_cover_load.c_background_wait``
+     - A background load waits for the events of its target bank to
+       leave
+     - 516
+     - ``load_shadow_wait``, ``load_shadow_2``, ``load_ctrl_bits``
+   * - ``oph_cover_engine.c_parity_bank1``
+     - A parity error reported in a walk of bank 1
+     - 23
+     - ``engine_parity32``, ``engine_parity``, ``engine_banks32``
 
 The equal-feature cover follows each level read three cycles to its compare
 stage. The delay was checked against the reference model's count in

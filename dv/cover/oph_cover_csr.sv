@@ -16,7 +16,10 @@ module oph_cover_csr
   input logic [     NUM_IRQ-1:0] i_irq_set,
   input logic [     NUM_IRQ-1:0] i_irq_clear,
   input logic [ NUM_ENGINES-1:0] i_perr_valid,
-  input logic                    i_perr_clear
+  input logic                    i_perr_clear,
+  input logic                    i_write_ready,
+  input logic                    i_write_held,
+  input logic                    i_swap_may_come
 );
 
   // Counter table indices
@@ -71,6 +74,14 @@ module oph_cover_csr
   c_perr_clear :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) |i_perr_valid && i_perr_clear);
 
+  // Decision register writes held by their bank's events
+  c_write_held :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_write_ready && i_write_held);
+
+  c_write_held_swap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_write_ready && i_write_held && i_swap_may_come);
+
 endmodule
 
 bind oph_csr oph_cover_csr #(
@@ -87,5 +98,8 @@ bind oph_csr oph_cover_csr #(
   .i_irq_set          (irq_set),
   .i_irq_clear        (irq_clear),
   .i_perr_valid       (i_perr_valid),
-  .i_perr_clear       (perr_clear)
+  .i_perr_clear       (perr_clear),
+  .i_write_ready      (aw_full_r && w_full_r && !bvalid_r),
+  .i_write_held       (write_held),
+  .i_swap_may_come    (swap_may_come)
 );

@@ -10,7 +10,8 @@ module oph_cover_engine
   input logic    [FEATURES_PER_BEAT-1:0] i_stage_invalid,
   input logic                            i_start,
   input logic                            i_perr_valid,
-  input memory_t                         i_perr_memory
+  input memory_t                         i_perr_memory,
+  input bank_t                           i_perr_bank
 );
 
   logic all_invalid_r;
@@ -43,6 +44,10 @@ module oph_cover_engine
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     i_perr_valid && i_perr_memory == memory_t'(MEMORY_LEAF));
 
+  c_parity_bank1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_perr_valid && i_perr_bank == bank_t'(1));
+
 endmodule
 
 bind oph_engine oph_cover_engine u_cover (
@@ -53,5 +58,6 @@ bind oph_engine oph_cover_engine u_cover (
   .i_stage_invalid(i_stage_invalid),
   .i_start        (i_start),
   .i_perr_valid   (o_perr_valid),
-  .i_perr_memory  (o_perr.memory)
+  .i_perr_memory  (o_perr.memory),
+  .i_perr_bank    (o_perr.bank)
 );

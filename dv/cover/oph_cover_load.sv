@@ -3,15 +3,18 @@
 module oph_cover_load
   import oph_pkg::*;
 (
-  input logic        i_clk,
-  input logic        i_rst_n,
-  input logic        i_start,
-  input logic        i_pipe_idle,
-  input logic        i_busy,
-  input logic        i_done,
-  input logic        i_error,
-  input load_error_e i_error_code,
-  input logic        i_start_ignored
+  input logic                        i_clk,
+  input logic                        i_rst_n,
+  input logic                        i_start,
+  input logic                        i_pipe_idle,
+  input logic                        i_busy,
+  input logic                        i_done,
+  input logic                        i_error,
+  input load_error_e                 i_error_code,
+  input logic                        i_start_ignored,
+  input logic                        i_wait_bank,
+  input logic        [NUM_BANKS-1:0] i_bank_busy,
+  input bank_t                       i_load_bank
 );
 
   logic error_r;
@@ -70,6 +73,10 @@ module oph_cover_load
   c_start_ignored :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_start_ignored);
 
+  // Background load waiting for the events of its bank to leave
+  c_background_wait :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_wait_bank && i_bank_busy[i_load_bank]);
+
   // Reset in the middle of a load
   c_reset_in_load :
   cover property (@(posedge i_clk) i_rst_n && i_busy ##1 !i_rst_n);
@@ -85,5 +92,8 @@ bind oph_load oph_cover_load u_cover (
   .i_done         (o_done),
   .i_error        (o_error),
   .i_error_code   (o_error_code),
-  .i_start_ignored(o_start_ignored)
+  .i_start_ignored(o_start_ignored),
+  .i_wait_bank    (state_r == STATE_WAIT_BANK),
+  .i_bank_busy    (i_bank_busy),
+  .i_load_bank    (o_load_bank)
 );

@@ -1,6 +1,7 @@
 -f dv/cover/engine.f
 -f dv/cover/load.f
 dv/cover/oph_cover_ingest.sv
+dv/cover/oph_cover_bank.sv
 dv/cover/oph_cover_decide.sv
 dv/cover/oph_cover_rec.sv
 dv/cover/oph_cover_csr.sv

@@ -1,0 +1,61 @@
+// Model bank and swap cover points
+
+module oph_cover_bank
+  import oph_pkg::*;
+(
+  input logic                    i_clk,
+  input logic                    i_rst_n,
+  input logic                    i_swap_done,
+  input logic                    i_arm,
+  input logic                    i_arm_ok,
+  input logic                    i_seq_write,
+  input logic                    i_armed,
+  input logic                    i_accept,
+  input logic                    i_load_busy,
+  input logic                    i_load_request,
+  input logic  [NUM_ENGINES-1:0] i_start,
+  input bank_t                   i_start_bank
+);
+
+  logic [NUM_ENGINES-1:0] bank1_start;
+
+  assign bank1_start = i_start & {NUM_ENGINES{i_start_bank == bank_t'(1)}};
+
+  // Swaps and refused requests
+  c_swap_done :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_swap_done);
+
+  c_arm_refused :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_arm && !i_arm_ok);
+
+  c_seq_write_refused :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_seq_write && i_armed);
+
+  // Events accepted while a background load runs
+  c_background_traffic :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_accept && i_load_busy && !i_load_request);
+
+  // Events of bank 1, one label per engine
+  c_bank1_engine0 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) bank1_start[0]);
+
+  c_bank1_engine1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) bank1_start[1]);
+
+endmodule
+
+bind oph_ingest oph_cover_bank u_cover_bank (
+  .i_clk         (i_clk),
+  .i_rst_n       (i_rst_n),
+  .i_swap_done   (o_swap_done),
+  .i_arm         (arm_r),
+  .i_arm_ok      (arm_ok),
+  .i_seq_write   (seq_write_r),
+  .i_armed       (armed_r),
+  .i_accept      (accept),
+  .i_load_busy   (i_load_busy),
+  .i_load_request(i_load_request),
+  .i_start       (o_start),
+  .i_start_bank  (o_start_bank)
+);
