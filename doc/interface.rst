@@ -699,7 +699,8 @@ target bank and ``LOAD_DONE``, and changes no other bank and no
 ``LOAD_ERR``. Readback parity errors of a background load go only to its
 result, as ``PARITY`` in ``LOAD_STATUS.ERR_CODE``. They never mark an event
 or reach the parity log. ``LOAD_STATUS.BANK`` names the target bank of the
-last load that started, whether or not it wrote anything.
+last load that started, whether or not it wrote anything. It changes at the
+start, unlike the other fields of ``LOAD_STATUS``, which show the end.
 
 A direct load (``LOAD_CTRL.START``) always writes the active bank in place, as
 described under Model load. It leaves ``ACTIVE_BANK``, the other bank and the
@@ -749,6 +750,8 @@ cycle n + 1 counts every event accepted up to cycle n.
   n + 1 or later does not swap. A swap already done in cycle n or earlier
   stays done. A cancel with no swap armed does nothing.
 * A ``SWAP_CTRL`` write with both ``ARM`` and ``CANCEL`` set is refused.
+* A ``SWAP_SEQ`` write with no byte strobe set writes nothing and is neither
+  checked nor refused.
 
 A refused request changes nothing but ``SWAP_STATUS.REFUSED`` and the
 ``SWAP_ERR`` cause, which it sets from cycle n + 3. An armed swap stays armed
