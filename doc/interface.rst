@@ -675,7 +675,7 @@ a swap is due. ``STATUS.BANK_VALID`` has one bit per bank, set when the bank
 was loaded, checked and read back without error. ``STATUS.MODEL_VALID`` is
 ``BANK_VALID`` of the active bank. After reset ``ACTIVE_BANK`` is 0, no bank
 is valid and no swap is armed. Software that never swaps uses bank 0 alone at
-the release-1 register offsets and sees the behaviour of release 1.
+the register offsets of version 1.0 and sees the behaviour of version 1.0.
 
 The bank that an event would use is the armed swap's new bank when a swap is
 armed and the event's sequence number equals ``SWAP_SEQ``, and ``ACTIVE_BANK``
@@ -765,9 +765,9 @@ comes second is ignored with ``START_IGNORED``.
 Decision registers of a bank in flight
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Bank 0's decision registers are at the release-1 offsets and bank 1's are
+Bank 0's decision registers are at the offsets of version 1.0 and bank 1's are
 0x400 above them. Both sets can be read at any time. The active bank's
-registers are live, as in release 1. A write to a decision register of bank
+registers are live, as in version 1.0. A write to a decision register of bank
 b is held back while events of bank b are in flight and either b is not
 active, or a swap is armed (or an arm is being checked) with ``SWAP_SEQ``
 equal to ``NEXT_SEQ``, so that the next accepted event leaves b. Its

@@ -488,7 +488,7 @@ M03, M17 and M18 kept their lines. Ten rows left the table.
      - ``if (!i_rst_n) begin`` is now on 12 lines of the file.
 
 Of the 20 rows that stayed, 11 are control and 9 are data. The new rows were
-drawn from the lines changed since release 1 (commit ``48b022c``) with:
+drawn from the lines changed since version 1.0 (commit ``48b022c``) with:
 
 .. code-block:: shell
 

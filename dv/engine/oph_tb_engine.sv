@@ -135,7 +135,7 @@ module oph_tb_engine
     logic [31:0] address;
   } word_ref_t;
 
-  // One model per bank; the release-1 tests work through model, the bank under test
+  // One model per bank; the version 1.0 tests work through model, the bank under test
   oph_tb_engine_model models[NUM_BANKS];
   oph_tb_engine_model model;
   plan_t plan[$];
