@@ -480,7 +480,7 @@ module oph_formal_csr
   // Tie the captured write to the block's own address and data buffers
   write_held_p :
   assert property (@(posedge i_clk) !i_rst_n ||
-                   ((!u_csr.aw_full_r || u_csr.aw_address_r == {write_word_r, 2'b00}) &&
+                   ((!u_csr.aw_full_r || u_csr.aw_word_r == write_word_r) &&
                     (!u_csr.w_full_r ||
                      (write_bits_r == u_csr.w_data_r[COUNTERS-1:0] &&
                       write_byte0_r == u_csr.w_strb_r[0]))));
