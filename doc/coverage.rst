@@ -92,14 +92,15 @@ and the same missed points. The top-level tests that are registered at other
 lane counts therefore run on the 2-lane model, with inputs generated for 2
 lanes, and their runs at the registered lane counts stay in ``make test``.
 
-Two points are reached by one model only. Line 165 of ``oph_ram_sp.sv`` (a
-backdoor flip in the third macro row of a wrapper) is reached only by the
-top-level tests ``perr_both``, ``perr_both_5`` and ``perr_clear_race``, and the
-``else`` arm at line 229 of ``oph_load.sv`` only by the 2-lane loader model.
-The 3-lane and 32-lane engine models and the 6-lane and 32-lane loader models
-reach no point of their own. They stay because their tests are in CI and each
-of them builds in under two minutes while the top-level model compiles, so
-they add no time to the run.
+Apart from ``oph_top.sv``, which only the top-level bench holds, two points are
+reached by one model only. Line 165 of ``oph_ram_sp.sv`` (a backdoor flip in
+the third macro row of a wrapper) is reached only by the top-level tests
+``perr_both``, ``perr_both_5`` and ``perr_clear_race``, and the ``else`` arm at
+line 229 of ``oph_load.sv`` only by the 2-lane loader model. The 3-lane and
+32-lane engine models and the 6-lane and 32-lane loader models reach no point
+of their own. They stay because their tests are in CI and each of them builds
+in under two minutes while the top-level model compiles, so they add no time to
+the run.
 
 Results
 -------
@@ -569,36 +570,38 @@ found the same 43,388, and two or four cycles gave other counts.
 Run time
 --------
 
-In a CI run on eight cores, ``make coverage`` took 182 s. The top-level model
-took 141 s to build, and its 32 tests and the merge then took about 40 s. The
-seven unit models and their 34 tests ran while it compiled. The whole CI run
-(``.ci/run`` with an empty ``HOME``) took 715 s, about 12 minutes, on a machine
-that other jobs shared.
+On eight cores that other jobs shared, ``make coverage`` took 313 s. The
+top-level model took 274 s to build, and its 44 tests and the merge then took
+about 40 s. The seven unit models and their 44 tests ran while it compiled.
 
-.. list-table:: Steps of one CI run
+.. list-table:: CI steps, each timed on its own
    :header-rows: 1
 
    * - Step
      - Time
    * - ``make lint``
-     - 77 s
+     - 148 s
    * - ``make test``
-     - 89 s
+     - 199 s
    * - ``make elab``
-     - 2 s
-   * - ``make mutants``
-     - 319 s
-   * - ``make formal``
-     - 44 s
+     - 1 s
    * - ``make coverage``
-     - 182 s
-   * - Whole run, Python packages included
-     - 715 s
+     - 313 s
 
-Building the 2-lane top-level model needs about 3.4 GB of memory, most of it
-for compiling the testbench, and the RTL at 2 lanes is a small part of the
-model. A second model bank doubles the model memories but not the testbench,
-so the run is expected to stay well inside the half hour.
+These four steps add up to 661 s, about 11 minutes. ``make mutants`` and
+``make formal`` are not in the table, because they were not timed with the
+model banks in place.
+
+Building the 2-lane top-level model needs about 5.9 GB of memory at the peak
+of the C++ compile, most of it for the testbench. The RTL at 2 lanes is a small
+part of the model. To repeat the lane count comparison above, run:
+
+.. code-block:: shell
+
+   make coverage COVERAGE_LANES=top:2,1,5,17,32 COVERAGE_JOBS=2
+
+It took 18 minutes. Two jobs keep the top-level builds within 24 GB, and four
+at once exceeded it.
 
 Known issues
 ------------
@@ -607,3 +610,6 @@ Known issues
   the counter limit points and the parity log race points are hit only by
   ``counter_limits``, ``perr_both`` and ``perr_clear_race``. If one of those
   tests stops reaching its case, ``make coverage`` fails on these points.
+- ``c_write_held`` and ``c_write_held_swap`` are hit only by
+  ``swap_write_hold``, and ``c_write_held_swap`` in a single cycle. A change to
+  the timing of that test can leave the second point unhit.
