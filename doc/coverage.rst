@@ -574,23 +574,26 @@ On eight cores that other jobs shared, ``make coverage`` took 313 s. The
 top-level model took 274 s to build, and its 44 tests and the merge then took
 about 40 s. The seven unit models and their 44 tests ran while it compiled.
 
-.. list-table:: CI steps, each timed on its own
+.. list-table:: CI steps of one run of ``.ci/run`` from a fresh clone
    :header-rows: 1
 
    * - Step
      - Time
    * - ``make lint``
-     - 148 s
+     - 111 s
    * - ``make test``
-     - 199 s
+     - 185 s
    * - ``make elab``
      - 1 s
+   * - ``make mutants``
+     - 555 s
+   * - ``make formal``
+     - 105 s
    * - ``make coverage``
-     - 313 s
+     - 307 s
 
-These four steps add up to 661 s, about 11 minutes. ``make mutants`` and
-``make formal`` are not in the table, because they were not timed with the
-model banks in place.
+The whole run, Python packages included, took 1,266 s (21 minutes) on eight
+cores, with an empty ``HOME``.
 
 Building the 2-lane top-level model needs about 5.9 GB of memory at the peak
 of the C++ compile, most of it for the testbench. The RTL at 2 lanes is a small
