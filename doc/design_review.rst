@@ -161,3 +161,87 @@ top-level test and fixed in the design.
        the swapping event can then be accepted, so the hold ends within
        ``L + 8`` cycles.
      - ``swap_write_hold``
+
+SECDED and background scrub
+---------------------------
+
+The section SECDED and background scrub of the architecture was reviewed the
+same way before design work on it, against the requirements, the plan and the
+interface specification of version 1.1. Rows R3 to R5 were found while the
+units were specified and are fixed in the design and the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR13
+     - The scrubber swept one bank at a time. Under unbroken full-rate traffic
+       it moved to the active bank, found no free cycle there and stayed at
+       its first address, so the inactive bank was never swept again and a
+       second upset there became a UE at the next swap.
+     - high
+     - Each bank has its own sweep position, and the two sweeps advance
+       independently in the free cycles of their own memories.
+     - ``scrub_full_rate`` (32 lanes), ``scrub_sweep_rate``,
+       ``scrub_repair``, ``formal_scrub``
+   * - DR14
+     - The scrubber waited for every lane's result and write-back of one
+       address before it issued the next, about 7 cycles an address at 32
+       lanes, so a sweep took about 14,300 cycles.
+     - medium
+     - The scrubber issues one position per cycle per bank and never waits
+       for a result. Lanes queue corrected words and write them in free
+       cycles, and a bank stops reading only while a lane has a write-back
+       of it queued.
+     - ``scrub_sweep_rate`` (32 lanes), ``scrub_idle``, ``scrub_findings``
+   * - DR15
+     - Each memory took the sweep address modulo its depth, so a UE in level
+       0 was reported 128 times a sweep, filled the log, and kept a later
+       walk UE of an event out of it.
+     - medium
+     - Every word is read once per sweep. Walk and scrub findings go to
+       separate logs. ``BANK_UE`` marks a bank with a known UE until a load
+       of it starts, only the first scrub UE of a bank is logged and raises
+       the cause, and an arm to a bank with ``BANK_UE`` is refused.
+     - ``scrub_ue_bookkeeping``, ``ecc_ue_bookkeeping``, ``scrub_idle``, ``scrub_findings``
+   * - DR16
+     - An injection into a memory that the walk reads in every cycle stayed
+       pending forever with no way to withdraw it.
+     - low
+     - ``ECC_INJECT.CANCEL``, the states pending, done, refused and aborted,
+       and a load start of the target bank aborting it.
+     - ``ecc_inject_limits``, ``scrub_inject``
+   * - R3
+     - Reading one sweep address in every memory deep enough for it reads up
+       to eight words of a bank in one cycle. Each lane then needs eight
+       scrub decoders per bank and can find eight corrected words in one
+       cycle, more than any small write-back queue takes.
+     - medium
+     - Position ``i`` reads leaf word ``i`` and node word ``i`` of the bank,
+       counting node words level by level. A sweep still takes 2,048
+       positions, and a lane needs one node and one leaf decoder per bank.
+     - ``scrub_sweep_rate``, ``scrub_idle``, ``scrub_findings``, ``ecc_decoder``
+   * - R4
+     - A write-back queue that never overflows must hold every read in flight
+       between a lane's check and the scrubber's reaction, about ten entries
+       per memory and bank, which costs tens of thousands of flops at full
+       size.
+     - low
+     - Each lane queues two node and two leaf words per bank, and the bank
+       stops reading while any lane has one queued. A corrected word that
+       finds its queue full is counted and reported, and the next sweep
+       repairs it. The specification states this.
+     - ``scrub_repair``, ``scrub_idle``, ``scrub_findings``
+   * - R5
+     - An injection read a word while a sweep read of the same word had a
+       write-back queued. The injection then wrote the stale word over the
+       repair.
+     - medium
+     - An injection waits until its bank has no sweep read in flight and no
+       write-back queued, and its bank's sweep waits until its write.
+     - ``ecc_inject_limits``, ``scrub_inject``

@@ -110,7 +110,7 @@ only the model size and the image length.
    * - ``o_trig_parity_err``
      - out
      - 1
-     - A model read for this event had a parity error
+     - A model read for this event had an uncorrectable error
    * - ``o_rec_tvalid``
      - out
      - 1
@@ -335,7 +335,9 @@ the ingest.
 
 After reset the first event is never an overrun. Only accepted events advance
 the sequence number, which starts at 0 after reset, increments by one per
-accepted event and wraps at 2^32.
+accepted event and wraps at 2^32. Accepted events go to the two engines in
+turn, engine 0 first after reset, so the event with sequence number n runs on
+engine n mod 2.
 
 Decision arithmetic
 -------------------
@@ -396,8 +398,8 @@ Trigger port
 ------------
 
 For every accepted event, ``o_trig_valid`` is high for exactly one cycle,
-``L = 72`` cycles after the event's eighth beat: when the eighth beat happens
-in cycle n, ``o_trig_valid`` is high in cycle n + 72. The other trigger outputs
+``L = 73`` cycles after the event's eighth beat: when the eighth beat happens
+in cycle n, ``o_trig_valid`` is high in cycle n + 73. The other trigger outputs
 are valid in that cycle and hold no meaning in others. ``L`` is the same for
 every event, region, model, tree depth, model bank, swap, register setting
 and record backpressure. Triggers leave in event order. The trigger port has no ready, and
@@ -405,7 +407,9 @@ nothing at any other port can delay or suppress a trigger.
 
 ``o_trig_score`` is the winner's score, also when the decision does not pass.
 ``o_trig_parity_err`` is 1 when any node or leaf read of any tree for this
-event had a parity error, whether or not the tree contributed.
+event had an uncorrectable error, whether or not the tree contributed (see
+Error correction and scrub). A corrected error changes nothing on the trigger
+port.
 
 Record stream
 -------------
@@ -441,8 +445,10 @@ are kept and every later one is dropped until the sink takes beats again.
    * - 92
      - Pass
    * - 93
-     - Parity error
-   * - 95:94
+     - Uncorrectable error, as ``o_trig_parity_err``
+   * - 94
+     - Corrected error: a model read for this event had a corrected error
+   * - 95
      - 0
    * - 127:96
      - Winning score, sign-extended to 32 bits
@@ -450,7 +456,7 @@ are kept and every later one is dropped until the sink takes beats again.
 Beat 1 carries the scores of classes 0 to 3 and beat 2 those of classes 4 to
 7, class ``c`` of the beat in bits ``32(c mod 4)+31`` to ``32(c mod 4)``, each
 sign-extended to 32 bits. Every field of a record but the bank equals the same
-field of the event's trigger.
+field of the event's trigger, and the corrected-error bit has no trigger field.
 
 Model image
 -----------
@@ -577,8 +583,8 @@ waits until every accepted event has left the trigger port, which takes at most
 every cycle (``RREADY`` is high whenever a read is outstanding). It checks the
 header, computes the CRC over every beat before the trailer, writes the model
 into both engines as it arrives, and compares the CRC. It then reads back
-every model memory and table of the bank in both engines and checks parity
-and a signature of the data. On success ``STATUS.MODEL_VALID`` rises, ``LOAD_DONE``
+every model memory and table of the bank in both engines and checks the
+error-correcting code of every word and a signature of the data. On success ``STATUS.MODEL_VALID`` rises, ``LOAD_DONE``
 is set and the ingest opens again for the next event that starts. A full
 image at 32 lanes is loaded and verified within 24,000 cycles of the start
 write's ``BVALID`` at a DRAM read latency of 300 cycles. This holds for a
@@ -625,8 +631,8 @@ outstanding.
      - ``READBACK``
      - A memory or table read back differs from what was written
    * - 6
-     - ``PARITY``
-     - A word read back has a parity error
+     - ``ECC``
+     - A word read back has a nonzero syndrome, corrected or not
    * - 7
      - ``MISALIGNED``
      - The start address has one of bits 7:0 set
@@ -639,7 +645,7 @@ armed, and a ``LOAD_CTRL`` write with both ``START`` and ``SHADOW`` set, is
 ignored whatever its address and sets ``LOAD_STATUS.START_IGNORED``. A start in the cycle in which a load reports its
 end is accepted. When several errors occur in one load, the first in image
 order is reported, and the readback errors come last. A readback with both a
-parity error and a mismatch reports ``PARITY``. A read error on a padding beat
+nonzero syndrome and a mismatch reports ``ECC``. A read error on a padding beat
 still reports ``READ``, because readback starts only after every beat of the
 image has arrived.
 
@@ -681,7 +687,8 @@ The bank that an event would use is the armed swap's new bank when a swap is
 armed and the event's sequence number equals ``SWAP_SEQ``, and ``ACTIVE_BANK``
 otherwise, both taken at its deciding beat. An event whose bank is not valid
 at its deciding beat is rejected. An accepted event carries its bank in bit 87
-of its record's beat 0 and, for a parity error, in ``PERR_WHERE``.
+of its record's beat 0 and, for an error found by its walk, in the log
+registers.
 
 Background load
 ~~~~~~~~~~~~~~~
@@ -696,9 +703,9 @@ then reads, checks, writes and reads back the image exactly as a direct load
 does, in the target bank of both engines. A success sets ``BANK_VALID`` of the
 target bank and ``LOAD_DONE``, and changes no other bank and no
 ``ACTIVE_BANK``. A failure leaves the target bank invalid and sets
-``LOAD_ERR``. Readback parity errors of a background load go only to its
-result, as ``PARITY`` in ``LOAD_STATUS.ERR_CODE``. They never mark an event
-or reach the parity log. ``LOAD_STATUS.BANK`` names the target bank of the
+``LOAD_ERR``. Readback errors of a background load go only to its
+result, as ``ECC`` in ``LOAD_STATUS.ERR_CODE``. They never mark an event
+or reach a log. ``LOAD_STATUS.BANK`` names the target bank of the
 last load that started, whether or not it wrote anything. It changes at the
 start, unlike the other fields of ``LOAD_STATUS``, which show the end.
 
@@ -735,7 +742,8 @@ each checked in cycle n + 1 against the state of that cycle. ``NEXT_SEQ`` in
 cycle n + 1 counts every event accepted up to cycle n.
 
 * An arm is refused when in cycle n + 1 a swap is already armed, the inactive
-  bank is not valid, a load is pending or running, or ``SWAP_SEQ`` is behind,
+  bank is not valid or has ``BANK_UE`` set (see Error correction and scrub),
+  a load is pending or running, or ``SWAP_SEQ`` is behind,
   that is when ``SWAP_SEQ - NEXT_SEQ`` taken as a signed 32-bit number is
   negative. An arm that is not refused applies to every event whose deciding
   beat is in cycle n + 1 or later, and ``SWAP_STATUS.ARMED`` shows it from
@@ -786,6 +794,242 @@ A write to the registers of the bank that an armed swap will activate
 completes at once, since no event of that bank is in flight. The events of
 the swap are decided with those registers as they stand at each decision.
 
+Error correction and scrub
+--------------------------
+
+Every word of every node level and leaf memory, in both banks of both engines,
+is stored with six check bits of a single-error-correcting,
+double-error-detecting (SECDED) Hsiao code. The model image carries data only,
+and the block computes the check bits as it writes each word. The slot tags,
+the bias tables and the registers are not covered.
+
+.. list-table:: Stored words
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Fields
+   * - Node
+     - 29
+     - [15:0] threshold, [21:16] feature index, [22] default-left, [28:23]
+       check bits 0 to 5
+   * - Leaf
+     - 22
+     - [15:0] leaf value, [21:16] check bits 0 to 5
+
+Data bit i of a word is bit i of the stored word, and check bit j is stored
+word bit 23 + j of a node word and 16 + j of a leaf word. Check bit j is the
+XOR of the data bits in its row of the table below. A leaf word uses data bits
+0 to 15 only.
+
+.. list-table:: Check bits
+   :header-rows: 1
+
+   * - Check bit
+     - Node data bits
+     - Leaf data bits
+   * - 0
+     - 0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 20, 21, 22
+     - 0, 1, 2, 3, 4, 5, 6, 7, 8, 9
+   * - 1
+     - 0, 1, 2, 3, 10, 11, 12, 13, 14, 15, 20, 21, 22
+     - 0, 1, 2, 3, 10, 11, 12, 13, 14, 15
+   * - 2
+     - 0, 4, 5, 6, 10, 11, 12, 16, 17, 18, 20, 21, 22
+     - 0, 4, 5, 6, 10, 11, 12
+   * - 3
+     - 1, 4, 7, 8, 10, 13, 14, 16, 17, 19, 20, 21
+     - 1, 4, 7, 8, 10, 13, 14
+   * - 4
+     - 2, 5, 7, 9, 11, 13, 15, 16, 18, 19, 20, 22
+     - 2, 5, 7, 9, 11, 13, 15
+   * - 5
+     - 3, 6, 8, 9, 12, 14, 15, 17, 18, 19, 21, 22
+     - 3, 6, 8, 9, 12, 14, 15
+
+The column of data bit i is the set of check bits that cover it. The syndrome
+of a word read is its stored check bits XOR the check bits computed from its
+stored data. A word is decoded as follows:
+
+* A zero syndrome is clean.
+* A syndrome equal to the column of a data bit of the word is a corrected
+  error (CE), and that data bit is inverted.
+* A syndrome with exactly one bit set is a CE in that check bit, and the data
+  is used as stored.
+* Any other syndrome is an uncorrectable error (UE), and the data is used as
+  stored. Every double-bit error is a UE, and so is a leaf syndrome that equals
+  the column of node data bit 16 to 22.
+
+Errors seen by an event
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every node and leaf read of the walk is decoded, and the walk uses the
+corrected word, so a CE never changes a decision. An event's reads are all
+node and leaf reads of its 16 slots in every lane, including slots outside its
+region.
+
+* An event with any CE has bit 94 (corrected) of its record's beat 0 set and
+  increments ``CORRECTED``, also when the lane and slot of that CE report a UE.
+  Its trigger is unchanged.
+* An event with any UE has ``o_trig_parity_err`` and bit 93 of its record set
+  and increments ``UNCORRECTABLE``, as a parity error did in version 1.1.
+
+Each lane reports at most one error per tree slot: its first UE along the walk
+(level 0 to 6, then the leaf) if it has one, and otherwise its first CE. Per
+engine and slot, the lowest lane that reports a UE sends a UE report, and the
+lowest lane that reports a CE sends a CE report. A UE report sets the
+``ECC_UE`` cause and goes to the uncorrectable log, and a CE report sets the
+``ECC_CE`` cause and goes to the corrected log. Both logs hold walk reports
+only, so their sequence number always names an event. A UE report also sets
+``BANK_UE`` of the event's bank. An engine sends the reports of an event's slots one slot per
+cycle in slot order, slot s in cycle d + s + 46 when the event's deciding beat
+is in cycle d, and reports from both engines in one cycle are captured engine 0
+first. The reports of an event therefore reach the logs and causes before its
+trigger.
+
+A report names the engine, bank, lane, memory (0 to 6 for a node level, 7 for
+the leaf), address within that memory, syndrome and sequence number. The node
+address at level k is the slot number times 2^k plus the k path bits taken
+(0 for left), and the leaf address is the slot number times 128 plus the seven
+path bits.
+
+Scrub
+~~~~~
+
+With ``SCRUB_CTRL.ENABLE`` set, each engine's scrubber reads every word of each
+bank that is valid and not the target of a load, corrects what it can, and
+writes the corrected word back. Each bank has its own sweep position, from 0 to
+2,047. Position i reads leaf address i and node word i of the bank, where the
+node words are counted level by level: level k holds words 16(2^k - 1) to
+16(2^(k+1) - 1) - 1, so positions 2,032 to 2,047 read the leaf only. Every
+word is therefore read once per sweep. The position of a bank moves on once
+both of its reads are made, returns to 0 after 2,047, and then the bank's
+count of completed sweeps (``SCRUB_SWEEPS``) increments.
+
+The walk always has a model memory first, then the loader, then the scrubber,
+so the scrubber never delays an event, never changes ``L`` and never lowers
+throughput. Each read of a bank goes to a memory in a cycle in which the walk
+does not use it, and the two reads of one position can be made in different
+cycles. The two banks are swept independently. The inactive bank and an idle
+active bank are swept at up to one position per cycle, and a bank whose events
+keep its memories busy is swept only in the gaps. Under unbroken full-rate
+traffic the walk reads every memory of the active bank in every cycle, so the
+active bank's sweep stands still while the inactive bank's goes on. To sweep
+the words that the walk is using, load the same image into the inactive bank
+with a background load and swap to it. The old bank is then inactive and is
+swept at full rate. ``SCRUB_CTRL.INTERVAL`` adds that many idle cycles between
+two reads of one bank. Clearing ``ENABLE`` stops new reads and keeps the
+positions.
+
+A CE found by the scrubber is counted in ``SCRUB_CE``, and its lane queues the
+corrected word, with new check bits, for writing back to the same address. The
+scrubber issues no read of that bank while any lane has a write-back of it
+queued, and each queued word is written in the first cycle its memory is free.
+Each lane queues at most two node words and two leaf words per bank. A CE found
+while its queue is full is counted and reported but not written back, and the
+next sweep finds it again. A UE found by the scrubber is counted in
+``SCRUB_UE`` and its word is left as it is. ``SCRUB_CE`` and ``SCRUB_UE`` count
+scrub reads, one bank and one position in one engine, with at least one CE or
+UE in any lane. Here a scrub read is what one engine issues to one bank in
+one cycle, so the leaf and node words of one position count once when they are
+read together and twice when they are read in different cycles. A scrub
+finding never marks an event.
+
+The scrub log captures the first finding, CE or UE, with its engine, bank,
+lane, memory, address and syndrome. Each engine sends at most one report per
+cycle. When one read finds several errors, the report names the lowest lane,
+and the node word before the leaf word of that lane. When both banks of an
+engine find errors in one cycle, bank 0's finding is the report and bank 1's
+is counted only. Reports of both engines in one cycle are captured engine 0
+first. A scrub UE also
+sets ``BANK_UE`` of its bank and the ``ECC_UE`` cause, but only while that
+bank's ``BANK_UE`` is 0. A later scrub UE of a bank whose ``BANK_UE`` is set
+is counted only, so that a bad word found on every sweep does not fill the
+log. ``BANK_UE`` of a bank clears when a load of that bank starts, and an arm
+of a swap to a bank with ``BANK_UE`` set is refused.
+
+A sweep of a valid bank that the walk leaves free, with ``INTERVAL`` at 0 and
+no CE, takes 2,048 cycles, one position per cycle, and with ``INTERVAL`` at N
+it takes 2,047(N + 1) + 1 cycles. Each word written back adds at most 32
+cycles.
+
+Loads and the scrubber
+~~~~~~~~~~~~~~~~~~~~~~
+
+A load of either kind owns its target bank from the cycle after its start's
+``BVALID``. From that cycle the scrubber issues no read or injection command to
+the bank, discards the findings of its reads still in flight (they are neither
+counted nor reported, although a lane can still write a corrected word back
+until the release), aborts an injection into the bank whose write it has
+not issued, and sets the bank's position to 0. Once every read issued before
+has reached the lanes, it drops the bank's write-backs still queued in every
+lane and releases the bank, within 32 cycles of the start. A write-back or an
+injection write issued before the start can still reach the memory until the
+release. The loader writes nothing to the bank before the release, so no scrub
+or injection write can land on a word of the new image. The bank's sweep
+starts again in the cycle after the load ends, when the load has made it
+valid.
+
+Error injection
+~~~~~~~~~~~~~~~
+
+``ECC_INJECT`` plants an error in one stored word without a backdoor. Write
+the word's engine, bank, lane, memory and address to ``ECC_INJECT_WHERE`` and
+one or two bit positions to ``ECC_INJECT_BITS``, then write 1 to
+``ECC_INJECT_CTRL.GO``. The engine's scrubber reads the word, inverts those
+bits without computing new check bits, and writes it back, as one
+read-modify-write in free cycles of that memory. One bit gives a CE and two
+give a UE. The injection runs whether or not ``SCRUB_CTRL.ENABLE`` is set, and
+the sweep of the other bank goes on meanwhile. While an injection is pending,
+its own bank issues no sweep read.
+
+.. list-table:: Injection states
+   :header-rows: 1
+
+   * - ``STATE``
+     - Name
+     - Meaning
+   * - 0
+     - ``IDLE``
+     - No injection since reset
+   * - 1
+     - ``PENDING``
+     - Accepted and not yet written
+   * - 2
+     - ``DONE``
+     - Written. The stored word has changed no later than 16 cycles after
+       ``STATE`` reads ``DONE``.
+   * - 3
+     - ``REFUSED``
+     - Not carried out, see below
+   * - 4
+     - ``ABORTED``
+     - Cancelled, or its bank was claimed by a load start or became invalid,
+       before its write
+
+A ``GO`` is refused when the lane is not below the lane count, the address is
+not below the memory's depth, a bit position is not below the word's width,
+``TWO`` is set with ``SECOND`` equal to ``FIRST``, the bank is not valid, or a
+load of the bank is pending or running. ``SECOND`` is checked only when ``TWO`` is set. A ``GO`` while an injection
+is pending is ignored, and a pending injection keeps the fields it was started
+with when ``ECC_INJECT_WHERE`` or ``ECC_INJECT_BITS`` is written. ``STATE``
+shows the outcome of a ``GO`` (``PENDING`` or ``REFUSED``) no later than 8
+cycles after its ``BVALID``. Writing 1 to ``ECC_INJECT_CTRL.CANCEL`` aborts a pending
+injection, and a write with both bits set is a cancel only. No injection write is
+issued after the cycle in which a cancel's ``BVALID`` rises or a load of its
+bank starts. An injection whose write was issued before a load start reads
+``DONE``, and its write reaches the memory before the load's first write.
+
+The walk has the memory first, so an injection into a memory that the walk
+reads in every cycle (the active bank under unbroken traffic) stays pending
+until the traffic leaves a gap or the injection is cancelled. An event reads a
+word either as it was before the injection's write or as it is after it.
+
+With the scrub enabled, an injected CE can be found and repaired by the sweep
+before an event reads it. To see a planted CE on events, disable the scrub, or
+plant it at a position of its bank that the sweep has just passed
+(``SCRUB_POSITION``) and send the events before the sweep comes round again.
+
 Registers
 ---------
 
@@ -811,7 +1055,7 @@ and answered with ``OKAY``. The C header ``sw/oph_regs.h`` holds the same map.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010001
+     - 0x00010002
      - [31:16] major, [15:0] minor
    * - 0x008
      - ``GEOMETRY``
@@ -822,7 +1066,7 @@ and answered with ``OKAY``. The C header ``sw/oph_regs.h`` holds the same map.
    * - 0x00C
      - ``LATENCY``
      - RO
-     - 72
+     - 73
      - [7:0] ``L`` in cycles
    * - 0x010
      - ``CTRL``
@@ -881,21 +1125,24 @@ and answered with ``OKAY``. The C header ``sw/oph_regs.h`` holds the same map.
      - 0
      - Enable, one bit per cause
    * - 0x050
-     - ``PERR_STATUS``
+     - ``UE_STATUS``
      - RO, W1C
      - 0
-     - [0] ``VALID``, [1] ``OVERFLOW``. Writing 1 to bit 0 clears both.
+     - Uncorrectable log: [0] ``VALID``, [1] ``OVERFLOW``, [13:8] ``SYNDROME``.
+       Writing 1 to bit 0 clears all three. Named ``PERR_STATUS`` before
+       version 1.2.
    * - 0x054
-     - ``PERR_WHERE``
+     - ``UE_WHERE``
      - RO
      - 0
      - [0] engine, [1] bank, [12:8] lane, [18:16] memory (0 to 6 node level,
-       7 leaf), [30:20] address within the memory
+       7 leaf), [30:20] address within the memory. Named ``PERR_WHERE``
+       before version 1.2.
    * - 0x058
-     - ``PERR_SEQ``
+     - ``UE_SEQ``
      - RO
      - 0
-     - Sequence number of the event
+     - Sequence number of the event. Named ``PERR_SEQ`` before version 1.2.
    * - 0x060
      - ``COUNT_CLEAR``
      - WO
@@ -955,6 +1202,80 @@ and answered with ``OKAY``. The C header ``sw/oph_regs.h`` holds the same map.
      - as bank 0
      - As bank 0. A write to the registers of a bank that is not active can
        wait (see Model banks).
+   * - 0x700
+     - ``SCRUB_CTRL``
+     - RW
+     - 0
+     - [0] ``ENABLE``, [31:16] ``INTERVAL``, idle cycles between two reads of
+       one bank
+   * - 0x704
+     - ``SCRUB_STATUS``
+     - RO
+     - 0
+     - [1:0] ``BANK_UE``, one bit per bank
+   * - 0x708 + 4e
+     - ``SCRUB_POSITION[e]``
+     - RO
+     - 0
+     - Sweep positions of engine ``e``, each the position whose reads are not
+       yet all made: [10:0] bank 0, [26:16] bank 1
+   * - 0x710 + 4e
+     - ``SCRUB_SWEEPS[e]``
+     - RO
+     - 0
+     - Completed sweeps of engine ``e``, wrapping: [15:0] bank 0, [31:16]
+       bank 1
+   * - 0x720
+     - ``ECC_INJECT_WHERE``
+     - RW
+     - 0
+     - [0] engine, [1] bank, [12:8] lane, [18:16] memory, [30:20] address
+       within the memory, as ``UE_WHERE``
+   * - 0x724
+     - ``ECC_INJECT_BITS``
+     - RW
+     - 0
+     - [4:0] ``FIRST`` bit position, [12:8] ``SECOND`` bit position, [16]
+       ``TWO``: invert the second bit too
+   * - 0x728
+     - ``ECC_INJECT_CTRL``
+     - WO
+     - 0
+     - [0] ``GO``, [1] ``CANCEL``: write 1 to start or cancel an injection,
+       both read 0
+   * - 0x72C
+     - ``ECC_INJECT_STATUS``
+     - RO
+     - 0
+     - [2:0] ``STATE`` (see Error injection)
+   * - 0x740
+     - ``CE_STATUS``
+     - RO, W1C
+     - 0
+     - Corrected log: [0] ``VALID``, [1] ``OVERFLOW``, [13:8] ``SYNDROME``.
+       Writing 1 to bit 0 clears all three.
+   * - 0x744
+     - ``CE_WHERE``
+     - RO
+     - 0
+     - As ``UE_WHERE``
+   * - 0x748
+     - ``CE_SEQ``
+     - RO
+     - 0
+     - Sequence number of the event
+   * - 0x750
+     - ``SCRUB_LOG_STATUS``
+     - RO, W1C
+     - 0
+     - Scrub log: [0] ``VALID``, [1] ``OVERFLOW``, [2] ``UE``, set when the
+       captured finding is a UE, [13:8] ``SYNDROME``. Writing 1 to bit 0 clears
+       all four.
+   * - 0x754
+     - ``SCRUB_LOG_WHERE``
+     - RO
+     - 0
+     - As ``UE_WHERE``
 
 .. list-table:: Counters
    :header-rows: 1
@@ -996,24 +1317,40 @@ and answered with ``OKAY``. The C header ``sw/oph_regs.h`` holds the same map.
      - saturates
    * - 6
      - 0x098
-     - ``PARITY``
-     - Decisions with the parity error flag
+     - ``UNCORRECTABLE``
+     - Decisions with the uncorrectable error flag (named ``PARITY`` before
+       version 1.2)
+     - saturates
+   * - 7
+     - 0x09C
+     - ``CORRECTED``
+     - Decisions with the corrected error flag
+     - saturates
+   * - 8
+     - 0x0A0
+     - ``SCRUB_CE``
+     - Scrub reads with a CE, up to four in one cycle
+     - saturates
+   * - 9
+     - 0x0A4
+     - ``SCRUB_UE``
+     - Scrub reads with a UE, up to four in one cycle
      - saturates
 
 A counter that increments in the cycle in which software clears it reads 1
 afterwards, so no count is lost.
 
-Parity log
-~~~~~~~~~~
+Logs
+~~~~
 
-Every node and leaf read for an event is parity checked. An error sets that
-event's parity flag on its trigger and record, increments ``PARITY`` and sets
-the ``PARITY`` cause. The first error reported while ``PERR_STATUS.VALID`` is 0
-is captured in ``PERR_WHERE`` and ``PERR_SEQ`` and sets ``VALID``. Any other
-error reported while ``VALID`` is 1, or in the same cycle as the one captured,
-sets ``OVERFLOW``. Errors are reported per tree slot: within one slot the
-lowest memory of the lowest lane is captured, and engine 0 is captured before
-engine 1.
+The uncorrectable, corrected and scrub logs follow one rule. The first report
+while a log's ``VALID`` is 0 is captured and sets ``VALID``. Any other report
+while ``VALID`` is 1, or in the same cycle as the one captured, sets
+``OVERFLOW``. Writing 1 to bit 0 of the log's status register clears it, and a
+report in the cycle of that write is captured, so ``VALID`` reads 1 afterwards.
+Which report a log captures when several arrive in one cycle is given under
+Error correction and scrub. A scrub UE of a bank whose ``BANK_UE`` is already
+set is not a report for the scrub log.
 
 Interrupt
 ~~~~~~~~~
@@ -1031,8 +1368,9 @@ Interrupt
      - ``LOAD_ERR``
      - A load ends with an error, including a misaligned start
    * - 2
-     - ``PARITY``
-     - A parity error is reported on a model read for an event
+     - ``ECC_UE``
+     - A UE report of the walk, or a scrub UE in a bank whose ``BANK_UE`` was
+       0 (named ``PARITY`` before version 1.2)
    * - 3
      - ``REC_DROP``
      - A record is dropped
@@ -1051,6 +1389,9 @@ Interrupt
    * - 8
      - ``SWAP_ERR``
      - An arm, cancel or ``SWAP_SEQ`` write was refused
+   * - 9
+     - ``ECC_CE``
+     - A CE report of the walk
 
 ``o_irq`` is the registered OR of the causes that are both pending and
 enabled, so it follows a change of either by one cycle. When hardware sets a
@@ -1087,10 +1428,31 @@ Requests that meet
        ``BVALID``
    * - A load start and an event whose first beat is in the same cycle
      - The event is rejected
-   * - A parity error and ``PERR_STATUS`` clear in the same cycle
-     - The error is captured, ``VALID`` reads 1
-   * - Errors from both engines in one cycle
+   * - A report and the clear of its log in the same cycle
+     - The report is captured, ``VALID`` reads 1
+   * - Reports from both engines to one log in one cycle
      - Engine 0 is captured, ``OVERFLOW`` is set
+   * - A walk CE and a scrub CE in one cycle
+     - Each goes to its own log and counter
+   * - A load start and a scrub read or queued write-back of its bank
+     - The scrub read's finding is discarded. The write-back is written if it
+       finds a free cycle before the release and dropped otherwise. No scrub
+       write reaches the bank after the load's first write.
+   * - A load start and a pending injection into its bank
+     - The injection is ``ABORTED`` and writes nothing, unless its write was
+       issued before the start, in which case it reads ``DONE``
+   * - ``CANCEL`` and an injection's write in the same cycle
+     - The write was issued first when ``STATE`` reads ``DONE``, otherwise
+       the injection is ``ABORTED`` and writes nothing
+   * - An injection and a sweep read of the same word
+     - The bank's sweep waits while the injection is pending, so the sweep
+       reads the word before or after the injection, never between its read
+       and its write
+   * - A swap that makes an injection's bank active before its write
+     - The injection waits for a cycle in which the walk leaves the memory
+       free, and events read the word before or after its write
+   * - An arm to a bank whose ``BANK_UE`` is set
+     - Refused (``REFUSED``, ``SWAP_ERR``)
    * - An arm, cancel or ``SWAP_SEQ`` write and the event with ``SWAP_SEQ``
      - See Swap under Model banks
    * - An arm and a load start, either order
@@ -1114,7 +1476,11 @@ block holds ``o_feat_tready``, ``o_csr_awready``,
 value, every counter, the sequence number, the engine alternation, the
 metadata queue and the record FIFO. It sets ``ACTIVE_BANK`` to 0, clears
 ``BANK_VALID`` of both banks, the armed swap and ``SWAP_SEQ``, and so drops
-``STATUS.MODEL_VALID``. The model memories keep their contents but every
+``STATUS.MODEL_VALID``. It also clears ``SCRUB_CTRL``, the sweep positions and
+counts, ``BANK_UE``, the three logs and the injection state, and drops every
+queued write-back and a pending injection. A write-back or injection cut off by
+reset leaves no word that is read before the next load, because no bank is
+valid. The model memories keep their contents but every
 event is rejected until a load succeeds, or until a background load
 succeeds and a swap to its bank is armed for the next event. Events, triggers and records in flight at reset are lost and
 not counted. Reads outstanding on the DRAM port are abandoned, so the DRAM

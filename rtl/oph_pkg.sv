@@ -43,9 +43,15 @@ package oph_pkg;
   localparam int SCORE_MAX = (1 << (SCORE_W - 1)) - 1;
   localparam int SCORE_MIN = -(1 << (SCORE_W - 1));
 
+  // Error-correcting code, six check bits on every model word
+  localparam int ECC_CHECK_W = 6;
+  localparam int ECC_DATA_MAX_W = 23;
+  localparam int NODE_DATA_W = 23;
+
   // Memory geometry
-  localparam int NODE_W = 24;
-  localparam int LEAF_WORD_W = 17;
+  localparam int NODE_W = NODE_DATA_W + ECC_CHECK_W;
+  localparam int LEAF_WORD_W = LEAF_W + ECC_CHECK_W;
+  localparam int IMAGE_NODE_W = 24;
   localparam int NODE_ADDR_W = SLOT_W + DEPTH - 1;
   localparam int LEAF_ADDR_W = SLOT_W + DEPTH;
   localparam int LEAF_WORDS = NUM_SLOTS << DEPTH;
@@ -53,6 +59,15 @@ package oph_pkg;
   localparam int MEMORY_W = 3;
   localparam int MEMORY_LEAF = 7;
   localparam int MODEL_RAM_FLOP_LIMIT = 1024;
+  localparam int NUM_MEMORIES = DEPTH + 1;
+
+  // Scrub
+  localparam int SCRUB_POSITIONS = LEAF_WORDS;
+  localparam int SCRUB_INTERVAL_W = 16;
+  localparam int SCRUB_SWEEPS_W = 16;
+  localparam int WRITEBACK_DEPTH = 2;
+  // Cycles from a scrub or injection command at a lane's inputs to its finding at the lane's outputs
+  localparam int SCRUB_LANE_LATENCY = 4;
 
   // Feature stream
   localparam int AXIS_DATA_W = 128;
@@ -86,16 +101,25 @@ package oph_pkg;
 
   // Stage counts, in cycles
   localparam int INGEST_STAGES = 1;
-  localparam int ISSUE_STAGES = 2;
+  localparam int ISSUE_STAGES = 1;
+  // Register levels of the trees from an engine to its lanes and back, the same at every
+  // lane count: four lanes per last register and eight registers per register above
+  localparam int DIST_STAGES = 2;
+  localparam int COLLECT_STAGES = 2;
   localparam int LEVEL_STAGES = 5;
   localparam int LEAF_STAGES = 5;
   localparam int REDUCE_STAGES = 7;
   localparam int MERGE_STAGES = 1;
   localparam int DECIDE_STAGES = 6;
-  localparam int ENGINE_STAGES = ISSUE_STAGES + (NUM_SLOTS - 1) + DEPTH * LEVEL_STAGES
-      + LEAF_STAGES + REDUCE_STAGES;
+  localparam int ENGINE_STAGES = ISSUE_STAGES + DIST_STAGES + (NUM_SLOTS - 1)
+      + DEPTH * LEVEL_STAGES + LEAF_STAGES + REDUCE_STAGES;
   localparam int LATENCY = INGEST_STAGES + ENGINE_STAGES + MERGE_STAGES + DECIDE_STAGES;
   localparam int LATENCY_LIMIT = 80;
+  // Cycles from a scrub command leaving the scrubber to its finding at the scrubber's input
+  localparam int SCRUB_RESULT_LATENCY = DIST_STAGES + SCRUB_LANE_LATENCY + COLLECT_STAGES;
+  // Cycles from a scrub command leaving the scrubber to the write-back flag at the scrubber's
+  // input that shows the queue entry or the flush of that command
+  localparam int SCRUB_BUSY_LATENCY = DIST_STAGES + SCRUB_LANE_LATENCY + COLLECT_STAGES;
 
   // Model image
   localparam logic [31:0] IMAGE_MAGIC = 32'h4F50_4842;
@@ -104,7 +128,7 @@ package oph_pkg;
   localparam int BIAS_BEATS = NUM_REGIONS * NUM_CLASSES * BIAS_FIELD_W / AXI_DATA_W;
 
   function automatic int node_vector_beats(input int lanes);
-    return (lanes * NODE_W + AXI_DATA_W - 1) / AXI_DATA_W;
+    return (lanes * IMAGE_NODE_W + AXI_DATA_W - 1) / AXI_DATA_W;
   endfunction
 
   function automatic int leaf_vector_beats(input int lanes);
@@ -117,7 +141,7 @@ package oph_pkg;
   endfunction
 
   function automatic int load_data_width(input int lanes);
-    return (lanes * NODE_W > AXI_DATA_W) ? lanes * NODE_W : AXI_DATA_W;
+    return (lanes * IMAGE_NODE_W > AXI_DATA_W) ? lanes * IMAGE_NODE_W : AXI_DATA_W;
   endfunction
 
   function automatic int image_bursts(input int lanes);
@@ -160,17 +184,33 @@ package oph_pkg;
     feature_value_t value;
   } feature_t;
 
+  typedef logic [ECC_CHECK_W-1:0] ecc_check_t;
+  typedef logic [ECC_DATA_MAX_W-1:0] ecc_data_t;
+
+  typedef enum logic [1:0] {
+    ECC_CLEAN = 2'd0,
+    ECC_CORRECTED = 2'd1,
+    ECC_UNCORRECTABLE = 2'd2
+  } ecc_status_e;
+
   typedef struct packed {
-    logic parity;
     logic default_left;
     feature_index_t feature;
     logic signed [THRESHOLD_W-1:0] threshold;
+  } node_data_t;
+
+  typedef struct packed {
+    ecc_check_t check;
+    node_data_t data;
   } node_word_t;
 
   typedef struct packed {
-    logic parity;
+    ecc_check_t check;
     logic signed [LEAF_W-1:0] value;
   } leaf_word_t;
+
+  // One bit per model memory of a lane, node levels 0 to 6 and the leaf
+  typedef logic [NUM_MEMORIES-1:0] memory_mask_t;
 
   typedef struct packed {
     class_t class_index;
@@ -189,7 +229,8 @@ package oph_pkg;
 
   // Engine result at the merge
   typedef struct packed {
-    logic parity_error;
+    logic corrected;
+    logic uncorrectable;
     bank_t bank;
     region_t region;
     seq_t seq;
@@ -198,14 +239,16 @@ package oph_pkg;
 
   // Merged event into decide
   typedef struct packed {
-    logic parity_error;
+    logic corrected;
+    logic uncorrectable;
     event_meta_t meta;
     scores_t scores;
   } merged_event_t;
 
   // Decision, also the record payload
   typedef struct packed {
-    logic parity_error;
+    logic corrected;
+    logic uncorrectable;
     bank_t bank;
     logic pass;
     code_t code;
@@ -217,15 +260,84 @@ package oph_pkg;
     scores_t scores;
   } decision_t;
 
-  // Parity error report for the log
+  // Walk error report for the uncorrectable and corrected logs
   typedef struct packed {
     logic engine;
     bank_t bank;
     lane_index_t lane;
     memory_t memory;
     model_addr_t address;
+    ecc_check_t syndrome;
     seq_t seq;
-  } parity_report_t;
+  } ecc_report_t;
+
+  // A lane's walk report for one tree slot: its first UE, otherwise its first CE
+  typedef struct packed {
+    logic uncorrectable;
+    logic corrected;
+    memory_t memory;
+    model_addr_t address;
+    ecc_check_t syndrome;
+  } slot_report_t;
+
+  // Scrub sweep command to the lanes for one bank
+  typedef struct packed {
+    logic node_read;
+    logic [LEVEL_W-1:0] node_level;
+    logic [NODE_ADDR_W-1:0] node_address;
+    logic leaf_read;
+    model_addr_t leaf_address;
+    logic flush;
+  } scrub_command_t;
+
+  // Injection command to one lane
+  typedef struct packed {
+    logic read;
+    logic write;
+    lane_index_t lane;
+    bank_t bank;
+    memory_t memory;
+    model_addr_t address;
+    logic [NODE_W-1:0] flip;
+  } inject_command_t;
+
+  // Injection request from the registers to one engine
+  typedef struct packed {
+    bank_t bank;
+    lane_index_t lane;
+    memory_t memory;
+    model_addr_t address;
+    logic [NODE_W-1:0] flip;
+  } inject_request_t;
+
+  // A lane's check of the words of one scrub read
+  typedef struct packed {
+    ecc_status_e node_status;
+    ecc_check_t node_syndrome;
+    ecc_status_e leaf_status;
+    ecc_check_t leaf_syndrome;
+  } lane_scrub_result_t;
+
+  // Scrub results of one bank, reduced over the lanes of an engine
+  typedef struct packed {
+    logic corrected;
+    logic uncorrectable;
+    lane_index_t lane;
+    logic leaf;
+    logic first_uncorrectable;
+    ecc_check_t syndrome;
+  } scrub_finding_t;
+
+  // Scrub report for the scrub log
+  typedef struct packed {
+    logic engine;
+    bank_t bank;
+    lane_index_t lane;
+    memory_t memory;
+    model_addr_t address;
+    ecc_check_t syndrome;
+    logic uncorrectable;
+  } scrub_report_t;
 
   // Loader write sections
   typedef enum logic [1:0] {
@@ -243,35 +355,95 @@ package oph_pkg;
     LOAD_ERR_READ = 4'd3,
     LOAD_ERR_CRC = 4'd4,
     LOAD_ERR_READBACK = 4'd5,
-    LOAD_ERR_PARITY = 4'd6,
+    LOAD_ERR_ECC = 4'd6,
     LOAD_ERR_MISALIGNED = 4'd7
   } load_error_e;
 
   // Interrupt causes
   localparam int IRQ_LOAD_DONE = 0;
   localparam int IRQ_LOAD_ERR = 1;
-  localparam int IRQ_PARITY = 2;
+  localparam int IRQ_ECC_UE = 2;
   localparam int IRQ_REC_DROP = 3;
   localparam int IRQ_OVERRUN = 4;
   localparam int IRQ_FRAMING = 5;
   localparam int IRQ_REJECT = 6;
   localparam int IRQ_SWAP_DONE = 7;
   localparam int IRQ_SWAP_ERR = 8;
-  localparam int NUM_IRQ = 9;
+  localparam int IRQ_ECC_CE = 9;
+  localparam int NUM_IRQ = 10;
 
-  // Parity helpers
-  function automatic node_word_t node_with_parity(input node_word_t word);
-    node_word_t result;
-    result = word;
-    result.parity = ^word[NODE_W-2:0];
-    return result;
+  // Hsiao check matrix, one odd-weight column per data bit. Leaf words use columns 0 to 15.
+  // Bit j of a column is set when check bit j covers that data bit.
+  localparam ecc_check_t [ECC_DATA_MAX_W-1:0] ECC_COLUMN = {
+    6'h37, 6'h2F, 6'h1F,
+    6'h38, 6'h34, 6'h2C, 6'h1C,
+    6'h32, 6'h2A, 6'h1A, 6'h26, 6'h16, 6'h0E,
+    6'h31, 6'h29, 6'h19, 6'h25, 6'h15, 6'h0D, 6'h23, 6'h13, 6'h0B, 6'h07
+  };
+
+  // Data bits covered by each check bit
+  function automatic ecc_data_t [ECC_CHECK_W-1:0] ecc_rows();
+    ecc_data_t [ECC_CHECK_W-1:0] rows;
+    for (int j = 0; j < ECC_CHECK_W; j++) begin
+      for (int i = 0; i < ECC_DATA_MAX_W; i++) begin
+        rows[j][i] = ECC_COLUMN[i][j];
+      end
+    end
+    return rows;
   endfunction
 
-  function automatic leaf_word_t leaf_with_parity(input logic signed [LEAF_W-1:0] value);
-    leaf_word_t result;
-    result.value  = value;
-    result.parity = ^value;
-    return result;
+  localparam ecc_data_t [ECC_CHECK_W-1:0] ECC_ROW = ecc_rows();
+
+  // Check bits of a data word, bits above the word's width held at 0
+  function automatic ecc_check_t ecc_encode(input ecc_data_t data);
+    ecc_check_t check;
+    for (int j = 0; j < ECC_CHECK_W; j++) begin
+      check[j] = ^(data & ECC_ROW[j]);
+    end
+    return check;
+  endfunction
+
+  function automatic ecc_check_t ecc_syndrome(input ecc_data_t data, input ecc_check_t check);
+    return check ^ ecc_encode(data);
+  endfunction
+
+  // Data bits that a syndrome corrects, among the first data_width columns
+  function automatic ecc_data_t ecc_flip_mask(input ecc_check_t syndrome, input int data_width);
+    ecc_data_t mask;
+    for (int i = 0; i < ECC_DATA_MAX_W; i++) begin
+      mask[i] = (i < data_width) && (syndrome == ECC_COLUMN[i]);
+    end
+    return mask;
+  endfunction
+
+  // A one-hot syndrome names a check bit, and a data column names a data bit
+  function automatic ecc_status_e ecc_classify(input ecc_check_t syndrome, input int data_width);
+    if (syndrome == '0) begin
+      return ECC_CLEAN;
+    end
+    if (((syndrome & (syndrome - 1'b1)) == '0) || (|ecc_flip_mask(syndrome, data_width))) begin
+      return ECC_CORRECTED;
+    end
+    return ECC_UNCORRECTABLE;
+  endfunction
+
+  function automatic node_word_t node_encode(input node_data_t data);
+    node_word_t word;
+    word.data  = data;
+    word.check = ecc_encode(ecc_data_t'(data));
+    return word;
+  endfunction
+
+  function automatic leaf_word_t leaf_encode(input logic signed [LEAF_W-1:0] value);
+    leaf_word_t word;
+    word.value = value;
+    word.check = ecc_encode({{(ECC_DATA_MAX_W - LEAF_W) {1'b0}}, value});
+    return word;
+  endfunction
+
+  // Words of a memory, the seven node levels then the leaf
+  function automatic int memory_words(input memory_t memory);
+    return (memory == memory_t'(MEMORY_LEAF)) ? LEAF_WORDS : (NUM_SLOTS << memory);
   endfunction
 
 endpackage
