@@ -15,7 +15,6 @@ module oph_ram_sp #(
 
   typedef enum int {
     MAP_FLOPS,
-    MAP_64X25,
     MAP_256X32,
     MAP_2048X39,
     MAP_NONE
@@ -23,24 +22,18 @@ module oph_ram_sp #(
 
   // Macro choice
   // The first macro that holds a word and the whole array within its row limit is taken.
-  // A third 64x25 row would cost more area than one 256x32, hence the limit of two.
   localparam int MAX_ROWS = 4;
   localparam int BITS = WORDS * WIDTH;
   localparam mapping_e MAPPING =
       (BITS <= FLOP_LIMIT_BITS) ? MAP_FLOPS :
-      (WIDTH <= 25 && WORDS <= 2 * 64) ? MAP_64X25 :
       (WIDTH <= 32 && WORDS <= MAX_ROWS * 256) ? MAP_256X32 :
       (WIDTH <= 39 && WORDS <= MAX_ROWS * 2048) ? MAP_2048X39 : MAP_NONE;
 
   // Tile geometry
   localparam int TILE_WORDS =
-      (MAPPING == MAP_64X25) ? 64 :
       (MAPPING == MAP_256X32) ? 256 :
       (MAPPING == MAP_2048X39) ? 2048 : WORDS;
-  localparam int TILE_WIDTH =
-      (MAPPING == MAP_64X25) ? 25 :
-      (MAPPING == MAP_256X32) ? 32 :
-      (MAPPING == MAP_2048X39) ? 39 : WIDTH;
+  localparam int TILE_WIDTH = (MAPPING == MAP_256X32) ? 32 : (MAPPING == MAP_2048X39) ? 39 : WIDTH;
   localparam int TILE_ADDR_W = $clog2(TILE_WORDS);
   localparam int ROWS = (WORDS + TILE_WORDS - 1) / TILE_WORDS;
   localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
@@ -89,16 +82,7 @@ module oph_ram_sp #(
 
     assign chip_enable = i_enable && (row == ROW_W'(r));
 
-    if (MAPPING == MAP_64X25) begin : gen_tile
-      fakeram7_64x25 u_array (
-        .clk    (i_clk),
-        .ce_in  (chip_enable),
-        .we_in  (i_write),
-        .addr_in(tile_address),
-        .wd_in  (tile_write_data),
-        .rd_out (tile_read_data[r])
-      );
-    end else if (MAPPING == MAP_256X32) begin : gen_tile
+    if (MAPPING == MAP_256X32) begin : gen_tile
       fakeram7_256x32 u_array (
         .clk    (i_clk),
         .ce_in  (chip_enable),
@@ -180,8 +164,8 @@ module oph_ram_sp #(
     logic [WIDTH-1:0] word;
     word = 'x;
     if (backdoor_in_range(address)) begin
-      for (int b = 0; b < WIDTH; b++) begin
-        word[b] = peek_bit(address, b);
+      for (int position = 0; position < WIDTH; position++) begin
+        word[position] = peek_bit(address, position);
       end
     end
     return word;
@@ -189,8 +173,8 @@ module oph_ram_sp #(
 
   task automatic backdoor_write(input int address, input logic [WIDTH-1:0] data);
     if (backdoor_in_range(address)) begin
-      for (int b = 0; b < TILE_WIDTH; b++) begin
-        poke_bit(address, b, (b < WIDTH) ? data[b] : 1'b0);
+      for (int position = 0; position < TILE_WIDTH; position++) begin
+        poke_bit(address, position, (position < WIDTH) ? data[position] : 1'b0);
       end
     end
   endtask
