@@ -6,68 +6,84 @@ module oph_engine
   parameter int NUM_LANES = NUM_LANES_FULL,
   parameter bit ENGINE_ID = 1'b0
 ) (
-  input  logic                                            i_clk,
-  input  logic                                            i_rst_n,
-  input  logic                                            i_stage_we,
-  input  logic           [                    BEAT_W-1:0] i_stage_beat,
-  input  logic           [               AXIS_DATA_W-1:0] i_stage_data,
-  input  logic           [         FEATURES_PER_BEAT-1:0] i_stage_invalid,
-  input  logic                                            i_start,
-  input  region_t                                         i_start_region,
-  input  seq_t                                            i_start_seq,
-  input  bank_t                                           i_start_bank,
-  output logic                                            o_result_valid,
-  output engine_result_t                                  o_result,
-  output logic                                            o_perr_valid,
-  output parity_report_t                                  o_perr,
-  input  bank_t                                           i_load_bank,
-  input  logic                                            i_load_clear,
-  input  logic                                            i_load_we,
-  input  load_section_e                                   i_load_section,
-  input  logic           [                   LEVEL_W-1:0] i_load_level,
-  input  model_addr_t                                     i_load_addr,
-  input  logic           [load_data_width(NUM_LANES)-1:0] i_load_data,
-  input  logic                                            i_readback_start,
-  output logic                                            o_readback_done,
-  output logic                                            o_readback_mismatch,
-  output logic                                            o_readback_parity_err
+  input  logic                                                                 i_clk,
+  input  logic                                                                 i_rst_n,
+  input  logic                                                                 i_stage_we,
+  input  logic            [                    BEAT_W-1:0]                     i_stage_beat,
+  input  logic            [               AXIS_DATA_W-1:0]                     i_stage_data,
+  input  logic            [         FEATURES_PER_BEAT-1:0]                     i_stage_invalid,
+  input  logic                                                                 i_start,
+  input  region_t                                                              i_start_region,
+  input  seq_t                                                                 i_start_seq,
+  input  bank_t                                                                i_start_bank,
+  output logic                                                                 o_result_valid,
+  output engine_result_t                                                       o_result,
+  output logic                                                                 o_ue_valid,
+  output ecc_report_t                                                          o_ue,
+  output logic                                                                 o_ce_valid,
+  output ecc_report_t                                                          o_ce,
+  input  bank_t                                                                i_load_bank,
+  input  logic                                                                 i_load_clear,
+  input  logic                                                                 i_load_we,
+  input  load_section_e                                                        i_load_section,
+  input  logic            [                   LEVEL_W-1:0]                     i_load_level,
+  input  model_addr_t                                                          i_load_addr,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Bit 23 of every lane field carries no data, and neither do the bits past the last field.
+  input  logic            [load_data_width(NUM_LANES)-1:0]                     i_load_data,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                                                                 i_readback_start,
+  output logic                                                                 o_readback_done,
+  output logic                                                                 o_readback_mismatch,
+  output logic                                                                 o_readback_ecc_err,
+  input  logic                                                                 i_scrub_enable,
+  input  logic            [          SCRUB_INTERVAL_W-1:0]                     i_scrub_interval,
+  input  logic            [                 NUM_BANKS-1:0]                     i_bank_valid,
+  input  logic            [                 NUM_BANKS-1:0]                     i_load_claim,
+  output logic            [                 NUM_BANKS-1:0]                     o_scrub_released,
+  input  logic                                                                 i_inject_start,
+  input  inject_request_t                                                      i_inject_request,
+  input  logic                                                                 i_inject_cancel,
+  output logic                                                                 o_inject_done,
+  output logic                                                                 o_inject_refused,
+  output logic                                                                 o_inject_aborted,
+  output logic                                                                 o_scrub_report_valid,
+  output scrub_report_t                                                        o_scrub_report,
+  output logic            [                 NUM_BANKS-1:0]                     o_scrub_count_ce,
+  output logic            [                 NUM_BANKS-1:0]                     o_scrub_count_ue,
+  output model_addr_t     [                 NUM_BANKS-1:0]                     o_scrub_position,
+  output logic            [                 NUM_BANKS-1:0][SCRUB_SWEEPS_W-1:0] o_scrub_sweeps
 );
 
-  localparam int LOAD_DATA_W = load_data_width(NUM_LANES);
-  localparam int SIGNATURE_W = 32;
-
-  // Lanes share replicated control per group to bound fanout
-  localparam int LANE_GROUP_SIZE = 4;
-  localparam int NUM_LANE_GROUPS = (NUM_LANES + LANE_GROUP_SIZE - 1) / LANE_GROUP_SIZE;
-
-  // Parity reports pick the lowest lane in groups of eight, then the lowest group
-  localparam int REPORT_GROUP_SIZE = 8;
-  localparam int NUM_REPORT_GROUPS = (NUM_LANES + REPORT_GROUP_SIZE - 1) / REPORT_GROUP_SIZE;
-
-  // Control stage p holds a slot in the cycle before the slot is p cycles past its issue. A
-  // register fed from stage p therefore acts in the cycle p after issue. Every RAM read takes
-  // two cycles, the read and the register after the bank select, before its word is used.
+  // Walk timing. A tree input fed from control stage p reaches the lanes DIST_STAGES cycles
+  // later, in walk cycle p + 1, when control stage p + DIST_STAGES holds the slot. Walk cycle
+  // 0 is the level 0 read at the lanes' inputs. A lane output of walk cycle w is therefore seen
+  // beside control stage w + WALK_SHIFT. Every RAM read takes two cycles, the read and the
+  // register after the bank select, before its word is used.
+  localparam int WALK_SHIFT = DIST_STAGES - 1;
   localparam int READ_STAGES = 2;
   localparam int LEAF_READ = DEPTH * LEVEL_STAGES;
-  localparam int LEAF_GATE = LEAF_READ + READ_STAGES;
-  localparam int LEAF_ACCUMULATE = LEAF_GATE + 1;
-  localparam int LEAF_RESULT = LEAF_GATE + 2;
   localparam int SUMS_READY = LEAF_READ + LEAF_STAGES + 1;
-  localparam int CONTROL_STAGES = SUMS_READY + 1;
+  localparam int LEAF_GATE = SUMS_READY - 4;
+  localparam int LEAF_ACCUMULATE = SUMS_READY - 3;
+  localparam int LEAF_RESULT = SUMS_READY - 2;
+  localparam int SLOT_REPORT = SUMS_READY - 1;
+  localparam int SUMS_STAGE = SUMS_READY + WALK_SHIFT;
+  localparam int REPORT_STAGE = SLOT_REPORT + WALK_SHIFT + COLLECT_STAGES;
+  localparam int CONTROL_STAGES = ((SUMS_STAGE > REPORT_STAGE) ? SUMS_STAGE : REPORT_STAGE) + 1;
 
-  // Readback
+  // Bias table
   localparam int BIAS_FIELDS_PER_BEAT = AXI_DATA_W / BIAS_FIELD_W;
   localparam int BIAS_BEAT_W = $clog2(BIAS_BEATS);
   localparam int BIAS_READ_W = BIAS_FIELDS_PER_BEAT * SCORE_W;
-  localparam int READBACK_DRAIN = 8;
-  localparam int DRAIN_W = $clog2(READBACK_DRAIN + 1);
   localparam slot_t LAST_SLOT = slot_t'(NUM_SLOTS - 1);
-  localparam model_addr_t LAST_LEAF = model_addr_t'(LEAF_WORDS - 1);
-  localparam logic [BIAS_BEAT_W-1:0] LAST_BIAS_BEAT = BIAS_BEAT_W'(BIAS_BEATS - 1);
-  localparam logic [LEVEL_W-1:0] LAST_LEVEL = LEVEL_W'(DEPTH - 1);
 
-  if (ISSUE_STAGES != 2 || LEVEL_STAGES != 5 || LEAF_STAGES != 5) begin : gen_stage_check
-    $error("oph_engine: built for 2 issue, 5 level and 5 leaf stages");
+  if (LEVEL_STAGES != 5 || LEAF_STAGES != 5) begin : gen_stage_check
+    $error("oph_engine: built for 5 level and 5 leaf stages");
+  end
+
+  if (ISSUE_STAGES != 1 || DIST_STAGES < 1) begin : gen_issue_check
+    $error("oph_engine: built for one issue stage and at least one distribution stage");
   end
 
   typedef struct packed {
@@ -79,84 +95,129 @@ module oph_engine
     seq_t seq;
   } control_t;
 
+  // Walk command to every lane
+  typedef struct packed {
+    logic [DEPTH-1:0] read_next;
+    bank_t [DEPTH-1:0] read_bank;
+    slot_t issue_slot;
+    logic leaf_read_next;
+    bank_t leaf_read_bank;
+    region_t region;
+    logic accumulate;
+    logic first_next;
+    logic result_load;
+  } walk_command_t;
+
+  localparam walk_command_t WALK_RESET = '{
+    read_next: '1,
+    leaf_read_next: 1'b1,
+    accumulate: 1'b1,
+    first_next: 1'b1,
+    result_load: 1'b1,
+    default: '0
+  };
+
+  // Load and readback command to every lane
+  typedef struct packed {
+    bank_t bank;
+    logic node_write;
+    logic node_read;
+    logic [LEVEL_W-1:0] node_level;
+    logic [NODE_ADDR_W-1:0] node_addr;
+    logic leaf_write;
+    logic leaf_read;
+    model_addr_t leaf_addr;
+    slot_tag_t [NUM_SLOTS-1:0] tag_data;
+    logic tag_read;
+    logic clear_write;
+    logic clear_read;
+  } load_command_t;
+
+  localparam load_command_t LOAD_RESET = '{
+    node_write: 1'b1,
+    node_read: 1'b1,
+    leaf_write: 1'b1,
+    leaf_read: 1'b1,
+    tag_read: 1'b1,
+    clear_write: 1'b1,
+    clear_read: 1'b1,
+    default: '0
+  };
+
+  // Write data of one lane
+  typedef struct packed {
+    logic tag_write;
+    node_data_t data;
+  } lane_write_t;
+
+  localparam lane_write_t LANE_WRITE_RESET = '{tag_write: 1'b1, default: '0};
+
+  localparam scrub_command_t SCRUB_RESET_ONE = '{
+    node_read: 1'b1,
+    leaf_read: 1'b1,
+    flush: 1'b1,
+    default: '0
+  };
+  localparam scrub_command_t [NUM_BANKS-1:0] SCRUB_RESET = {NUM_BANKS{SCRUB_RESET_ONE}};
+
+  localparam inject_command_t INJECT_RESET = '{read: 1'b1, write: 1'b1, default: '0};
+
   // Control pipeline
   logic [CONTROL_STAGES-1:0] control_valid_r;
   control_t control_r[CONTROL_STAGES];
   logic issue_valid_nxt;
   control_t issue_nxt;
-
-  // Walk control per lane group
-  logic [DEPTH-1:0] read_next_r[NUM_LANE_GROUPS];
-  bank_t [DEPTH-1:0] read_bank_r[NUM_LANE_GROUPS];
-  slot_t issue_slot_r[NUM_LANE_GROUPS];
-  logic leaf_read_next_r[NUM_LANE_GROUPS];
-  bank_t leaf_read_bank_r[NUM_LANE_GROUPS];
-  region_t region_r[NUM_LANE_GROUPS];
-  logic accumulate_r[NUM_LANE_GROUPS];
-  logic first_r[NUM_LANE_GROUPS];
-  logic result_load_r[NUM_LANE_GROUPS];
   logic [DEPTH-1:0] copy_load;
 
-  // Load and readback commands per lane group
-  bank_t load_bank_r[NUM_LANE_GROUPS];
-  logic node_write_r[NUM_LANE_GROUPS];
-  logic node_read_r[NUM_LANE_GROUPS];
-  logic [LEVEL_W-1:0] node_level_r[NUM_LANE_GROUPS];
-  logic [NODE_ADDR_W-1:0] node_addr_r[NUM_LANE_GROUPS];
-  logic leaf_write_r[NUM_LANE_GROUPS];
-  logic leaf_read_r[NUM_LANE_GROUPS];
-  model_addr_t leaf_addr_r[NUM_LANE_GROUPS];
-  logic tag_read_r[NUM_LANE_GROUPS];
-  logic clear_write_r[NUM_LANE_GROUPS];
-  logic clear_read_r[NUM_LANE_GROUPS];
-  logic [NUM_LANES-1:0] tag_write_r;
-  logic [LOAD_DATA_W-1:0] load_data_r;
+  // Distribution tree inputs and lane ends
+  walk_command_t walk_command;
+  walk_command_t [NUM_LANES-1:0] lane_walk;
+  memory_mask_t [NUM_BANKS-1:0] walk_busy;
+  load_command_t load_command;
+  load_command_t [NUM_LANES-1:0] lane_load;
+  lane_write_t [NUM_LANES-1:0] lane_write_in;
+  lane_write_t [NUM_LANES-1:0] lane_write;
+  scrub_command_t [NUM_BANKS-1:0] scrub_command;
+  scrub_command_t [NUM_LANES-1:0][NUM_BANKS-1:0] lane_scrub;
+  inject_command_t inject_command;
+  inject_command_t [NUM_LANES-1:0] lane_inject;
+
+  // Bias table writes
   logic bias_write_r;
   bank_t bias_bank_r;
   logic [BIAS_BEAT_W-1:0] bias_beat_r;
-  slot_tag_t [NUM_SLOTS-1:0] tag_data;
-  logic [BIAS_READ_W-1:0] bias_write_data;
+  logic [AXI_DATA_W-1:0] bias_data_r;
 
-  // Readback sequencer
-  logic readback_busy_r;
-  logic node_active_r;
-  logic [LEVEL_W-1:0] readback_level_r;
-  logic [NODE_ADDR_W-1:0] readback_node_addr_r;
-  logic tag_pending_r;
-  logic leaf_active_r;
-  model_addr_t readback_leaf_addr_r;
-  logic bias_active_r;
-  logic [BIAS_BEAT_W-1:0] readback_bias_beat_r;
-  logic [DRAIN_W-1:0] drain_r;
-  logic sequencing;
-  logic node_level_done;
+  // Readback commands
+  logic readback_busy;
+  logic readback_node_read;
+  logic [LEVEL_W-1:0] readback_level;
+  logic [NODE_ADDR_W-1:0] readback_node_addr;
+  logic readback_tag_read;
+  logic readback_leaf_read;
+  model_addr_t readback_leaf_addr;
+  logic [BIAS_BEAT_W-1:0] readback_bias_beat;
   logic [BIAS_READ_W-1:0] bias_read_data;
-  logic [SIGNATURE_W-1:0] bias_write_signature;
-  logic [SIGNATURE_W-1:0] bias_read_signature;
-  logic lane_mismatch_r;
-  logic lane_parity_r;
-  logic readback_done_r;
-  logic readback_mismatch_r;
-  logic readback_parity_r;
 
-  // Lane connections
+  // Lane results
   feature_index_t [NUM_LANES-1:0][DEPTH-1:0] lane_index;
   feature_t [NUM_LANES-1:0][DEPTH-1:0] lane_feature;
   lane_sums_t [NUM_LANES-1:0] lane_sums;
-  logic [NUM_LANES-1:0] lane_parity_error;
-  logic [NUM_LANES-1:0] slot_error;
-  memory_t slot_error_memory[NUM_LANES];
-  model_addr_t slot_error_address[NUM_LANES];
-  logic [NUM_LANES-1:0] lane_readback_mismatch;
-  logic [NUM_LANES-1:0] lane_readback_parity;
+  logic [NUM_LANES-1:0] lane_uncorrectable;
+  logic [NUM_LANES-1:0] lane_corrected;
+  slot_report_t [NUM_LANES-1:0] lane_slot_report;
+  logic [NUM_LANES-1:0] node_mismatch;
+  logic [NUM_LANES-1:0] node_ecc_err;
+  logic [NUM_LANES-1:0] leaf_mismatch;
+  logic [NUM_LANES-1:0] leaf_ecc_err;
+  lane_scrub_result_t [NUM_LANES-1:0][NUM_BANKS-1:0] lane_scrub_result;
+  logic [NUM_LANES-1:0][NUM_BANKS-1:0] lane_writeback_busy;
 
-  // Parity report stages
-  logic report_any_r[NUM_REPORT_GROUPS];
-  lane_index_t report_lane_r[NUM_REPORT_GROUPS];
-  memory_t report_memory_r[NUM_REPORT_GROUPS];
-  model_addr_t report_address_r[NUM_REPORT_GROUPS];
-  logic perr_valid_r;
-  parity_report_t perr_r;
+  // Collected lane outputs
+  logic [NUM_BANKS-1:0] writeback_busy;
+  scrub_finding_t [NUM_BANKS-1:0] scrub_finding;
+  logic lanes_mismatch;
+  logic lanes_ecc_err;
 
   // Issue slots 0 to 15 on consecutive cycles after a start
   always_comb begin
@@ -194,41 +255,49 @@ module oph_engine
     end
   end
 
-  // Drive each lane group from its own copy of the walk control
-  for (genvar g = 0; g < NUM_LANE_GROUPS; g++) begin : gen_group_control
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        read_next_r[g] <= '0;
-        leaf_read_next_r[g] <= 1'b0;
-        accumulate_r[g] <= 1'b0;
-        first_r[g] <= 1'b0;
-        result_load_r[g] <= 1'b0;
-      end else begin
-        read_next_r[g][0] <= issue_valid_nxt;
-        for (int k = 1; k < DEPTH; k++) begin
-          read_next_r[g][k] <= control_valid_r[LEVEL_STAGES*k-1];
-        end
-        leaf_read_next_r[g] <= control_valid_r[LEAF_READ-1];
-        accumulate_r[g] <= control_valid_r[LEAF_ACCUMULATE];
-        first_r[g] <= control_valid_r[LEAF_GATE] && control_r[LEAF_GATE].first;
-        result_load_r[g] <= control_valid_r[LEAF_RESULT] && control_r[LEAF_RESULT].last;
-      end
+  // Take each walk command from the control stage one cycle ahead of its walk cycle
+  always_comb begin
+    walk_command.read_next[0] = issue_valid_nxt;
+    walk_command.read_bank[0] = issue_nxt.bank;
+    walk_command.issue_slot   = issue_nxt.slot;
+    for (int k = 1; k < DEPTH; k++) begin
+      walk_command.read_next[k] = control_valid_r[LEVEL_STAGES*k-1];
+      walk_command.read_bank[k] = control_r[LEVEL_STAGES*k-1].bank;
     end
+    walk_command.leaf_read_next = control_valid_r[LEAF_READ-1];
+    walk_command.leaf_read_bank = control_r[LEAF_READ-1].bank;
+    walk_command.region = control_r[LEAF_GATE].region;
+    walk_command.accumulate = control_valid_r[LEAF_ACCUMULATE];
+    walk_command.first_next = control_valid_r[LEAF_GATE] && control_r[LEAF_GATE].first;
+    walk_command.result_load = control_valid_r[LEAF_RESULT] && control_r[LEAF_RESULT].last;
+  end
 
-    always_ff @(posedge i_clk) begin
-      issue_slot_r[g]   <= issue_nxt.slot;
-      read_bank_r[g][0] <= issue_nxt.bank;
-      for (int k = 1; k < DEPTH; k++) begin
-        read_bank_r[g][k] <= control_r[LEVEL_STAGES*k-1].bank;
+  // Tell the scrubber which RAMs these walk commands will read
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int k = 0; k < DEPTH; k++) begin
+        walk_busy[b][k] = walk_command.read_next[k] && (walk_command.read_bank[k] == bank_t'(b));
       end
-      leaf_read_bank_r[g] <= control_r[LEAF_READ-1].bank;
-      region_r[g] <= control_r[LEAF_GATE].region;
+      walk_busy[b][MEMORY_LEAF] = walk_command.leaf_read_next
+          && (walk_command.leaf_read_bank == bank_t'(b));
     end
   end
 
-  // Load each level copy in the cycle before slot 0 selects from it
+  oph_distribute #(
+    .WIDTH      ($bits(walk_command_t)),
+    .NUM_OUTPUTS(NUM_LANES),
+    .STAGES     (DIST_STAGES),
+    .RESET_MASK (WALK_RESET)
+  ) u_walk_tree (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_data (walk_command),
+    .o_data (lane_walk)
+  );
+
+  // Load each level copy two cycles before slot 0 selects from it
   for (genvar k = 0; k < DEPTH; k++) begin : gen_copy_load
-    localparam int STAGE = LEVEL_STAGES * k + READ_STAGES - 1;
+    localparam int STAGE = LEVEL_STAGES * k + READ_STAGES - 2 + WALK_SHIFT;
 
     assign copy_load[k] = control_valid_r[STAGE] && control_r[STAGE].first;
   end
@@ -248,132 +317,240 @@ module oph_engine
     .o_feature      (lane_feature)
   );
 
-  // Register the load bus once per lane group, readback commands merged in
-  assign node_level_done = readback_node_addr_r
-      == NODE_ADDR_W'((NUM_SLOTS << readback_level_r) - 1);
+  // Readback sequencer
+  oph_readback u_readback (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_start         (i_readback_start),
+    .i_load_clear    (i_load_clear),
+    .i_bias_write    (bias_write_r),
+    .i_bias_data     (bias_data_r),
+    .i_bias_read_data(bias_read_data),
+    .i_lanes_mismatch(lanes_mismatch),
+    .i_lanes_ecc_err (lanes_ecc_err),
+    .o_busy          (readback_busy),
+    .o_node_read     (readback_node_read),
+    .o_node_level    (readback_level),
+    .o_node_addr     (readback_node_addr),
+    .o_tag_read      (readback_tag_read),
+    .o_leaf_read     (readback_leaf_read),
+    .o_leaf_addr     (readback_leaf_addr),
+    .o_bias_read_beat(readback_bias_beat),
+    .o_done          (o_readback_done),
+    .o_mismatch      (o_readback_mismatch),
+    .o_ecc_err       (o_readback_ecc_err)
+  );
 
-  for (genvar g = 0; g < NUM_LANE_GROUPS; g++) begin : gen_group_command
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        node_write_r[g] <= 1'b0;
-        node_read_r[g] <= 1'b0;
-        leaf_write_r[g] <= 1'b0;
-        leaf_read_r[g] <= 1'b0;
-        tag_read_r[g] <= 1'b0;
-        clear_write_r[g] <= 1'b0;
-        clear_read_r[g] <= 1'b0;
-      end else begin
-        node_write_r[g] <= i_load_we && (i_load_section == SECTION_NODE);
-        node_read_r[g] <= node_active_r;
-        leaf_write_r[g] <= i_load_we && (i_load_section == SECTION_LEAF);
-        leaf_read_r[g] <= leaf_active_r;
-        tag_read_r[g] <= tag_pending_r;
-        clear_write_r[g] <= i_load_clear;
-        clear_read_r[g] <= i_readback_start;
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      load_bank_r[g]  <= i_load_bank;
-      node_level_r[g] <= node_active_r ? readback_level_r : i_load_level;
-      node_addr_r[g]  <= node_active_r ? readback_node_addr_r : NODE_ADDR_W'(i_load_addr);
-      leaf_addr_r[g]  <= leaf_active_r ? readback_leaf_addr_r : i_load_addr;
+  // Merge the readback commands into the load bus
+  always_comb begin
+    load_command.bank = i_load_bank;
+    load_command.node_write = i_load_we && (i_load_section == SECTION_NODE);
+    load_command.node_read = readback_node_read;
+    load_command.node_level = readback_node_read ? readback_level : i_load_level;
+    load_command.node_addr = readback_node_read ? readback_node_addr : NODE_ADDR_W'(i_load_addr);
+    load_command.leaf_write = i_load_we && (i_load_section == SECTION_LEAF);
+    load_command.leaf_read = readback_leaf_read;
+    load_command.leaf_addr = readback_leaf_read ? readback_leaf_addr : i_load_addr;
+    load_command.tag_read = readback_tag_read;
+    load_command.clear_write = i_load_clear;
+    load_command.clear_read = i_readback_start;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      load_command.tag_data[s] = i_load_data[8*s+:$bits(slot_tag_t)];
     end
   end
 
-  // Decode tag and bias writes
+  oph_distribute #(
+    .WIDTH      ($bits(load_command_t)),
+    .NUM_OUTPUTS(NUM_LANES),
+    .STAGES     (DIST_STAGES),
+    .RESET_MASK (LOAD_RESET)
+  ) u_load_tree (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_data (load_command),
+    .o_data (lane_load)
+  );
+
+  // Give each lane its own field and tag write along the same tree
+  for (genvar l = 0; l < NUM_LANES; l++) begin : gen_lane_write
+    assign lane_write_in[l].tag_write = i_load_we && (i_load_section == SECTION_TAG)
+        && (i_load_addr[LANE_W-1:0] == LANE_W'(l));
+    assign lane_write_in[l].data = i_load_data[IMAGE_NODE_W*l+:NODE_DATA_W];
+  end
+
+  oph_distribute #(
+    .WIDTH      ($bits(lane_write_t)),
+    .NUM_OUTPUTS(NUM_LANES),
+    .STAGES     (DIST_STAGES),
+    .SLICED     (1'b1),
+    .RESET_MASK (LANE_WRITE_RESET)
+  ) u_write_tree (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_data (lane_write_in),
+    .o_data (lane_write)
+  );
+
+  // Register the bias writes for the reduce unit
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tag_write_r  <= '0;
       bias_write_r <= 1'b0;
     end else begin
-      for (int l = 0; l < NUM_LANES; l++) begin
-        tag_write_r[l] <= i_load_we && (i_load_section == SECTION_TAG)
-            && (i_load_addr[LANE_W-1:0] == LANE_W'(l));
-      end
       bias_write_r <= i_load_we && (i_load_section == SECTION_BIAS);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    load_data_r <= i_load_data;
+    bias_data_r <= i_load_data[AXI_DATA_W-1:0];
     bias_bank_r <= i_load_bank;
     bias_beat_r <= BIAS_BEAT_W'(i_load_addr);
   end
 
-  // Unpack the tag beat, byte s for slot s
-  for (genvar s = 0; s < NUM_SLOTS; s++) begin : gen_tag_field
-    assign tag_data[s] = load_data_r[8*s+:$bits(slot_tag_t)];
-  end
+  // Scrubber
+  oph_scrub #(
+    .NUM_LANES     (NUM_LANES),
+    .ENGINE_ID     (int'(ENGINE_ID)),
+    .RESULT_LATENCY(SCRUB_RESULT_LATENCY),
+    .BUSY_LATENCY  (SCRUB_BUSY_LATENCY)
+  ) u_scrub (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_enable        (i_scrub_enable),
+    .i_interval      (i_scrub_interval),
+    .i_bank_valid    (i_bank_valid),
+    .i_load_claim    (i_load_claim),
+    .o_released      (o_scrub_released),
+    .i_walk_busy     (walk_busy),
+    .o_command       (scrub_command),
+    .o_inject        (inject_command),
+    .i_finding       (scrub_finding),
+    .i_writeback_busy(writeback_busy),
+    .i_inject_start  (i_inject_start),
+    .i_inject_request(i_inject_request),
+    .i_inject_cancel (i_inject_cancel),
+    .o_inject_done   (o_inject_done),
+    .o_inject_refused(o_inject_refused),
+    .o_inject_aborted(o_inject_aborted),
+    .o_report_valid  (o_scrub_report_valid),
+    .o_report        (o_scrub_report),
+    .o_count_ce      (o_scrub_count_ce),
+    .o_count_ue      (o_scrub_count_ue),
+    .o_position      (o_scrub_position),
+    .o_sweeps        (o_scrub_sweeps)
+  );
+
+  // Scrub and injection commands enter their trees beside the walk commands
+  oph_distribute #(
+    .WIDTH      ($bits(SCRUB_RESET)),
+    .NUM_OUTPUTS(NUM_LANES),
+    .STAGES     (DIST_STAGES),
+    .RESET_MASK (SCRUB_RESET)
+  ) u_scrub_tree (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_data (scrub_command),
+    .o_data (lane_scrub)
+  );
+
+  oph_distribute #(
+    .WIDTH      ($bits(inject_command_t)),
+    .NUM_OUTPUTS(NUM_LANES),
+    .STAGES     (DIST_STAGES),
+    .RESET_MASK (INJECT_RESET)
+  ) u_inject_tree (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_data (inject_command),
+    .o_data (lane_inject)
+  );
 
   // Lanes
   for (genvar l = 0; l < NUM_LANES; l++) begin : gen_lane
-    localparam int G = l / LANE_GROUP_SIZE;
-
+    walk_command_t walk;
+    load_command_t load;
+    scrub_command_t [NUM_BANKS-1:0] scrub;
     model_addr_t leaf_addr;
-    logic walk_error;
-    memory_t walk_error_memory;
-    logic node_mismatch;
-    logic node_parity;
-    logic leaf_mismatch;
-    logic leaf_parity;
+    logic walk_ue;
+    logic walk_ce;
+    memory_t walk_memory;
+    ecc_check_t walk_syndrome;
+    lane_scrub_result_t [NUM_BANKS-1:0] node_scrub;
+    logic [NUM_BANKS-1:0] node_writeback_busy;
 
-    oph_lane u_lane (
-      .i_clk                (i_clk),
-      .i_rst_n              (i_rst_n),
-      .i_read_next          (read_next_r[G]),
-      .i_read_bank          (read_bank_r[G]),
-      .i_issue_slot         (issue_slot_r[G]),
-      .o_index              (lane_index[l]),
-      .i_feature            (lane_feature[l]),
-      .o_leaf_addr          (leaf_addr),
-      .o_error              (walk_error),
-      .o_error_memory       (walk_error_memory),
-      .i_load_bank          (load_bank_r[G]),
-      .i_node_write         (node_write_r[G]),
-      .i_node_read          (node_read_r[G]),
-      .i_node_level         (node_level_r[G]),
-      .i_node_addr          (node_addr_r[G]),
-      .i_node_data          (load_data_r[NODE_W*l+:NODE_W]),
-      .i_clear_write        (clear_write_r[G]),
-      .i_clear_read         (clear_read_r[G]),
-      .o_readback_mismatch  (node_mismatch),
-      .o_readback_parity_err(node_parity)
+    assign walk  = lane_walk[l];
+    assign load  = lane_load[l];
+    assign scrub = lane_scrub[l];
+
+    oph_lane #(
+      .LANE_INDEX(lane_index_t'(l))
+    ) u_lane (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_read_next        (walk.read_next),
+      .i_read_bank        (walk.read_bank),
+      .i_issue_slot       (walk.issue_slot),
+      .o_index            (lane_index[l]),
+      .i_feature          (lane_feature[l]),
+      .o_leaf_addr        (leaf_addr),
+      .o_walk_ue          (walk_ue),
+      .o_walk_ce          (walk_ce),
+      .o_walk_memory      (walk_memory),
+      .o_walk_syndrome    (walk_syndrome),
+      .i_load_bank        (load.bank),
+      .i_node_write       (load.node_write),
+      .i_node_read        (load.node_read),
+      .i_node_level       (load.node_level),
+      .i_node_addr        (load.node_addr),
+      .i_node_data        (lane_write[l].data),
+      .i_clear_write      (load.clear_write),
+      .i_clear_read       (load.clear_read),
+      .o_readback_mismatch(node_mismatch[l]),
+      .o_readback_ecc_err (node_ecc_err[l]),
+      .i_scrub            (scrub),
+      .i_inject           (lane_inject[l]),
+      .o_scrub_node       (node_scrub),
+      .o_writeback_busy   (node_writeback_busy)
     );
 
-    oph_leaf u_leaf (
+    oph_leaf #(
+      .LANE_INDEX(lane_index_t'(l))
+    ) u_leaf (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
-      .i_read_next          (leaf_read_next_r[G]),
-      .i_read_bank          (leaf_read_bank_r[G]),
+      .i_read_next          (walk.leaf_read_next),
+      .i_read_bank          (walk.leaf_read_bank),
       .i_walk_addr          (leaf_addr),
-      .i_walk_error         (walk_error),
-      .i_walk_error_memory  (walk_error_memory),
-      .i_region             (region_r[G]),
-      .i_accumulate         (accumulate_r[G]),
-      .i_first_next         (first_r[G]),
-      .i_result_load        (result_load_r[G]),
+      .i_walk_ue            (walk_ue),
+      .i_walk_ce            (walk_ce),
+      .i_walk_memory        (walk_memory),
+      .i_walk_syndrome      (walk_syndrome),
+      .i_region             (walk.region),
+      .i_accumulate         (walk.accumulate),
+      .i_first_next         (walk.first_next),
+      .i_result_load        (walk.result_load),
       .o_sums               (lane_sums[l]),
-      .o_parity_error       (lane_parity_error[l]),
-      .o_slot_error         (slot_error[l]),
-      .o_slot_error_memory  (slot_error_memory[l]),
-      .o_slot_error_address (slot_error_address[l]),
-      .i_load_bank          (load_bank_r[G]),
-      .i_leaf_write         (leaf_write_r[G]),
-      .i_leaf_read          (leaf_read_r[G]),
-      .i_leaf_addr          (leaf_addr_r[G]),
-      .i_leaf_data          (load_data_r[NODE_W*l+:LEAF_WORD_W]),
-      .i_tag_write          (tag_write_r[l]),
-      .i_tag_data           (tag_data),
-      .i_tag_read           (tag_read_r[G]),
-      .i_clear_write        (clear_write_r[G]),
-      .i_clear_read         (clear_read_r[G]),
-      .o_readback_mismatch  (leaf_mismatch),
-      .o_readback_parity_err(leaf_parity)
+      .o_uncorrectable      (lane_uncorrectable[l]),
+      .o_corrected          (lane_corrected[l]),
+      .o_slot_report        (lane_slot_report[l]),
+      .i_load_bank          (load.bank),
+      .i_leaf_write         (load.leaf_write),
+      .i_leaf_read          (load.leaf_read),
+      .i_leaf_addr          (load.leaf_addr),
+      .i_leaf_data          (lane_write[l].data[LEAF_W-1:0]),
+      .i_tag_write          (lane_write[l].tag_write),
+      .i_tag_data           (load.tag_data),
+      .i_tag_read           (load.tag_read),
+      .i_clear_write        (load.clear_write),
+      .i_clear_read         (load.clear_read),
+      .o_readback_mismatch  (leaf_mismatch[l]),
+      .o_readback_ecc_err   (leaf_ecc_err[l]),
+      .i_scrub              (scrub),
+      .i_inject             (lane_inject[l]),
+      .i_scrub_node         (node_scrub),
+      .i_node_writeback_busy(node_writeback_busy),
+      .o_scrub_result       (lane_scrub_result[l]),
+      .o_writeback_busy     (lane_writeback_busy[l])
     );
-
-    assign lane_readback_mismatch[l] = node_mismatch || leaf_mismatch;
-    assign lane_readback_parity[l]   = node_parity || leaf_parity;
   end
 
   // Reduce
@@ -382,194 +559,55 @@ module oph_engine
   ) u_reduce (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
-    .i_valid         (control_valid_r[SUMS_READY] && control_r[SUMS_READY].last),
-    .i_bank          (control_r[SUMS_READY].bank),
-    .i_region        (control_r[SUMS_READY].region),
-    .i_seq           (control_r[SUMS_READY].seq),
+    .i_valid         (control_valid_r[SUMS_STAGE] && control_r[SUMS_STAGE].last),
+    .i_bank          (control_r[SUMS_STAGE].bank),
+    .i_region        (control_r[SUMS_STAGE].region),
+    .i_seq           (control_r[SUMS_STAGE].seq),
     .i_sums          (lane_sums),
-    .i_parity_error  (lane_parity_error),
+    .i_uncorrectable (lane_uncorrectable),
+    .i_corrected     (lane_corrected),
     .i_load_bank     (bias_bank_r),
     .i_bias_write    (bias_write_r),
     .i_bias_beat     (bias_beat_r),
-    .i_bias_data     (load_data_r[AXI_DATA_W-1:0]),
-    .i_bias_read_beat(readback_bias_beat_r),
+    .i_bias_data     (bias_data_r),
+    .i_bias_read_beat(readback_bias_beat),
     .o_bias_read_data(bias_read_data),
     .o_valid         (o_result_valid),
     .o_result        (o_result)
   );
 
-  // Find the lowest lane with an error in each report group
-  for (genvar q = 0; q < NUM_REPORT_GROUPS; q++) begin : gen_report_group
-    localparam int FIRST = q * REPORT_GROUP_SIZE;
-    localparam int LAST = (FIRST + REPORT_GROUP_SIZE < NUM_LANES)
-        ? FIRST + REPORT_GROUP_SIZE - 1 : NUM_LANES - 1;
-
-    always_ff @(posedge i_clk) begin
-      report_any_r[q] <= |slot_error[LAST:FIRST];
-      report_lane_r[q] <= lane_index_t'(FIRST);
-      report_memory_r[q] <= slot_error_memory[FIRST];
-      report_address_r[q] <= slot_error_address[FIRST];
-      for (int l = LAST; l >= FIRST; l--) begin
-        if (slot_error[l]) begin
-          report_lane_r[q] <= lane_index_t'(l);
-          report_memory_r[q] <= slot_error_memory[l];
-          report_address_r[q] <= slot_error_address[l];
-        end
-      end
-    end
-  end
-
-  // Report the lowest group for a valid slot
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      perr_valid_r <= 1'b0;
-    end else begin
-      perr_valid_r <= 1'b0;
-      for (int q = 0; q < NUM_REPORT_GROUPS; q++) begin
-        if (report_any_r[q]) begin
-          perr_valid_r <= control_valid_r[SUMS_READY];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    perr_r.engine <= ENGINE_ID;
-    perr_r.bank <= control_r[SUMS_READY].bank;
-    perr_r.seq <= control_r[SUMS_READY].seq;
-    perr_r.lane <= report_lane_r[0];
-    perr_r.memory <= report_memory_r[0];
-    perr_r.address <= report_address_r[0];
-    for (int q = NUM_REPORT_GROUPS - 1; q >= 0; q--) begin
-      if (report_any_r[q]) begin
-        perr_r.lane <= report_lane_r[q];
-        perr_r.memory <= report_memory_r[q];
-        perr_r.address <= report_address_r[q];
-      end
-    end
-  end
-
-  assign o_perr_valid = perr_valid_r;
-  assign o_perr = perr_r;
-
-  // Sequence the readback: nodes by level and address, tags then leaves, bias beats
-  assign sequencing = node_active_r || tag_pending_r || leaf_active_r || bias_active_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      readback_busy_r <= 1'b0;
-      node_active_r <= 1'b0;
-      tag_pending_r <= 1'b0;
-      leaf_active_r <= 1'b0;
-      bias_active_r <= 1'b0;
-      readback_level_r <= '0;
-      readback_node_addr_r <= '0;
-      readback_leaf_addr_r <= '0;
-      readback_bias_beat_r <= '0;
-      drain_r <= '0;
-      readback_done_r <= 1'b0;
-    end else begin
-      readback_done_r <= 1'b0;
-      if (i_readback_start) begin
-        readback_busy_r <= 1'b1;
-        node_active_r <= 1'b1;
-        tag_pending_r <= 1'b1;
-        bias_active_r <= 1'b1;
-        readback_level_r <= '0;
-        readback_node_addr_r <= '0;
-        readback_leaf_addr_r <= '0;
-        readback_bias_beat_r <= '0;
-        drain_r <= DRAIN_W'(READBACK_DRAIN);
-      end else begin
-        if (node_active_r) begin
-          if (node_level_done) begin
-            readback_node_addr_r <= '0;
-            readback_level_r <= readback_level_r + 1'b1;
-            node_active_r <= readback_level_r != LAST_LEVEL;
-          end else begin
-            readback_node_addr_r <= readback_node_addr_r + 1'b1;
-          end
-        end
-
-        if (tag_pending_r) begin
-          tag_pending_r <= 1'b0;
-          leaf_active_r <= 1'b1;
-        end else if (leaf_active_r) begin
-          readback_leaf_addr_r <= readback_leaf_addr_r + 1'b1;
-          leaf_active_r <= readback_leaf_addr_r != LAST_LEAF;
-        end
-
-        if (bias_active_r) begin
-          readback_bias_beat_r <= readback_bias_beat_r + 1'b1;
-          bias_active_r <= readback_bias_beat_r != LAST_BIAS_BEAT;
-        end
-
-        // Wait for the last words to reach the signatures
-        if (readback_busy_r && !sequencing) begin
-          if (drain_r == '0) begin
-            readback_busy_r <= 1'b0;
-            readback_done_r <= 1'b1;
-          end else begin
-            drain_r <= drain_r - 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  // Bias signatures, on the table write and on the beat read back
-  for (genvar f = 0; f < BIAS_FIELDS_PER_BEAT; f++) begin : gen_bias_field
-    assign bias_write_data[f*SCORE_W+:SCORE_W] = load_data_r[f*BIAS_FIELD_W+:SCORE_W];
-  end
-
-  oph_signature #(
-    .WIDTH(BIAS_READ_W)
-  ) u_bias_write_signature (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_clear    (i_load_clear),
-    .i_update   (bias_write_r),
-    .i_data     (bias_write_data),
-    .o_signature(bias_write_signature)
+  // Collect the lanes' flags, walk reports and scrub findings
+  oph_collect #(
+    .NUM_LANES(NUM_LANES),
+    .ENGINE_ID(ENGINE_ID)
+  ) u_collect (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_slot_report      (lane_slot_report),
+    .i_report_slot      (control_valid_r[REPORT_STAGE]),
+    .i_report_bank      (control_r[REPORT_STAGE].bank),
+    .i_report_seq       (control_r[REPORT_STAGE].seq),
+    .i_node_mismatch    (node_mismatch),
+    .i_node_ecc_err     (node_ecc_err),
+    .i_leaf_mismatch    (leaf_mismatch),
+    .i_leaf_ecc_err     (leaf_ecc_err),
+    .i_scrub_result     (lane_scrub_result),
+    .i_writeback_busy   (lane_writeback_busy),
+    .o_ue_valid         (o_ue_valid),
+    .o_ue               (o_ue),
+    .o_ce_valid         (o_ce_valid),
+    .o_ce               (o_ce),
+    .o_readback_mismatch(lanes_mismatch),
+    .o_readback_ecc_err (lanes_ecc_err),
+    .o_writeback_busy   (writeback_busy),
+    .o_scrub_finding    (scrub_finding)
   );
-
-  oph_signature #(
-    .WIDTH(BIAS_READ_W)
-  ) u_bias_read_signature (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_clear    (i_readback_start),
-    .i_update   (bias_active_r),
-    .i_data     (bias_read_data),
-    .o_signature(bias_read_signature)
-  );
-
-  // Collect the lanes' readback results
-  always_ff @(posedge i_clk) begin
-    lane_mismatch_r <= |lane_readback_mismatch;
-    lane_parity_r   <= |lane_readback_parity;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      readback_mismatch_r <= 1'b0;
-      readback_parity_r   <= 1'b0;
-    end else if (readback_busy_r && !sequencing && (drain_r == '0)) begin
-      readback_mismatch_r <= lane_mismatch_r || (bias_write_signature != bias_read_signature);
-      readback_parity_r   <= lane_parity_r;
-    end
-  end
-
-  assign o_readback_done = readback_done_r;
-  assign o_readback_mismatch = readback_mismatch_r;
-  assign o_readback_parity_err = readback_parity_r;
 
   // Checks
   // Antecedents also test the sampled reset, because disable iff sees the current value and would
   // keep an attempt that starts on the edge where reset ends.
 `ifndef SYNTHESIS
   int events_in_flight[NUM_BANKS];
-  int readback_cycles;
   logic [ENGINE_STAGES-1:0] start_history_r;
   bank_t [ENGINE_STAGES-1:0] start_bank_history_r;
   bank_t result_bank;
@@ -577,6 +615,7 @@ module oph_engine
   bank_t clear_bank_r;
   logic load_bank_active;
   logic load_bank_walked;
+  logic load_bank_scrubbed;
 
   // Count events per bank from the start to the result
   assign result_bank = start_bank_history_r[ENGINE_STAGES-1];
@@ -584,7 +623,6 @@ module oph_engine
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       events_in_flight <= '{default: 0};
-      readback_cycles <= 0;
       start_history_r <= '0;
       clear_seen_r <= 1'b0;
     end else begin
@@ -594,7 +632,6 @@ module oph_engine
             + int'(i_start && (i_start_bank == bank_t'(b)))
             - int'(o_result_valid && (result_bank == bank_t'(b)));
       end
-      readback_cycles <= i_readback_start ? 1 : (readback_busy_r ? readback_cycles + 1 : 0);
       if (i_load_clear) begin
         clear_seen_r <= 1'b1;
       end
@@ -609,9 +646,12 @@ module oph_engine
   end
 
   // The loader's bank is busy while it is written or read back
-  assign load_bank_active = i_load_we || i_readback_start || readback_busy_r;
+  assign load_bank_active = i_load_we || i_readback_start || readback_busy;
   assign load_bank_walked = (events_in_flight[i_load_bank] != 0)
       || (i_start && (i_start_bank == i_load_bank));
+  assign load_bank_scrubbed = scrub_command[i_load_bank].node_read
+      || scrub_command[i_load_bank].leaf_read
+      || ((inject_command.read || inject_command.write) && (inject_command.bank == i_load_bank));
 
   a_start_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -640,13 +680,13 @@ module oph_engine
 
   a_last_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && control_valid_r[SUMS_READY] && control_r[SUMS_READY].last
-      |-> control_r[SUMS_READY].slot == LAST_SLOT)
-  else $error("oph_engine: last flag on slot %0d", control_r[SUMS_READY].slot);
+      i_rst_n && control_valid_r[SUMS_STAGE] && control_r[SUMS_STAGE].last
+      |-> control_r[SUMS_STAGE].slot == LAST_SLOT)
+  else $error("oph_engine: last flag on slot %0d", control_r[SUMS_STAGE].slot);
 
   a_load_bank_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && load_bank_active |-> !load_bank_walked)
+      i_rst_n && (load_bank_active || i_load_clear) |-> !load_bank_walked)
   else
     $error(
       "oph_engine: bank %0d written or read back while an event of it is in flight", i_load_bank
@@ -660,27 +700,48 @@ module oph_engine
       "oph_engine: load bank changed from %0d to %0d after the clear", clear_bank_r, i_load_bank
     );
 
+  a_load_after_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && (i_load_clear || i_load_we || i_readback_start)
+      |-> i_load_claim[i_load_bank] && o_scrub_released[i_load_bank])
+  else $error("oph_engine: load command to bank %0d before the scrubber released it", i_load_bank);
+
+  a_no_scrub_in_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && (load_bank_active || i_load_clear) |-> !load_bank_scrubbed)
+  else $error("oph_engine: scrub or injection command to bank %0d under load", i_load_bank);
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_bank_check
+    a_scrub_node_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rst_n && scrub_command[b].node_read |-> !walk_busy[b][scrub_command[b].node_level])
+    else $error("oph_engine: scrub node read of bank %0d on a level that the walk reads", b);
+
+    a_scrub_leaf_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rst_n && scrub_command[b].leaf_read |-> !walk_busy[b][MEMORY_LEAF])
+    else $error("oph_engine: scrub leaf read of bank %0d while the walk reads the leaf", b);
+  end
+
+  a_inject_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && (inject_command.read || inject_command.write)
+      |-> !walk_busy[inject_command.bank][inject_command.memory])
+  else $error("oph_engine: injection command on a RAM that the walk reads");
+
   a_write_outside_readback :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && i_load_we |-> !readback_busy_r)
+      i_rst_n && i_load_we |-> !readback_busy)
   else $error("oph_engine: load write while readback runs");
 
   a_readback_after_writes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && i_readback_start |-> !i_load_we && !readback_busy_r)
+      i_rst_n && i_readback_start |-> !i_load_we && !readback_busy)
   else $error("oph_engine: readback start with a write or readback in progress");
 
   a_clear_before_writes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_load_clear |-> !i_load_we)
   else $error("oph_engine: load clear together with a write");
-
-  a_readback_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) readback_cycles < 2100)
-  else $error("oph_engine: readback still running after 2100 cycles");
-
-  a_readback_done_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_readback_done |=> !o_readback_done)
-  else $error("oph_engine: readback done held for two cycles");
 `endif
 
 endmodule

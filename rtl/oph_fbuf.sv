@@ -21,15 +21,19 @@ module oph_fbuf
   localparam int NUM_GROUPS = NUM_FEATURES / GROUP_SIZE;
   localparam int GROUP_W = FEATURE_INDEX_W - BEAT_W;
 
+  // Each set of level copies serves the selects of up to eight lanes
+  localparam int LANES_PER_COPY = 8;
+  localparam int NUM_COPIES = (NUM_LANES + LANES_PER_COPY - 1) / LANES_PER_COPY;
+
   // Staging port register
   logic stage_we_r;
   logic [BEAT_W-1:0] stage_beat_r;
   logic [AXIS_DATA_W-1:0] stage_data_r;
   logic [FEATURES_PER_BEAT-1:0] stage_invalid_r;
 
-  // Staging buffer and level copies
+  // Staging buffer and copy load enables
   feature_t staging_r[NUM_FEATURES];
-  logic [NUM_GROUPS-1:0] copy_load_r[DEPTH];
+  logic [DEPTH-1:0] copy_set_load_r[NUM_COPIES];
 
   // Register the staging port
   always_ff @(posedge i_clk) begin
@@ -57,33 +61,50 @@ module oph_fbuf
     end
   end
 
-  // Replicate each copy's load enable once per group of eight entries
-  for (genvar k = 0; k < DEPTH; k++) begin : gen_copy_control
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        copy_load_r[k] <= '0;
-      end else begin
-        copy_load_r[k] <= {NUM_GROUPS{i_copy_load[k]}};
+  // Fan each load enable out to the copy sets, then to every group of eight entries of a set.
+  // A copy therefore loads at the end of the second cycle after its i_copy_load.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_COPIES; c++) begin
+        copy_set_load_r[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NUM_COPIES; c++) begin
+        copy_set_load_r[c] <= i_copy_load;
       end
     end
   end
 
-  // Load each copy from the one above it
-  for (genvar k = 0; k < DEPTH; k++) begin : gen_copy
-    feature_t source[NUM_FEATURES];
-    feature_t copy_r[NUM_FEATURES];
+  for (genvar c = 0; c < NUM_COPIES; c++) begin : gen_set
+    logic [NUM_GROUPS-1:0] copy_load_r[DEPTH];
 
-    if (k == 0) begin : gen_source
-      assign source = staging_r;
-    end else begin : gen_source
-      assign source = gen_copy[k-1].copy_r;
+    for (genvar k = 0; k < DEPTH; k++) begin : gen_copy_control
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          copy_load_r[k] <= '0;
+        end else begin
+          copy_load_r[k] <= {NUM_GROUPS{copy_set_load_r[c][k]}};
+        end
+      end
     end
 
-    always_ff @(posedge i_clk) begin
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        if (copy_load_r[k][g]) begin
-          for (int j = 0; j < GROUP_SIZE; j++) begin
-            copy_r[g*GROUP_SIZE+j] <= source[g*GROUP_SIZE+j];
+    // Load each copy from the one above it, level 0 from staging
+    for (genvar k = 0; k < DEPTH; k++) begin : gen_copy
+      feature_t source[NUM_FEATURES];
+      feature_t copy_r[NUM_FEATURES];
+
+      if (k == 0) begin : gen_source
+        assign source = staging_r;
+      end else begin : gen_source
+        assign source = gen_copy[k-1].copy_r;
+      end
+
+      always_ff @(posedge i_clk) begin
+        for (int g = 0; g < NUM_GROUPS; g++) begin
+          if (copy_load_r[k][g]) begin
+            for (int j = 0; j < GROUP_SIZE; j++) begin
+              copy_r[g*GROUP_SIZE+j] <= source[g*GROUP_SIZE+j];
+            end
           end
         end
       end
@@ -92,6 +113,8 @@ module oph_fbuf
 
   // Select one feature per lane and level in two registered stages
   for (genvar l = 0; l < NUM_LANES; l++) begin : gen_lane
+    localparam int SET = l / LANES_PER_COPY;
+
     for (genvar k = 0; k < DEPTH; k++) begin : gen_level
       feature_t candidate_r[NUM_GROUPS];
       logic [GROUP_W-1:0] group_r;
@@ -100,7 +123,8 @@ module oph_fbuf
       // Pick one of eight within every group
       for (genvar g = 0; g < NUM_GROUPS; g++) begin : gen_group
         always_ff @(posedge i_clk) begin
-          candidate_r[g] <= gen_copy[k].copy_r[g*GROUP_SIZE+int'(i_index[l][k][BEAT_W-1:0])];
+          candidate_r[g] <=
+              gen_set[SET].gen_copy[k].copy_r[g*GROUP_SIZE+int'(i_index[l][k][BEAT_W-1:0])];
         end
       end
 
@@ -137,8 +161,17 @@ module oph_fbuf
 
   // The staging buffer is stable while level 0 copies it
   a_stage_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && copy_load_r[0][0] |-> !stage_we_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && gen_set[0].copy_load_r[0][0] |-> !stage_we_r)
   else $error("oph_fbuf: staging written while the level 0 copy loads");
+
+  // Every set loads its copies in the same cycle
+  for (genvar c = 1; c < NUM_COPIES; c++) begin : gen_set_check
+    a_sets_together :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        gen_set[c].copy_load_r[0][0] == gen_set[0].copy_load_r[0][0])
+    else $error("oph_fbuf: copy set %0d loads apart from set 0", c);
+  end
 `endif
 
 endmodule

@@ -15,7 +15,8 @@ module oph_reduce
   input  region_t                          i_region,
   input  seq_t                             i_seq,
   input  lane_sums_t     [  NUM_LANES-1:0] i_sums,
-  input  logic           [  NUM_LANES-1:0] i_parity_error,
+  input  logic           [  NUM_LANES-1:0] i_uncorrectable,
+  input  logic           [  NUM_LANES-1:0] i_corrected,
   input  bank_t                            i_load_bank,
   input  logic                             i_bias_write,
   input  logic           [BIAS_BEAT_W-1:0] i_bias_beat,
@@ -40,14 +41,23 @@ module oph_reduce
   // Bias table per bank, entry 8r + c
   score_t bias_r[NUM_BANKS][NUM_REGIONS*NUM_CLASSES];
 
+  // Error flags of a lane or a tree node
+  typedef struct packed {
+    logic uncorrectable;
+    logic corrected;
+  } flags_t;
+
   // Event beside the trees, stage s holds the event s cycles after the input
   logic [STAGES:1] valid_r;
   bank_t bank_r[1:STAGES];
   region_t region_r[1:STAGES];
   seq_t seq_r[1:STAGES];
-  logic parity_r[1:STAGES];
+  flags_t lane_flags[NUM_LANES];
+  flags_t flags_r[TREE_LEVELS+1:STAGES];
 
   // Bias, sum and score stages
+  bank_t class_bank_r[NUM_CLASSES];
+  region_t class_region_r[NUM_CLASSES];
   score_t bias_select_r[NUM_CLASSES];
   logic signed [SCORE_SUM_W-1:0] total_r[NUM_CLASSES];
   scores_t score_r;
@@ -84,12 +94,45 @@ module oph_reduce
     bank_r[1] <= i_bank;
     region_r[1] <= i_region;
     seq_r[1] <= i_seq;
-    parity_r[1] <= |i_parity_error;
     for (int s = 2; s <= STAGES; s++) begin
       bank_r[s] <= bank_r[s-1];
       region_r[s] <= region_r[s-1];
       seq_r[s] <= seq_r[s-1];
-      parity_r[s] <= parity_r[s-1];
+    end
+  end
+
+  // OR the lanes' error flags in pairs, one level per stage beside the adders
+  for (genvar l = 0; l < NUM_LANES; l++) begin : gen_lane_flags
+    assign lane_flags[l] = '{uncorrectable: i_uncorrectable[l], corrected: i_corrected[l]};
+  end
+
+  for (genvar t = 1; t <= TREE_LEVELS; t++) begin : gen_flag_tree
+    localparam int NODES = MAX_LANES >> t;
+    flags_t node_r[NODES];
+
+    for (genvar n = 0; n < NODES; n++) begin : gen_node
+      if (t == 1) begin : gen_or
+        flags_t left;
+        flags_t right;
+
+        assign left  = (2 * n < NUM_LANES) ? lane_flags[(2*n<NUM_LANES)?2*n : 0] : '0;
+        assign right = (2 * n + 1 < NUM_LANES) ? lane_flags[(2*n+1<NUM_LANES)?2*n+1 : 0] : '0;
+
+        always_ff @(posedge i_clk) begin
+          node_r[n] <= left | right;
+        end
+      end else begin : gen_or
+        always_ff @(posedge i_clk) begin
+          node_r[n] <= gen_flag_tree[t-1].node_r[2*n] | gen_flag_tree[t-1].node_r[2*n+1];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    flags_r[TREE_LEVELS+1] <= gen_flag_tree[TREE_LEVELS].node_r[0];
+    for (int s = TREE_LEVELS + 2; s <= STAGES; s++) begin
+      flags_r[s] <= flags_r[s-1];
     end
   end
 
@@ -120,9 +163,12 @@ module oph_reduce
       end
     end
 
-    // Pick the bias of the event's bank and region during the last tree level
+    // Copy the event's bank and region once per class, so that no register selects the bias of
+    // every class, then pick the bias during the last tree level
     always_ff @(posedge i_clk) begin
-      bias_select_r[c] <= bias_r[bank_r[TREE_LEVELS-1]][NUM_CLASSES*region_r[TREE_LEVELS-1]+c];
+      class_bank_r[c]   <= bank_r[TREE_LEVELS-2];
+      class_region_r[c] <= region_r[TREE_LEVELS-2];
+      bias_select_r[c]  <= bias_r[class_bank_r[c]][NUM_CLASSES*class_region_r[c]+c];
     end
 
     // Add the bias wide enough that it cannot wrap
@@ -144,7 +190,8 @@ module oph_reduce
 
   // Result
   assign o_valid = valid_r[STAGES];
-  assign o_result.parity_error = parity_r[STAGES];
+  assign o_result.uncorrectable = flags_r[STAGES].uncorrectable;
+  assign o_result.corrected = flags_r[STAGES].corrected;
   assign o_result.bank = bank_r[STAGES];
   assign o_result.region = region_r[STAGES];
   assign o_result.seq = seq_r[STAGES];
@@ -155,6 +202,23 @@ module oph_reduce
   a_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_valid |-> ##REDUCE_STAGES o_valid)
   else $error("oph_reduce: result missing %0d cycles after its sums", REDUCE_STAGES);
+
+  a_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && o_valid |-> o_result.uncorrectable == $past(
+    |i_uncorrectable, STAGES
+  ) && o_result.corrected == $past(
+    |i_corrected, STAGES
+  ))
+  else $error("oph_reduce: error flags differ from the lanes' flags %0d cycles before", STAGES);
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : gen_copy_check
+    a_class_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rst_n && valid_r[TREE_LEVELS-1] |-> class_bank_r[c] == bank_r[TREE_LEVELS-1]
+        && class_region_r[c] == region_r[TREE_LEVELS-1])
+    else $error("oph_reduce: bank or region copy of class %0d differs from the event's", c);
+  end
 
   logic [STAGES:0] load_bank_in_trees;
 

@@ -1,0 +1,117 @@
+// Registered distribution tree
+
+module oph_distribute #(
+  parameter int WIDTH = 1,
+  parameter int NUM_OUTPUTS = 1,
+  parameter int LEAF_FANOUT = 4,
+  parameter int FANOUT = 8,
+  parameter int STAGES = 2,
+  parameter bit SLICED = 1'b0,
+  parameter logic [WIDTH-1:0] RESET_MASK = '0,
+  localparam int INPUT_W = SLICED ? NUM_OUTPUTS * WIDTH : WIDTH
+) (
+  input  logic                              i_clk,
+  input  logic                              i_rst_n,
+  input  logic [    INPUT_W-1:0]            i_data,
+  output logic [NUM_OUTPUTS-1:0][WIDTH-1:0] o_data
+);
+
+  // Outputs below one register of a stage, stage 1 taking the input and stage STAGES driving
+  // the outputs. Stages above the root of the tree hold one register each.
+  function automatic int span(input int stage);
+    int outputs;
+    outputs = LEAF_FANOUT;
+    for (int s = STAGES; s > stage; s--) begin
+      if (outputs < NUM_OUTPUTS) begin
+        outputs = outputs * FANOUT;
+      end
+    end
+    return outputs;
+  endfunction
+
+  function automatic int nodes(input int stage);
+    return (NUM_OUTPUTS + span(stage) - 1) / span(stage);
+  endfunction
+
+  if (STAGES < 1 || nodes(1) != 1) begin : gen_depth_check
+    $error("oph_distribute: %0d outputs need more than %0d stages", NUM_OUTPUTS, STAGES);
+  end
+
+  if (SLICED) begin : gen_sliced
+    // Each output's slice has its own registers, one per stage, along the same tree
+    logic [NUM_OUTPUTS-1:0][WIDTH-1:0] slice_r[STAGES];
+
+    always_ff @(posedge i_clk) begin
+      for (int o = 0; o < NUM_OUTPUTS; o++) begin
+        slice_r[0][o] <= i_data[o*WIDTH+:WIDTH] & ~({WIDTH{!i_rst_n}} & RESET_MASK);
+        for (int s = 1; s < STAGES; s++) begin
+          slice_r[s][o] <= slice_r[s-1][o] & ~({WIDTH{!i_rst_n}} & RESET_MASK);
+        end
+      end
+    end
+
+    assign o_data = slice_r[STAGES-1];
+  end else begin : gen_broadcast
+    // Copy the word once per node, each node fed by its parent
+    for (genvar s = 1; s <= STAGES; s++) begin : gen_stage
+      localparam int NODES = nodes(s);
+
+      logic [WIDTH-1:0] node_r[NODES];
+
+      for (genvar n = 0; n < NODES; n++) begin : gen_node
+        logic [WIDTH-1:0] source;
+
+        if (s == 1) begin : gen_source
+          assign source = i_data;
+        end else begin : gen_source
+          assign source = gen_stage[s-1].node_r[n*span(s)/span(s-1)];
+        end
+
+        always_ff @(posedge i_clk) begin
+          node_r[n] <= source & ~({WIDTH{!i_rst_n}} & RESET_MASK);
+        end
+      end
+    end
+
+    for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : gen_output
+      assign o_data[o] = gen_stage[STAGES].node_r[o/LEAF_FANOUT];
+    end
+  end
+
+  // Checks
+`ifndef SYNTHESIS
+  logic [ STAGES-1:0] settled_r;
+  logic [INPUT_W-1:0] input_history_r[STAGES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settled_r <= '0;
+    end else begin
+      settled_r <= (settled_r << 1) | STAGES'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    input_history_r[0] <= i_data;
+    for (int s = 1; s < STAGES; s++) begin
+      input_history_r[s] <= input_history_r[s-1];
+    end
+  end
+
+  for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : gen_output_check
+    logic [WIDTH-1:0] input_slice;
+
+    if (SLICED) begin : gen_slice
+      assign input_slice = input_history_r[STAGES-1][o*WIDTH+:WIDTH];
+    end else begin : gen_slice
+      assign input_slice = input_history_r[STAGES-1];
+    end
+
+    a_delay :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rst_n && settled_r[STAGES-1] |-> o_data[o] === input_slice)
+    else $error("oph_distribute: output %0d differs from the input %0d cycles before", o, STAGES);
+  end
+`endif
+
+endmodule
