@@ -47,7 +47,9 @@ module oph_load
     output logic                                           o_readback_start,
     input  logic          [               NUM_ENGINES-1:0] i_readback_done,
     input  logic          [               NUM_ENGINES-1:0] i_readback_mismatch,
-    input  logic          [               NUM_ENGINES-1:0] i_readback_parity_err
+    input  logic          [               NUM_ENGINES-1:0] i_readback_ecc_err,
+    output logic          [                 NUM_BANKS-1:0] o_load_claim,
+    input  logic          [                 NUM_BANKS-1:0] i_scrub_released
 );
 
   // Image geometry
@@ -109,6 +111,9 @@ module oph_load
   logic                                              shadow_r;
   bank_t                                             load_bank_r;
   logic          [    NUM_BANKS-1:0]                 bank_valid_r;
+  logic          [    NUM_BANKS-1:0]                 claim_r;
+  logic                                              release_armed_r;
+  logic                                              released;
   logic                                              drain_done;
   logic                                              bank_wait_done;
   logic                                              fetch_end;
@@ -205,8 +210,11 @@ module oph_load
   assign o_busy = start_accept || busy_r;
 
   // Sequence the load
-  assign drain_done = (state_r == STATE_WAIT_IDLE) && i_pipe_idle;
-  assign bank_wait_done = (state_r == STATE_WAIT_BANK) && !i_bank_busy[load_bank_r];
+  // The clear and every write wait for the scrubber to let go of the bank, so
+  // that no scrub write-back can land on a word of the new image.
+  assign released = release_armed_r && i_scrub_released[load_bank_r];
+  assign drain_done = (state_r == STATE_WAIT_IDLE) && i_pipe_idle && released;
+  assign bank_wait_done = (state_r == STATE_WAIT_BANK) && !i_bank_busy[load_bank_r] && released;
   assign fetch_end = (state_r == STATE_FETCH) && (outstanding_r == '0)
       && (error_seen_r || (requests_done && crc_done_r));
   assign readback_end = (state_r == STATE_READBACK) && (|i_readback_done);
@@ -221,7 +229,7 @@ module oph_load
         end
       end
       STATE_WAIT_BANK: begin
-        if (!i_bank_busy[load_bank_r]) begin
+        if (bank_wait_done) begin
           state_nxt = STATE_FETCH;
         end
       end
@@ -231,7 +239,7 @@ module oph_load
         end
       end
       STATE_WAIT_IDLE: begin
-        if (i_pipe_idle) begin
+        if (drain_done) begin
           state_nxt = STATE_FETCH;
         end
       end
@@ -272,11 +280,33 @@ module oph_load
     end
   end
 
-  // A parity error is seen at its word, while a mismatch is only known once
-  // the whole signature is in, so parity is reported first.
+  // Claim the target bank from the cycle after the start to the end
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      claim_r <= '0;
+    end else if (start_accept) begin
+      claim_r <= NUM_BANKS'(1) << start_bank;
+    end else if (load_end) begin
+      claim_r <= '0;
+    end
+  end
+
+  // Take a release only once it has been seen low under this claim. A load that
+  // starts in the end cycle of a load of the same bank would otherwise take a
+  // release that is late to fall after the previous claim.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start_accept) begin
+      release_armed_r <= 1'b0;
+    end else if (busy_r && !i_scrub_released[load_bank_r]) begin
+      release_armed_r <= 1'b1;
+    end
+  end
+
+  // An ECC error is seen at its word, while a mismatch is only known once
+  // the whole signature is in, so the ECC error is reported first.
   always_comb begin
-    if (|i_readback_parity_err) begin
-      readback_code = LOAD_ERR_PARITY;
+    if (|i_readback_ecc_err) begin
+      readback_code = LOAD_ERR_ECC;
     end else if (|i_readback_mismatch) begin
       readback_code = LOAD_ERR_READBACK;
     end else begin
@@ -624,7 +654,7 @@ module oph_load
     write_addr_r    <= index_r;
   end
 
-  // Format lane fields with parity
+  // Place each lane's data at the start of its 24-bit field, upper bits zero
   assign vector_flat = vector_r;
 
   always_comb begin
@@ -632,14 +662,13 @@ module oph_load
     case (write_section_r)
       SECTION_NODE: begin
         for (int lane = 0; lane < NUM_LANES; lane++) begin
-          load_data_nxt[lane*NODE_W+:NODE_W] =
-              node_with_parity(node_word_t'(vector_flat[lane*NODE_W+:NODE_W]));
+          load_data_nxt[lane*IMAGE_NODE_W+:NODE_DATA_W] =
+              vector_flat[lane*IMAGE_NODE_W+:NODE_DATA_W];
         end
       end
       SECTION_LEAF: begin
         for (int lane = 0; lane < NUM_LANES; lane++) begin
-          load_data_nxt[lane*NODE_W+:LEAF_WORD_W] =
-              leaf_with_parity(vector_flat[lane*LEAF_W+:LEAF_W]);
+          load_data_nxt[lane*IMAGE_NODE_W+:LEAF_W] = vector_flat[lane*LEAF_W+:LEAF_W];
         end
       end
       default: load_data_nxt[AXI_DATA_W-1:0] = vector_r[0];
@@ -677,6 +706,7 @@ module oph_load
   assign o_load_addr = load_addr_r;
   assign o_load_data = load_data_r;
   assign o_readback_start = readback_start_r;
+  assign o_load_claim = claim_r;
 
 `ifndef SYNTHESIS
   // Read master
@@ -735,6 +765,20 @@ module oph_load
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     busy_r && shadow_r && (o_load_clear || o_load_we || o_readback_start) |->
       !i_bank_busy[load_bank_r]);
+
+  // Scrubber hand-over
+  claim_matches_load_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_load_claim == (busy_r ? NUM_BANKS'(1) << load_bank_r : '0));
+  write_after_release_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_load_clear || o_load_we || o_readback_start |->
+      o_load_claim[load_bank_r] && i_scrub_released[load_bank_r]);
+  release_held_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && released && busy_r |=> !busy_r || i_scrub_released[load_bank_r]);
+  clear_before_fetch_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(fetch_r) |-> o_load_clear);
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_bank_check
     bank_raised_at_end_a :
