@@ -11,6 +11,7 @@ module oph_ingest
   input  logic        [      FEAT_USER_W-1:0] i_feat_tuser,
   input  logic                                i_feat_tlast,
   input  logic        [        NUM_BANKS-1:0] i_bank_valid,
+  input  logic        [        NUM_BANKS-1:0] i_bank_ue,
   input  logic                                i_hold,
   input  logic                                i_load_request,
   input  logic                                i_load_busy,
@@ -31,6 +32,7 @@ module oph_ingest
   output event_meta_t                         o_meta,
   output bank_t                               o_active_bank,
   output logic                                o_swap_armed,
+  output logic                                o_swap_may_come,
   output seq_t                                o_swap_seq,
   output seq_t                                o_next_seq,
   output logic                                o_swap_done,
@@ -104,6 +106,7 @@ module oph_ingest
   bank_t event_bank;
   logic bank_ready;
   logic swap;
+  logic swap_may_come;
 
   // Outcomes of this cycle
   logic first_beat;
@@ -154,8 +157,8 @@ module oph_ingest
   // Check the swap requests against the state of this cycle
   assign other_bank = !active_bank_r;
   assign seq_write_ok = seq_write_r && !armed_r;
-  assign arm_ok = arm_r && !cancel_r && !armed_r && i_bank_valid[other_bank] && !i_load_busy
-      && !seq_behind_r;
+  assign arm_ok = arm_r && !cancel_r && !armed_r && i_bank_valid[other_bank] &&
+      !i_bank_ue[other_bank] && !i_load_busy && !seq_behind_r;
   assign cancel_ok = cancel_r && !arm_r;
   assign refused = (arm_r && !arm_ok) || (seq_write_r && armed_r);
 
@@ -165,6 +168,11 @@ module oph_ingest
   assign swap_due = armed_now && seq_match_r;
   assign event_bank = swap_due ? other_bank : active_bank_r;
   assign bank_ready = i_bank_valid[event_bank];
+
+  // Flag a swap that the next accepted event can take, for the register block's write hold
+  // An arm counts from the cycle it is checked, refused or not. While armed or
+  // checking an arm no SWAP_SEQ write is taken, so the registered compare is exact.
+  assign swap_may_come = (armed_r || arm_r) && seq_match_r;
 
   // Frame events and decide outcomes
   always_comb begin
@@ -381,6 +389,7 @@ module oph_ingest
   assign o_meta = meta_r;
   assign o_active_bank = active_bank_r;
   assign o_swap_armed = armed_r;
+  assign o_swap_may_come = swap_may_come;
   assign o_swap_seq = swap_seq_nxt;
   assign o_next_seq = seq_r;
   assign o_swap_done = swap_done_r;
@@ -498,6 +507,16 @@ module oph_ingest
   bank_change_a :
   assert property (after_reset_r && $changed(active_bank_r) |-> o_swap_done)
   else $error("oph_ingest: active bank changed without a swap");
+
+  // The write-hold flag is the armed or checked swap with SWAP_SEQ equal to NEXT_SEQ
+  swap_may_come_a :
+  assert property (o_swap_may_come == ((armed_r || arm_r) && (o_swap_seq == o_next_seq)))
+  else $error("oph_ingest: swap flag differs from SWAP_SEQ and NEXT_SEQ");
+
+  // An arm to a bank with an uncorrectable error is refused
+  arm_bank_ue_a :
+  assert property (arm_r && i_bank_ue[other_bank] |-> refused)
+  else $error("oph_ingest: arm taken to bank %0d with an uncorrectable error", other_bank);
 
   // A refused request leaves the swap state alone
   refused_a :

@@ -1,0 +1,296 @@
+// Register block AXI4-Lite slave
+
+module oph_csr_bus
+  import oph_pkg::*;
+  import oph_csr_pkg::*;
+(
+  input  logic            i_clk,
+  input  logic            i_rst_n,
+  input  logic            i_csr_awvalid,
+  output logic            o_csr_awready,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Address bits 1:0 are ignored, as every register is a whole word.
+  input  csr_addr_t       i_csr_awaddr,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic            i_csr_wvalid,
+  output logic            o_csr_wready,
+  input  csr_data_t       i_csr_wdata,
+  input  csr_strb_t       i_csr_wstrb,
+  output logic            o_csr_bvalid,
+  input  logic            i_csr_bready,
+  output logic      [1:0] o_csr_bresp,
+  input  logic            i_csr_arvalid,
+  output logic            o_csr_arready,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Address bits 1:0 are ignored, as every register is a whole word.
+  input  csr_addr_t       i_csr_araddr,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic            o_csr_rvalid,
+  input  logic            i_csr_rready,
+  output csr_data_t       o_csr_rdata,
+  output logic      [1:0] o_csr_rresp,
+  output logic            o_write,
+  output csr_addr_t       o_write_address,
+  output csr_data_t       o_write_data,
+  output csr_strb_t       o_write_strobe,
+  output logic            o_write_decision,
+  output bank_t           o_write_bank,
+  input  logic            i_write_held,
+  output logic            o_read,
+  output csr_addr_t       o_read_address,
+  input  csr_data_t       i_read_data
+);
+
+  // Bus state
+  logic active_r;
+  logic aw_fire;
+  logic w_fire;
+  logic ar_fire;
+  logic b_fire;
+  logic r_fire;
+  logic aw_full_r;
+  logic [CSR_ADDR_W-1:2] aw_word_r;
+  csr_addr_t aw_address;
+  logic aw_decision_r;
+  bank_t aw_bank_r;
+  logic w_full_r;
+  csr_data_t w_data_r;
+  csr_strb_t w_strb_r;
+  logic commit;
+  logic bvalid_r;
+  logic [1:0] bresp_r;
+
+  // Read pipeline
+  logic read_busy_r;
+  logic read_step1_r;
+  logic read_step2_r;
+  logic [CSR_ADDR_W-1:2] read_word_r;
+  csr_addr_t read_address;
+  logic read_hit_r;
+  logic rvalid_r;
+  csr_data_t rdata_r;
+  logic [1:0] rresp_r;
+
+  // Open the ports one cycle after reset
+  // Deriving the readies from a register keeps them low in every cycle that
+  // follows an edge with reset asserted, and high in the first cycle after it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r <= 1'b0;
+    end else begin
+      active_r <= 1'b1;
+    end
+  end
+
+  assign o_csr_awready = active_r && !aw_full_r;
+  assign o_csr_wready = active_r && !w_full_r;
+  assign o_csr_arready = active_r && !read_busy_r;
+
+  assign aw_fire = i_csr_awvalid && o_csr_awready;
+  assign w_fire = i_csr_wvalid && o_csr_wready;
+  assign ar_fire = i_csr_arvalid && o_csr_arready;
+  assign b_fire = bvalid_r && i_csr_bready;
+  assign r_fire = rvalid_r && i_csr_rready;
+
+  // Commit a complete write that is not held
+  // The write commits from the buffers once both are full and the previous
+  // response has been taken, so BVALID rises with the new value. The buffers
+  // stay full while a decision register write is held, so no other write is
+  // taken, and reads go on. A commit needs BVALID low, so two rises of BVALID
+  // are always at least two cycles apart, which the ingest's swap checks rely on.
+  assign commit = aw_full_r && w_full_r && !bvalid_r && !i_write_held;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_full_r <= 1'b0;
+      w_full_r  <= 1'b0;
+      bvalid_r  <= 1'b0;
+      bresp_r   <= RESP_OKAY;
+    end else begin
+      if (aw_fire) begin
+        aw_full_r <= 1'b1;
+      end else if (commit) begin
+        aw_full_r <= 1'b0;
+      end
+
+      if (w_fire) begin
+        w_full_r <= 1'b1;
+      end else if (commit) begin
+        w_full_r <= 1'b0;
+      end
+
+      if (commit) begin
+        bvalid_r <= 1'b1;
+        bresp_r  <= is_mapped(aw_address) ? RESP_OKAY : RESP_SLVERR;
+      end else if (b_fire) begin
+        bvalid_r <= 1'b0;
+      end
+    end
+  end
+
+  // Buffer the address, decoded for the hold, and the data
+  always_ff @(posedge i_clk) begin
+    if (aw_fire) begin
+      aw_word_r     <= i_csr_awaddr[CSR_ADDR_W-1:2];
+      aw_decision_r <= is_decision(i_csr_awaddr[CSR_ADDR_W-1:4]);
+      aw_bank_r     <= i_csr_awaddr[BANK_BIT];
+    end
+    if (w_fire) begin
+      w_data_r <= i_csr_wdata;
+      w_strb_r <= i_csr_wstrb;
+    end
+  end
+
+  assign aw_address = {aw_word_r, 2'b00};
+
+  // Read step 1, take the address
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_busy_r <= 1'b0;
+      read_step1_r <= 1'b0;
+      read_step2_r <= 1'b0;
+      rvalid_r <= 1'b0;
+      rresp_r <= RESP_OKAY;
+    end else begin
+      if (ar_fire) begin
+        read_busy_r <= 1'b1;
+      end else if (r_fire) begin
+        read_busy_r <= 1'b0;
+      end
+      read_step1_r <= ar_fire;
+      read_step2_r <= read_step1_r;
+      if (read_step2_r) begin
+        rvalid_r <= 1'b1;
+        rresp_r  <= read_hit_r ? RESP_OKAY : RESP_SLVERR;
+      end else if (r_fire) begin
+        rvalid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ar_fire) begin
+      read_word_r <= i_csr_araddr[CSR_ADDR_W-1:2];
+    end
+  end
+
+  // Read step 2, the register groups take their values
+  assign read_address = {read_word_r, 2'b00};
+
+  always_ff @(posedge i_clk) begin
+    if (read_step1_r) begin
+      read_hit_r <= is_mapped(read_address);
+    end
+  end
+
+  // Read step 3, merge the groups and hold the response
+  always_ff @(posedge i_clk) begin
+    if (read_step2_r) begin
+      rdata_r <= read_hit_r ? i_read_data : '0;
+    end
+  end
+
+  // Outputs
+  assign o_csr_bvalid = bvalid_r;
+  assign o_csr_bresp = bresp_r;
+  assign o_csr_rvalid = rvalid_r;
+  assign o_csr_rdata = rdata_r;
+  assign o_csr_rresp = rresp_r;
+  assign o_write = commit;
+  assign o_write_address = aw_address;
+  assign o_write_data = w_data_r;
+  assign o_write_strobe = w_strb_r;
+  assign o_write_decision = aw_decision_r;
+  assign o_write_bank = aw_bank_r;
+  assign o_read = read_step1_r;
+  assign o_read_address = read_address;
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic [1:0] writes_open_r;
+  logic [1:0] data_open_r;
+
+  // Count requests without a response
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      writes_open_r <= '0;
+      data_open_r   <= '0;
+    end else begin
+      writes_open_r <= writes_open_r + 2'(aw_fire) - 2'(b_fire);
+      data_open_r   <= data_open_r + 2'(w_fire) - 2'(b_fire);
+    end
+  end
+
+  a_bvalid_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && o_csr_bvalid && !i_csr_bready |=> o_csr_bvalid && $stable(
+      o_csr_bresp
+  ))
+  else $error("oph_csr_bus: write response dropped or changed while stalled");
+
+  a_rvalid_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && o_csr_rvalid && !i_csr_rready |=>
+      o_csr_rvalid && $stable(
+      o_csr_rdata
+  ) && $stable(
+      o_csr_rresp
+  ))
+  else $error("oph_csr_bus: read response dropped or changed while stalled");
+
+  a_one_write_response :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_csr_bvalid |-> writes_open_r != '0 && data_open_r != '0)
+  else $error("oph_csr_bus: write response without a request");
+
+  a_writes_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      writes_open_r <= 2'd2 && data_open_r <= 2'd2)
+  else $error("oph_csr_bus: more than two writes open");
+
+  a_one_read_response :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_csr_rvalid |-> read_busy_r && !read_step1_r && !read_step2_r)
+  else $error("oph_csr_bus: read response without a request");
+
+  a_read_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ar_fire |-> !read_busy_r && !o_csr_rvalid)
+  else $error("oph_csr_bus: read accepted while one is open");
+
+  a_response_after_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(o_csr_bvalid) |-> $past(commit))
+  else $error("oph_csr_bus: write response without a commit");
+
+  // Two rises of BVALID are at least two cycles apart
+  a_bvalid_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && commit |=> !commit)
+  else $error("oph_csr_bus: write responses closer than two cycles");
+
+  // The groups see the committed write through the cycle of its response
+  a_write_data_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && commit |=> $stable(
+      w_data_r
+  ) && $stable(
+      w_strb_r
+  ) && $stable(
+      aw_word_r
+  ))
+  else $error("oph_csr_bus: write replaced in the cycle of its response");
+
+  // The hold decode follows the buffered address
+  a_hold_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      aw_full_r |-> aw_decision_r == is_decision(
+      aw_address[CSR_ADDR_W-1:4]
+  ) && aw_bank_r == aw_address[BANK_BIT])
+  else $error("oph_csr_bus: held write decoded from another address");
+
+  a_reset_quiet :
+  assert property (@(posedge i_clk) !i_rst_n |=>
+      !o_csr_awready && !o_csr_wready && !o_csr_arready && !o_csr_bvalid && !o_csr_rvalid &&
+      !o_write && !o_read)
+  else $error("oph_csr_bus: port active after reset");
+`endif
+
+endmodule

@@ -1,0 +1,171 @@
+// Decision registers of both banks
+
+module oph_csr_decision
+  import oph_pkg::*;
+  import oph_csr_pkg::*;
+(
+  input  logic                      i_clk,
+  input  logic                      i_rst_n,
+  input  logic                      i_write,
+  input  csr_addr_t                 i_write_address,
+  input  csr_data_t                 i_write_data,
+  input  csr_strb_t                 i_write_strobe,
+  input  logic                      i_write_decision,
+  input  bank_t                     i_write_bank,
+  output logic                      o_write_held,
+  input  logic                      i_read,
+  input  csr_addr_t                 i_read_address,
+  output csr_data_t                 o_read_data,
+  input  logic      [NUM_BANKS-1:0] i_bank_busy,
+  input  bank_t                     i_active_bank,
+  input  logic                      i_swap_may_come,
+
+  // Registers of both banks
+  output logic   [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] o_class_en,
+  output score_t [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] o_thresh,
+  output code_t  [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] o_code
+);
+
+  // Write selects
+  logic [NUM_BANKS-1:0][NUM_REGIONS-1:0] select_class_en;
+  logic [NUM_BANKS-1:0][NUM_REGIONS-1:0] select_code;
+  logic [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] select_thresh;
+
+  // Registers
+  logic [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] class_en_r;
+  code_t [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] code_r;
+  score_t [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] thresh_r;
+
+  // Read
+  block_t read_block;
+  csr_data_t read_value;
+  csr_data_t read_data_r;
+  logic write_held;
+
+  // Hold a write while its bank is inactive with events in flight
+  // A write takes effect a cycle after its commit, and a swap accepted in the
+  // commit cycle leaves the active bank inactive by then. The active bank is
+  // therefore held too while the ingest reports that a swap can come: armed or
+  // an arm checked now, with SWAP_SEQ equal to NEXT_SEQ.
+  assign write_held = i_write_decision && i_bank_busy[i_write_bank] &&
+      ((i_write_bank != i_active_bank) || i_swap_may_come);
+
+  // Decode the write address
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_bank_select
+    localparam csr_addr_t BASE = csr_addr_t'(b) * BANK_OFFSET;
+    for (genvar r = 0; r < NUM_REGIONS; r++) begin : gen_region_select
+      assign select_class_en[b][r] =
+          i_write && (i_write_address == BASE + OFFSET_CLASS_EN + csr_addr_t'(4 * r));
+      assign select_code[b][r] =
+          i_write && (i_write_address == BASE + OFFSET_CODE + csr_addr_t'(4 * r));
+      for (genvar c = 0; c < NUM_CLASSES; c++) begin : gen_class_select
+        assign select_thresh[b][r][c] =
+            i_write && (i_write_address == BASE + OFFSET_THRESH + csr_addr_t'(32 * r + 4 * c));
+      end
+    end
+  end
+
+  // Write the registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      class_en_r <= '1;
+      code_r <= '0;
+      thresh_r <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        for (int r = 0; r < NUM_REGIONS; r++) begin
+          if (select_class_en[b][r] && i_write_strobe[0]) begin
+            class_en_r[b][r] <= i_write_data[NUM_CLASSES-1:0];
+          end
+          if (select_code[b][r]) begin
+            code_r[b][r] <= merge_bytes(code_r[b][r], i_write_data, i_write_strobe);
+          end
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            if (select_thresh[b][r][c]) begin
+              thresh_r[b][r][c] <= SCORE_W
+                  '(merge_bytes(CSR_DATA_W'(thresh_r[b][r][c]), i_write_data, i_write_strobe));
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Select the read value within both banks
+  assign read_block = i_read_address[BLOCK_LSB+:BLOCK_W];
+
+  always_comb begin
+    bank_t   bank;
+    region_t region;
+    class_t  class_index;
+
+    bank = i_read_address[BANK_BIT];
+    region = i_read_address[2+:REGION_W];
+    class_index = '0;
+    read_value = '0;
+    case (read_block)
+      BLOCK_DECISION, BLOCK_DECISION_1: begin
+        if (i_read_address[6:4] == OFFSET_CODE[6:4]) begin
+          read_value = code_r[bank][region];
+        end else begin
+          read_value = CSR_DATA_W'(class_en_r[bank][region]);
+        end
+      end
+      BLOCK_THRESH, BLOCK_THRESH_1: begin
+        {region, class_index} = i_read_address[2+:REGION_W+CLASS_W];
+        read_value = CSR_DATA_W'(thresh_r[bank][region][class_index]);
+      end
+      default: read_value = '0;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_read) begin
+      read_data_r <= read_value;
+    end
+  end
+
+  // Outputs
+  assign o_write_held = write_held;
+  assign o_read_data = read_data_r;
+  assign o_class_en = class_en_r;
+  assign o_thresh = thresh_r;
+  assign o_code = code_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic [NUM_BANKS*NUM_REGIONS*(2+NUM_CLASSES)-1:0] selects;
+
+  assign selects = {select_class_en, select_code, select_thresh};
+
+  a_one_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(selects))
+  else $error("oph_csr_decision: one write selects two registers");
+
+  // A held write never completes while its bank is inactive and busy, or may
+  // become so in the cycle the write takes effect
+  a_write_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_write && i_write_decision |->
+      !i_bank_busy[i_write_bank] || (i_write_bank == i_active_bank && !i_swap_may_come))
+  else $error("oph_csr_decision: decision register written under events of its bank");
+
+  // Every select is a decision register of the bank that the hold looked at
+  a_select_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      |selects |-> i_write_decision && i_write_bank == i_write_address[BANK_BIT])
+  else $error("oph_csr_decision: write selected outside the decoded bank");
+
+  // A bank with events in flight keeps its registers unless it is active with no swap due
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_kept_check
+    a_bank_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rst_n && i_bank_busy[b] && (i_active_bank != bank_t'(b) || i_swap_may_come) |=>
+        $stable(
+        {class_en_r[b], code_r[b], thresh_r[b]}
+    ))
+    else $error("oph_csr_decision: registers of busy bank %0d changed", b);
+  end
+`endif
+
+endmodule
