@@ -31,7 +31,8 @@ module oph_decide
 
   // Event fields carried beside the tree
   typedef struct packed {
-    logic    parity_error;
+    logic    corrected;
+    logic    uncorrectable;
     bank_t   bank;
     region_t region;
     coord_t  coord;
@@ -105,7 +106,8 @@ module oph_decide
   // Sample the enables, thresholds and codes of the bank and region in one cycle
   always_ff @(posedge i_clk) begin
     if (i_event_valid) begin
-      s1_payload_r.parity_error <= i_event.parity_error;
+      s1_payload_r.corrected <= i_event.corrected;
+      s1_payload_r.uncorrectable <= i_event.uncorrectable;
       s1_payload_r.bank <= i_event.meta.bank;
       s1_payload_r.region <= i_event.meta.region;
       s1_payload_r.coord <= i_event.meta.coord;
@@ -160,7 +162,8 @@ module oph_decide
   // Form the decision, class 0 and score 0 when no class is enabled
   always_ff @(posedge i_clk) begin
     if (s5_valid_r) begin
-      decision_r.parity_error <= s5_payload_r.parity_error;
+      decision_r.corrected <= s5_payload_r.corrected;
+      decision_r.uncorrectable <= s5_payload_r.uncorrectable;
       decision_r.bank <= s5_payload_r.bank;
       decision_r.pass <= s5_winner_r.enable && s5_winner_r.pass;
       decision_r.code <= (s5_winner_r.enable && s5_winner_r.pass) ? s5_winner_r.code : '0;

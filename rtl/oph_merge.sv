@@ -72,7 +72,8 @@ module oph_merge
 
   always_ff @(posedge i_clk) begin
     if (result_any) begin
-      event_r.parity_error <= result.parity_error;
+      event_r.corrected <= result.corrected;
+      event_r.uncorrectable <= result.uncorrectable;
       event_r.meta <= head;
       event_r.scores <= result.scores;
     end

@@ -35,8 +35,9 @@ module oph_rec
   // Beat 0 of a record
   typedef struct packed {
     logic [SCORE_FIELD_W-1:0] score;
-    logic [1:0] zero_95;
-    logic parity_error;
+    logic zero_95;
+    logic corrected;
+    logic uncorrectable;
     logic pass;
     code_t code;
     bank_t bank;
@@ -133,7 +134,8 @@ module oph_rec
     head.code = record_r.code;
     head.bank = record_r.bank;
     head.pass = record_r.pass;
-    head.parity_error = record_r.parity_error;
+    head.corrected = record_r.corrected;
+    head.uncorrectable = record_r.uncorrectable;
     head.score = SCORE_FIELD_W'(record_r.score);
   end
 

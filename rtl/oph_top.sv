@@ -83,16 +83,39 @@ module oph_top
   logic swap_done;
   seq_t swap_done_seq;
   logic swap_refused;
+  logic swap_may_come;
   logic csr_swap_seq_write;
   seq_t csr_swap_seq_data;
   logic csr_swap_arm;
   logic csr_swap_cancel;
 
-  // Engine results and parity reports
+  // Engine results and error reports
   logic [NUM_ENGINES-1:0] result_valid;
   engine_result_t result[NUM_ENGINES];
-  logic [NUM_ENGINES-1:0] perr_valid;
-  parity_report_t perr[NUM_ENGINES];
+  logic [NUM_ENGINES-1:0] ue_valid;
+  ecc_report_t ue_report[NUM_ENGINES];
+  logic [NUM_ENGINES-1:0] ce_valid;
+  ecc_report_t ce_report[NUM_ENGINES];
+
+  // Scrub and injection
+  logic scrub_enable;
+  logic [SCRUB_INTERVAL_W-1:0] scrub_interval;
+  logic [NUM_BANKS-1:0] load_claim;
+  logic [NUM_BANKS-1:0] bank_ue;
+  logic [NUM_ENGINES-1:0][NUM_BANKS-1:0] scrub_released;
+  logic [NUM_BANKS-1:0] scrub_released_all;
+  logic [NUM_ENGINES-1:0] inject_start;
+  inject_request_t inject_request;
+  logic inject_cancel;
+  logic [NUM_ENGINES-1:0] inject_done;
+  logic [NUM_ENGINES-1:0] inject_refused;
+  logic [NUM_ENGINES-1:0] inject_aborted;
+  logic [NUM_ENGINES-1:0] scrub_report_valid;
+  scrub_report_t scrub_report[NUM_ENGINES];
+  logic [NUM_ENGINES-1:0][NUM_BANKS-1:0] scrub_count_ce;
+  logic [NUM_ENGINES-1:0][NUM_BANKS-1:0] scrub_count_ue;
+  model_addr_t [NUM_ENGINES-1:0][NUM_BANKS-1:0] scrub_position;
+  logic [NUM_ENGINES-1:0][NUM_BANKS-1:0][SCRUB_SWEEPS_W-1:0] scrub_sweeps;
 
   // Merge to decide
   logic event_valid;
@@ -123,7 +146,7 @@ module oph_top
   logic readback_start;
   logic [NUM_ENGINES-1:0] readback_done;
   logic [NUM_ENGINES-1:0] readback_mismatch;
-  logic [NUM_ENGINES-1:0] readback_parity_err;
+  logic [NUM_ENGINES-1:0] readback_ecc_err;
 
   // Registers
   logic hold;
@@ -141,7 +164,8 @@ module oph_top
   logic count_framing;
   logic count_rec_sent;
   logic count_rec_dropped;
-  logic count_parity;
+  logic count_uncorrectable;
+  logic count_corrected;
 
   // Ingest
   oph_ingest u_ingest (
@@ -160,6 +184,7 @@ module oph_top
     .i_swap_seq_data (csr_swap_seq_data),
     .i_swap_arm      (csr_swap_arm),
     .i_swap_cancel   (csr_swap_cancel),
+    .i_bank_ue       (bank_ue),
     .o_closed        (ingest_closed),
     .o_stage_we      (stage_we),
     .o_stage_beat    (stage_beat),
@@ -178,6 +203,7 @@ module oph_top
     .o_swap_done     (swap_done),
     .o_swap_done_seq (swap_done_seq),
     .o_swap_refused  (swap_refused),
+    .o_swap_may_come (swap_may_come),
     .o_count_accepted(count_accepted),
     .o_count_overrun (count_overrun),
     .o_count_rejected(count_rejected),
@@ -213,8 +239,10 @@ module oph_top
       .i_start_bank         (start_bank),
       .o_result_valid       (result_valid[e]),
       .o_result             (result[e]),
-      .o_perr_valid         (perr_valid[e]),
-      .o_perr               (perr[e]),
+      .o_ue_valid           (ue_valid[e]),
+      .o_ue                 (ue_report[e]),
+      .o_ce_valid           (ce_valid[e]),
+      .o_ce                 (ce_report[e]),
       .i_load_bank          (load_bank),
       .i_load_clear         (load_clear),
       .i_load_we            (load_we),
@@ -225,8 +253,35 @@ module oph_top
       .i_readback_start     (readback_start),
       .o_readback_done      (readback_done[e]),
       .o_readback_mismatch  (readback_mismatch[e]),
-      .o_readback_parity_err(readback_parity_err[e])
+      .o_readback_ecc_err   (readback_ecc_err[e]),
+      .i_scrub_enable       (scrub_enable),
+      .i_scrub_interval     (scrub_interval),
+      .i_bank_valid         (bank_valid),
+      .i_load_claim         (load_claim),
+      .o_scrub_released     (scrub_released[e]),
+      .i_inject_start       (inject_start[e]),
+      .i_inject_request     (inject_request),
+      .i_inject_cancel      (inject_cancel),
+      .o_inject_done        (inject_done[e]),
+      .o_inject_refused     (inject_refused[e]),
+      .o_inject_aborted     (inject_aborted[e]),
+      .o_scrub_report_valid (scrub_report_valid[e]),
+      .o_scrub_report       (scrub_report[e]),
+      .o_scrub_count_ce     (scrub_count_ce[e]),
+      .o_scrub_count_ue     (scrub_count_ue[e]),
+      .o_scrub_position     (scrub_position[e]),
+      .o_scrub_sweeps       (scrub_sweeps[e])
     );
+  end
+
+  // A bank is released for a load once both scrubbers have let it go
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_released
+    always_comb begin
+      scrub_released_all[b] = 1'b1;
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        scrub_released_all[b] &= scrub_released[e][b];
+      end
+    end
   end
 
   // Merge
@@ -265,9 +320,10 @@ module oph_top
   assign o_trig_score = decision.score;
   assign o_trig_code = decision.code;
   assign o_trig_pass = decision.pass;
-  assign o_trig_parity_err = decision.parity_error;
+  assign o_trig_parity_err = decision.uncorrectable;
 
-  assign count_parity = decision_valid && decision.parity_error;
+  assign count_uncorrectable = decision_valid && decision.uncorrectable;
+  assign count_corrected = decision_valid && decision.corrected;
 
   // Record stream
   oph_rec u_rec (
@@ -307,6 +363,8 @@ module oph_top
     .o_crc                (load_crc),
     .o_cycles             (load_cycles),
     .o_start_ignored      (load_start_ignored),
+    .o_load_claim         (load_claim),
+    .i_scrub_released     (scrub_released_all),
     .o_dram_arvalid       (o_dram_arvalid),
     .i_dram_arready       (i_dram_arready),
     .o_dram_arid          (o_dram_arid),
@@ -329,7 +387,7 @@ module oph_top
     .o_readback_start     (readback_start),
     .i_readback_done      (readback_done),
     .i_readback_mismatch  (readback_mismatch),
-    .i_readback_parity_err(readback_parity_err)
+    .i_readback_ecc_err   (readback_ecc_err)
   );
 
   // Registers and interrupt
@@ -373,6 +431,7 @@ module oph_top
     .i_swap_done         (swap_done),
     .i_swap_done_seq     (swap_done_seq),
     .i_swap_refused      (swap_refused),
+    .i_swap_may_come     (swap_may_come),
     .i_load_busy         (load_busy),
     .i_ingest_closed     (hold || load_request),
     .i_load_done         (load_done),
@@ -387,9 +446,28 @@ module oph_top
     .i_count_framing     (count_framing),
     .i_count_rec_sent    (count_rec_sent),
     .i_count_rec_dropped (count_rec_dropped),
-    .i_count_parity      (count_parity),
-    .i_perr_valid        (perr_valid),
-    .i_perr              (perr),
+    .i_count_uncorrectable(count_uncorrectable),
+    .i_count_corrected   (count_corrected),
+    .i_ue_valid          (ue_valid),
+    .i_ue                (ue_report),
+    .i_ce_valid          (ce_valid),
+    .i_ce                (ce_report),
+    .i_scrub_report_valid(scrub_report_valid),
+    .i_scrub_report      (scrub_report),
+    .i_scrub_count_ce    (scrub_count_ce),
+    .i_scrub_count_ue    (scrub_count_ue),
+    .i_scrub_position    (scrub_position),
+    .i_scrub_sweeps      (scrub_sweeps),
+    .o_scrub_enable      (scrub_enable),
+    .o_scrub_interval    (scrub_interval),
+    .o_inject_start      (inject_start),
+    .o_inject_request    (inject_request),
+    .o_inject_cancel     (inject_cancel),
+    .i_inject_done       (inject_done),
+    .i_inject_refused    (inject_refused),
+    .i_inject_aborted    (inject_aborted),
+    .i_load_claim        (load_claim),
+    .o_bank_ue           (bank_ue),
     .o_class_en          (class_en),
     .o_thresh            (thresh),
     .o_code              (code),
@@ -475,6 +553,11 @@ module oph_top
   assert property (load_clear || load_we || readback_start || readback_open_r |->
                    !bank_busy[load_bank])
   else $error("oph_top: model bank %0d written or read back with an event in flight", load_bank);
+
+  // No model write reaches a bank that the scrubbers still hold
+  load_released_a :
+  assert property (load_clear || load_we |-> load_claim[load_bank] && scrub_released_all[load_bank])
+  else $error("oph_top: model bank %0d written before both scrubbers released it", load_bank);
 
   // Nothing starts once the loader sees the ingest closed
   closed_start_a :
