@@ -7,8 +7,9 @@ every accepted event. Its arithmetic, the trigger and record fields and the
 model image follow the sections Decision arithmetic, Trigger port, Record
 stream and Model image of the *Ophiuroid-BDT interface specification*. This
 guide describes the files that you exchange with the model: the ensemble
-JSON, the event file, the decision configuration and the expected decisions.
-All multi-byte binary fields are little-endian.
+JSON, the event file, the decision configuration, the expected decisions, the
+error plan with its walk reports, and the decoder vectors. All multi-byte
+binary fields are little-endian.
 
 Typical use
 -----------
@@ -62,8 +63,9 @@ For tests without a trained ensemble, the model draws random inputs:
    * - ``expect``
      - ``--ensemble``, ``--events``, ``--config``, ``--lanes``, ``--first-seq``,
        ``--bank1-ensemble``, ``--bank1-config``, ``--swap`` (repeatable),
-       ``--active-bank``
-     - ``--out`` expected decisions
+       ``--active-bank``, ``--error-plan``
+     - ``--out`` expected decisions, ``--errors-out`` walk reports of the
+       error plan
    * - ``random-ensemble``
      - ``--seed``, ``--lanes``, ``--depth-min``, ``--depth-max``,
        ``--disabled-fraction``, ``--full-scale max|min``, ``--bias max|min``,
@@ -73,12 +75,20 @@ For tests without a trained ensemble, the model draws random inputs:
      - ``--seed``, ``--count``, ``--ensemble``, ``--invalid-fraction``,
        ``--threshold-hit-fraction``, ``--all-invalid-fraction``, ``--regions``
      - ``--out`` event file
+   * - ``ecc-vectors``
+     - ``--seed``, ``--words`` (data words of each kind, default 64)
+     - ``--out`` decoder vectors
+   * - ``ecc-word``
+     - ``--memory`` (0 to 6 node level, 7 leaf) and either ``--data`` or
+       ``--word``, in hexadecimal
+     - The stored word of the data, or the syndrome, status and data used of
+       the stored word, on standard output
 
 Every command reports its progress on standard error. The same functions are
 available when you import the module (``load_ensemble``, ``pack``,
 ``read_events``, ``scores``, ``decide``, ``expect``, ``expect_swap``,
-``record_beats`` and others), which is how the tests and the testbench scripts
-use it.
+``expect_with_errors``, ``record_beats`` and others), which is how the tests
+and the testbench scripts use it.
 
 Ensemble JSON
 -------------
@@ -292,7 +302,8 @@ decision.
      - Pass
    * - 8
      - 1
-     - Parity error, always 0
+     - Error flags: bit 0 uncorrectable (record bit 93), bit 1 corrected
+       (record bit 94)
    * - 9
      - 1
      - Bank of the event, the value of record bit 87
@@ -313,12 +324,12 @@ class 5 with score 0x1901a. It passes with code 0, and class 2 scored
 Every event given to ``expect`` is taken as accepted, so the sequence numbers
 run from ``--first-seq`` (default 0) up by one per line and wrap at 2^32. A
 test that makes the block reject, drop or overrun events must pass only the
-accepted ones to ``expect``. The parity field is always 0, and a test that
-injects a parity error sets it on the affected events itself.
+accepted ones to ``expect``. The error flags are 0 unless you give an error
+plan (see Error plans).
 
 The three record beats of a decision come from ``record_beats``, which
 returns them as 128-bit integers in the layout of the interface
-specification, the bank included.
+specification, the bank and both error bits included.
 
 Model banks and swaps
 ---------------------
@@ -345,6 +356,201 @@ image, so that you can check an image as the block reads it.
 ``bank_of_events`` returns just the bank of every event. A direct load
 replaces the active bank's model and keeps its registers, so you model it by
 computing the events after it with the new model in that bank.
+
+Stored words and errors
+-----------------------
+
+The block stores every node and leaf word with six check bits (see Error
+correction and scrub in the interface specification). The model computes the
+same stored words and decodes them with its own implementation of the check-bit
+table and the decode rules, so that you can plan errors in the stored bits and
+get the decisions, record bits, log reports and counts that the block must
+produce.
+
+.. list-table:: Stored-word functions
+   :header-rows: 1
+
+   * - Function
+     - Result
+   * - ``ecc_encode(data, width)``
+     - Check bits of a 23-bit node or 16-bit leaf data word
+   * - ``ecc_store(data, width)``
+     - Stored word, data in the low bits and the check bits above them
+   * - ``ecc_syndrome(data, check, width)``
+     - Stored check bits XOR the check bits of the stored data
+   * - ``ecc_classify(syndrome, width)``
+     - ``ECC_CLEAN`` (0), ``ECC_CORRECTED`` (1) or ``ECC_UNCORRECTABLE`` (2)
+   * - ``ecc_flip_mask(syndrome, width)``
+     - Data bits that the decoder inverts, 0 for a check-bit CE and a UE
+   * - ``ecc_decode(word, width)``
+     - Status, syndrome and the data that the walk uses
+   * - ``stored_memories(model, lanes)``
+     - The clean stored words of one bank, one array per memory, indexed by
+       lane and address
+   * - ``read_addresses(model, events, lanes)``
+     - The address that every event reads in every memory of every tree
+
+``width`` is ``NODE_DATA_W`` (23) or ``LEAF_DATA_W`` (16). The ``_array``
+forms of ``ecc_encode`` and ``ecc_decode`` take NumPy arrays.
+``ModelMemories`` holds the stored words of both engines and both banks:
+``load`` writes a model into one bank of both engines, ``flip`` and ``apply``
+invert stored bits of one word without new check bits, as an injection does,
+and ``read`` and ``decode`` return one word. Memory 0 to 6 is a node level
+and memory 7 the leaf memory, and addresses are those of the interface
+specification. To find a word that a chosen event reads, take it from
+``read_addresses``.
+
+Error plans
+~~~~~~~~~~~
+
+An error plan lists stored-bit flips, one per line. Each line holds eight or
+nine decimal integers separated by spaces. Text from ``#`` to the end of a line
+is a comment, and blank lines are ignored.
+
+.. list-table:: Fields of an error plan line
+   :header-rows: 1
+
+   * - Field
+     - Name
+     - Value
+   * - 1
+     - Engine
+     - 0 or 1
+   * - 2
+     - Bank
+     - 0 or 1
+   * - 3
+     - Lane
+     - 0 to ``NUM_LANES`` - 1
+   * - 4
+     - Memory
+     - 0 to 6 for a node level, 7 for the leaf memory
+   * - 5
+     - Address
+     - Below the memory's depth: 16 x 2^k at level k, 2,048 in the leaf
+       memory
+   * - 6
+     - First bit
+     - Position in the stored word, below 29 for a node and 22 for a leaf
+   * - 7
+     - Second bit
+     - A second position, different from the first, or -1 for a single bit
+   * - 8
+     - First sequence number
+     - The flip is in effect for events from this sequence number on
+   * - 9
+     - Last sequence number
+     - The last event that sees the flip, or -1 (or no field) for no end
+
+For example, this plan gives every event on engine 0 a CE in the root of slot 3
+of lane 1, and events 100 to 400 on engine 1 a UE in a leaf word:
+
+::
+
+   # engine bank lane memory address first second first_seq last_seq
+   0 0 1 0 3 5 -1 0 -1
+   1 0 0 7 1500 2 11 100 400
+
+An event with sequence number ``n`` runs on engine ``n`` mod 2, because the
+engines take accepted events in turn from engine 0 after reset. It reads its
+bank's words in that engine, and it sees every flip of that engine and bank
+whose range holds ``n``. Flips of one word add up, so two single-bit lines on
+one word give a double-bit error. Use the last sequence number for a word that
+the scrub repairs or a load rewrites. Sequence numbers are compared without
+wrap.
+
+``read_error_plan`` and ``write_error_plan`` read and write the file, and
+``ErrorFlip`` is one line as a named tuple, with ``None`` for -1. ``expect``
+with ``--error-plan`` applies a plan to its events, and
+``expect_with_errors`` does the same when you import the module. It takes the
+arguments of ``expect_swap`` and the plan, and optionally the sequence number
+of every event, -1 for an event that the plan skips. It returns the decisions
+and the walk reports. A decision uses the data that the walk uses: corrected
+after a CE and as stored after a UE, so a UE can change a score. The
+decision's ``parity_err`` is set when any read of the event had a UE, and its
+``corrected`` when any read had a CE, also a CE in a lane and slot whose UE
+is the one reported.
+
+Walk reports
+~~~~~~~~~~~~
+
+Per event and slot, the model gives the UE report of the lowest lane with a
+UE and the CE report of the lowest lane with a CE and no UE. A lane's report
+names its first such read along the walk, level 0 to 6 and then the leaf.
+``--errors-out`` writes one report per line, ordered by event, slot and kind,
+as eleven decimal fields.
+
+.. list-table:: Fields of a report line
+   :header-rows: 1
+
+   * - Field
+     - Content
+   * - 1
+     - Event index in the event file, from 0
+   * - 2
+     - Sequence number
+   * - 3
+     - Kind, 0 for a UE report and 1 for a CE report
+   * - 4 to 9
+     - Engine, bank, slot, lane, memory and address
+   * - 10
+     - Syndrome
+   * - 11
+     - The value of ``UE_WHERE`` or ``CE_WHERE`` for the report
+
+``read_reports`` reads the file back. ``error_totals`` gives the increments
+of ``UNCORRECTABLE`` and ``CORRECTED``, the report counts, the ``ECC_UE`` and
+``ECC_CE`` causes and the ``BANK_UE`` bits. ``walk_log`` gives a log's
+``VALID`` and ``OVERFLOW`` after the reports of one kind, starting from a
+clear log, and the reports that it may capture. The interface specification
+orders the reports of one engine and slot only, so every report of the first
+reporting event and of the event after it is a candidate. To check the
+captured location exactly, plan a single report between two clears of the log.
+``where_value`` and ``log_status_value`` pack the log registers.
+
+Top-level testbench inputs
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The top-level input generator takes ``--error-plan`` for every test, and a
+test can add flips with ``add_flip``. It then numbers the events in stream
+order, giving a sequence number to each event that it expects to be accepted
+and to each whose outcome is decided during the run, and applies the plan to
+every variant. With a plan it writes these files beside the usual ones. Their
+fields are decimal.
+
+.. list-table:: Generator files with an error plan
+   :header-rows: 1
+
+   * - File
+     - Content
+   * - ``errors.txt``
+     - The plan, nine fields a line, without comments
+   * - ``ecc_<v>.txt``
+     - One line per event of variant ``v``: assumed sequence number (-1 for
+       none), engine (-1 for none), UE flag, CE flag, UE reports, CE reports
+   * - ``ecc_reports_<v>.txt``
+     - The walk reports of variant ``v``, as above
+
+``expect_<v>.txt`` then holds the decisions under the plan. The manifest
+gains ``error_flips`` and, per variant, ``variant_<v>_uncorrectable``,
+``variant_<v>_corrected``, ``variant_<v>_ue_reports``,
+``variant_<v>_ce_reports`` and ``variant_<v>_bank_ue``. Check the sequence
+number of each trigger against the assumed one, because a rejected event
+shifts the numbering of the events after it. Without a plan, the generator
+writes exactly the files it wrote before.
+
+Decoder vectors
+~~~~~~~~~~~~~~~
+
+``ecc-vectors`` writes the vectors that the decoder testbench compares with
+the block's decoder functions. The first line holds the number of vectors.
+Each further line holds eight hexadecimal fields: kind, data width, stored
+word, error pattern, syndrome, status, flip mask and corrected data. A kind 0
+vector is a clean stored word with an error pattern to XOR into it. The data
+words of each width are all-zero, all-one, every single one and random, and
+each gets no error, every single-bit error, every double-bit error and every
+triple error in the check bits. A kind 1 vector is a bare syndrome, all 64 for
+each width, with only the status and flip mask to check.
 
 Cross-check with onnxruntime
 ----------------------------

@@ -2,6 +2,7 @@
 # Ophiuroid-BDT reference model
 
 import argparse
+import collections
 import json
 import struct
 import sys
@@ -32,8 +33,42 @@ SCORE_MASK = (1 << SCORE_W) - 1
 SEQ_MASK = (1 << 32) - 1
 COORD_MASK = (1 << 48) - 1
 
-# Model banks
+# Model banks and engines
 NUM_BANKS = 2
+NUM_ENGINES = 2
+
+# Model memories of a lane: node levels 0 to 6, then the leaf
+NUM_MEMORIES = DEPTH + 1
+MEMORY_LEAF = DEPTH
+
+# SECDED stored words
+ECC_CHECK_W = 6
+NODE_DATA_W = 23
+LEAF_DATA_W = 16
+NODE_WORD_W = NODE_DATA_W + ECC_CHECK_W
+LEAF_WORD_W = LEAF_DATA_W + ECC_CHECK_W
+ECC_CLEAN = 0
+ECC_CORRECTED = 1
+ECC_UNCORRECTABLE = 2
+ECC_STATUS_NAMES = ("clean", "corrected", "uncorrectable")
+
+# Data bits covered by each check bit, as the interface specification tabulates them
+ECC_NODE_ROWS = (
+    (0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 20, 21, 22),
+    (0, 1, 2, 3, 10, 11, 12, 13, 14, 15, 20, 21, 22),
+    (0, 4, 5, 6, 10, 11, 12, 16, 17, 18, 20, 21, 22),
+    (1, 4, 7, 8, 10, 13, 14, 16, 17, 19, 20, 21),
+    (2, 5, 7, 9, 11, 13, 15, 16, 18, 19, 20, 22),
+    (3, 6, 8, 9, 12, 14, 15, 17, 18, 19, 21, 22),
+)
+ECC_LEAF_ROWS = (
+    (0, 1, 2, 3, 4, 5, 6, 7, 8, 9),
+    (0, 1, 2, 3, 10, 11, 12, 13, 14, 15),
+    (0, 4, 5, 6, 10, 11, 12),
+    (1, 4, 7, 8, 10, 13, 14),
+    (2, 5, 7, 9, 11, 13, 15),
+    (3, 6, 8, 9, 12, 14, 15),
+)
 
 # Model image
 IMAGE_MAGIC = 0x4F504842
@@ -73,6 +108,23 @@ DECISION_DTYPE = np.dtype([
     ("parity_err", "u1"),
     ("bank", "u1"),
     ("scores", "<i4", (NUM_CLASSES,)),
+    ("corrected", "u1"),
+])
+
+# One walk report: kind 0 for a UE report, 1 for a CE report
+REPORT_UE = 0
+REPORT_CE = 1
+REPORT_DTYPE = np.dtype([
+    ("event", "<i8"),
+    ("seq", "<i8"),
+    ("kind", "u1"),
+    ("engine", "u1"),
+    ("bank", "u1"),
+    ("slot", "u1"),
+    ("lane", "u1"),
+    ("memory", "u1"),
+    ("address", "<u2"),
+    ("syndrome", "u1"),
 ])
 
 
@@ -553,12 +605,18 @@ def _walk(node_words, words, leaf):
     return leaf[node - NUM_NODES + trees]
 
 
-def array_scores(arrays, events, chunk_elements=1 << 17):
-    """Saturated class scores from depth-7 arrays (model_arrays or unpack)."""
+def feature_words(events):
+    """Per event and feature, value + 2^15 in bits 15:0 and the invalid flag in bit 16."""
+    events = np.asarray(events, dtype=EVENT_DTYPE)
+    return ((events["feature"].astype(np.int32) - FEATURE_MIN)
+            | (invalid_matrix(events).astype(np.int32) << 16))
+
+
+def array_sums(arrays, events, chunk_elements=1 << 17):
+    """Exact class sums with the bias, before saturation, from depth-7 arrays."""
     events = np.asarray(events, dtype=EVENT_DTYPE)
     count = len(events)
-    words = ((events["feature"].astype(np.int32) - FEATURE_MIN)
-             | (invalid_matrix(events).astype(np.int32) << 16))
+    words = feature_words(events)
     regions = events["region"].astype(np.int64)
     sums = np.zeros((count, NUM_CLASSES), dtype=np.int64)
 
@@ -590,7 +648,12 @@ def array_scores(arrays, events, chunk_elements=1 << 17):
             sums[chunk[:, None], group_classes[None, :]] += np.add.reduceat(leaves, starts, axis=1)
 
     sums += arrays["bias"][regions]
-    return np.clip(sums, SCORE_MIN, SCORE_MAX)
+    return sums
+
+
+def array_scores(arrays, events, chunk_elements=1 << 17):
+    """Saturated class scores from depth-7 arrays (model_arrays or unpack)."""
+    return np.clip(array_sums(arrays, events, chunk_elements), SCORE_MIN, SCORE_MAX)
 
 
 def scores(ens, events, num_lanes=32):
@@ -757,15 +820,21 @@ def decisions_from_scores(class_scores, events, config=None, first_seq=0, bank=0
     decisions["code"] = outcome["code"]
     decisions["pass"] = outcome["pass"]
     decisions["parity_err"] = 0
+    decisions["corrected"] = 0
     decisions["bank"] = _check_bank(bank)
     decisions["scores"] = class_scores
     return decisions
 
 
+def _error_flags(d):
+    """Field 8 of an expected line: bit 0 uncorrectable, bit 1 corrected."""
+    return int(bool(d["parity_err"])) | int(bool(d["corrected"])) << 1
+
+
 def _decision_line(d):
     fields = [f"{int(d['seq']):08x}", f"{int(d['coord']):012x}", f"{int(d['region']):x}",
               f"{int(d['class']):x}", f"{int(d['score']) & SCORE_MASK:07x}",
-              f"{int(d['code']):x}", f"{int(d['pass']):x}", f"{int(d['parity_err']):x}",
+              f"{int(d['code']):x}", f"{int(d['pass']):x}", f"{_error_flags(d):x}",
               f"{int(d['bank']):x}"]
     fields += [f"{int(s) & SCORE_MASK:07x}" for s in d["scores"]]
     return " ".join(fields)
@@ -788,8 +857,9 @@ def read_expected(path):
                 raise ValueError(f"{path}:{number}: expected 17 fields, got {len(fields)}")
             values = [int(v, 16) for v in fields]
             rows.append((values[0], values[1], values[2], values[3],
-                         _signed(values[4], SCORE_W), values[5], values[6], values[7],
-                         values[8], [_signed(v, SCORE_W) for v in values[9:]]))
+                         _signed(values[4], SCORE_W), values[5], values[6], values[7] & 1,
+                         values[8], [_signed(v, SCORE_W) for v in values[9:]],
+                         values[7] >> 1 & 1))
     return np.array(rows, dtype=DECISION_DTYPE)
 
 
@@ -803,11 +873,654 @@ def record_beats(decision):
              | (int(decision["code"]) & 0xF) << 88
              | (int(bool(decision["pass"]))) << 92
              | (int(bool(decision["parity_err"]))) << 93
+             | (int(bool(decision["corrected"]))) << 94
              | (int(decision["score"]) & 0xFFFFFFFF) << 96)
     words = [int(s) & 0xFFFFFFFF for s in decision["scores"]]
     beat1 = sum(w << (32 * i) for i, w in enumerate(words[:4]))
     beat2 = sum(w << (32 * i) for i, w in enumerate(words[4:]))
     return beat0, beat1, beat2
+
+
+# ---------------------------------------------------------------------------
+# SECDED code
+
+
+def _ecc_rows(width):
+    if width == NODE_DATA_W:
+        return ECC_NODE_ROWS
+    if width == LEAF_DATA_W:
+        return ECC_LEAF_ROWS
+    raise ValueError(f"data width must be {NODE_DATA_W} or {LEAF_DATA_W}, got {width}")
+
+
+def ecc_row_masks(width=NODE_DATA_W):
+    """The data bits of each check bit, as one mask per check bit."""
+    return tuple(sum(1 << bit for bit in row) for row in _ecc_rows(width))
+
+
+def ecc_column(bit, width=NODE_DATA_W):
+    """The check bits that cover one data bit, as a 6-bit value."""
+    return sum(1 << j for j, row in enumerate(_ecc_rows(width)) if bit in row)
+
+
+def ecc_columns(width=NODE_DATA_W):
+    return tuple(ecc_column(bit, width) for bit in range(width))
+
+
+def _check_data(data, width):
+    data = int(data)
+    if not 0 <= data < 1 << width:
+        raise ValueError(f"data 0x{data:x} does not fit {width} bits")
+    return data
+
+
+def ecc_encode(data, width=NODE_DATA_W):
+    """Check bits of a data word: check bit j is the XOR of the data bits in row j."""
+    data = _check_data(data, width)
+    check = 0
+    for j, mask in enumerate(ecc_row_masks(width)):
+        check |= (bin(data & mask).count("1") & 1) << j
+    return check
+
+
+def ecc_store(data, width=NODE_DATA_W):
+    """Stored word: data in the low bits, check bits above them."""
+    data = _check_data(data, width)
+    return data | ecc_encode(data, width) << width
+
+
+def ecc_split(word, width=NODE_DATA_W):
+    """(data, check) of a stored word."""
+    word = int(word)
+    if not 0 <= word < 1 << (width + ECC_CHECK_W):
+        raise ValueError(f"word 0x{word:x} does not fit {width + ECC_CHECK_W} bits")
+    return word & ((1 << width) - 1), word >> width
+
+
+def ecc_syndrome(data, check, width=NODE_DATA_W):
+    return (int(check) & ((1 << ECC_CHECK_W) - 1)) ^ ecc_encode(data, width)
+
+
+def ecc_classify(syndrome, width=NODE_DATA_W):
+    syndrome = int(syndrome)
+    if syndrome == 0:
+        return ECC_CLEAN
+    if syndrome in ecc_columns(width):
+        return ECC_CORRECTED
+    if bin(syndrome).count("1") == 1:
+        return ECC_CORRECTED
+    return ECC_UNCORRECTABLE
+
+
+def ecc_flip_mask(syndrome, width=NODE_DATA_W):
+    """Data bits that the decoder inverts: the data bit whose column equals the syndrome."""
+    columns = ecc_columns(width)
+    return 1 << columns.index(syndrome) if syndrome and syndrome in columns else 0
+
+
+def ecc_decode(word, width=NODE_DATA_W):
+    """(status, syndrome, data used) of one stored word."""
+    data, check = ecc_split(word, width)
+    syndrome = ecc_syndrome(data, check, width)
+    return ecc_classify(syndrome, width), syndrome, data ^ ecc_flip_mask(syndrome, width)
+
+
+_ECC_TABLES = {}
+
+
+def _ecc_table(width):
+    """Status and flip mask of every syndrome, from the scalar rules."""
+    if width not in _ECC_TABLES:
+        syndromes = range(1 << ECC_CHECK_W)
+        _ECC_TABLES[width] = (
+            np.array([ecc_classify(s, width) for s in syndromes], dtype=np.uint8),
+            np.array([ecc_flip_mask(s, width) for s in syndromes], dtype=np.int64))
+    return _ECC_TABLES[width]
+
+
+def ecc_encode_array(data, width=NODE_DATA_W):
+    data = np.asarray(data, dtype=np.int64)
+    check = np.zeros(data.shape, dtype=np.int64)
+    for j, mask in enumerate(ecc_row_masks(width)):
+        check |= (np.bitwise_count(data & mask).astype(np.int64) & 1) << j
+    return check
+
+
+def ecc_decode_array(words, width=NODE_DATA_W):
+    """Arrays of status, syndrome and data used for an array of stored words."""
+    words = np.asarray(words, dtype=np.int64)
+    data = words & ((1 << width) - 1)
+    syndrome = ((words >> width) & ((1 << ECC_CHECK_W) - 1)) ^ ecc_encode_array(data, width)
+    status, flips = _ecc_table(width)
+    return status[syndrome], syndrome, data ^ flips[syndrome]
+
+
+def ecc_vectors(seed=1, words=64):
+    """Decoder test vectors: (kind, width, stored, error, syndrome, status, flip, corrected).
+
+    Kind 0 is a stored word with an error pattern: none, every single bit, every pair of
+    bits and every triple of check bits. Kind 1 is a bare syndrome, all 64 of them.
+    """
+    rng = np.random.default_rng(seed)
+    vectors = []
+    for width in (NODE_DATA_W, LEAF_DATA_W):
+        if words < width + 2:
+            raise ValueError(f"words must be at least {width + 2}")
+
+        # Draw all-zero, all-one, walking-one and random data words
+        data_words = [0, (1 << width) - 1] + [1 << bit for bit in range(width)]
+        data_words += [int(v) for v in rng.integers(0, 1 << width, words - len(data_words))]
+        stored_width = width + ECC_CHECK_W
+        patterns = [0] + [1 << bit for bit in range(stored_width)]
+        patterns += [(1 << a) | (1 << b) for a in range(stored_width)
+                     for b in range(a + 1, stored_width)]
+        patterns += [(1 << width) * ((1 << a) | (1 << b) | (1 << c))
+                     for a in range(ECC_CHECK_W) for b in range(a + 1, ECC_CHECK_W)
+                     for c in range(b + 1, ECC_CHECK_W)]
+        for data in data_words:
+            stored = ecc_store(data, width)
+            for error in patterns:
+                status, syndrome, corrected = ecc_decode(stored ^ error, width)
+                flip = ecc_flip_mask(syndrome, width)
+                vectors.append((0, width, stored, error, syndrome, status, flip, corrected))
+        for syndrome in range(1 << ECC_CHECK_W):
+            vectors.append((1, width, 0, 0, syndrome, ecc_classify(syndrome, width),
+                            ecc_flip_mask(syndrome, width), 0))
+    return vectors
+
+
+def write_ecc_vectors(path, seed=1, words=64):
+    """The vectors of ecc_vectors, a count line first, then eight hex fields a line."""
+    vectors = ecc_vectors(seed, words)
+    with open(path, "w") as handle:
+        handle.write(f"{len(vectors)}\n")
+        for vector in vectors:
+            handle.write(" ".join(f"{v:x}" for v in vector) + "\n")
+    return len(vectors)
+
+
+# ---------------------------------------------------------------------------
+# Model memories
+
+
+def memory_depth(memory):
+    """Words in a memory: 16 x 2^k at node level k, 2,048 in the leaf memory."""
+    memory = _check_int("memory", memory, 0, MEMORY_LEAF)
+    return NUM_SLOTS << memory if memory < MEMORY_LEAF else LEAF_VECTORS
+
+
+def memory_data_width(memory):
+    return LEAF_DATA_W if _check_int("memory", memory, 0, MEMORY_LEAF) == MEMORY_LEAF \
+        else NODE_DATA_W
+
+
+def memory_word_width(memory):
+    return memory_data_width(memory) + ECC_CHECK_W
+
+
+def memory_slot(memory, address):
+    """Slot of the tree that owns an address: address div 2^k, or div 128 for the leaf."""
+    return int(address) >> (DEPTH if memory == MEMORY_LEAF else int(memory))
+
+
+def memory_path(memory, address):
+    """Path bits taken before the read, the address within the slot's part."""
+    shift = DEPTH if memory == MEMORY_LEAF else int(memory)
+    return int(address) & ((1 << shift) - 1)
+
+
+def node_data(threshold, feature, default_left):
+    """Node data word: [15:0] threshold, [21:16] feature index, [22] default-left."""
+    return ((np.asarray(threshold, dtype=np.int64) & 0xFFFF)
+            | (np.asarray(feature, dtype=np.int64) << 16)
+            | (np.asarray(default_left, dtype=np.int64) << 22))
+
+
+def _arrays_of(bank_model, num_lanes):
+    if isinstance(bank_model, (bytes, bytearray, memoryview)):
+        return unpack(bytes(bank_model), num_lanes)
+    if isinstance(bank_model, dict) and "leaf" in bank_model and "threshold" in bank_model:
+        return bank_model
+    return model_arrays(bank_model, num_lanes)
+
+
+def stored_memories(bank_model, num_lanes=32):
+    """Clean stored words of one bank, one (lanes, depth) array per memory.
+
+    The model is an ensemble, a packed image or depth-7 arrays. Node level k holds the
+    node of path p of slot s at address s x 2^k + p, the leaf memory leaf j at s x 128 + j.
+    """
+    arrays = _arrays_of(bank_model, num_lanes)
+    lanes = arrays["leaf"].shape[0]
+    data = node_data(arrays["threshold"], arrays["feature"], arrays["default_left"])
+    memories = []
+    for k in range(DEPTH):
+        level = data[:, :, (1 << k) - 1:(1 << (k + 1)) - 1].reshape(lanes, NUM_SLOTS << k)
+        memories.append(level | ecc_encode_array(level, NODE_DATA_W) << NODE_DATA_W)
+    leaf = arrays["leaf"].astype(np.int64).reshape(lanes, LEAF_VECTORS) & 0xFFFF
+    memories.append(leaf | ecc_encode_array(leaf, LEAF_DATA_W) << LEAF_DATA_W)
+    return memories
+
+
+def read_addresses(bank_model, events, num_lanes=32):
+    """Address that every event reads in every memory of every tree of a clean model.
+
+    Returns an (events, lanes, slots, memories) array. It grows with the event count times
+    the tree count, so pass a few hundred events at a time.
+    """
+    arrays = _arrays_of(bank_model, num_lanes)
+    events = np.asarray(events, dtype=EVENT_DTYPE)
+    lanes = arrays["leaf"].shape[0]
+    trees = lanes * NUM_SLOTS
+    values = events["feature"].astype(np.int64)
+    invalid = invalid_matrix(events)
+    feature = arrays["feature"].reshape(trees, NUM_NODES).astype(np.int64)
+    threshold = arrays["threshold"].reshape(trees, NUM_NODES).astype(np.int64)
+    default_left = arrays["default_left"].reshape(trees, NUM_NODES)
+    slots = np.arange(trees) % NUM_SLOTS
+    columns = np.arange(trees)[None, :]
+    path = np.zeros((len(events), trees), dtype=np.int64)
+    addresses = np.zeros((len(events), trees, NUM_MEMORIES), dtype=np.int64)
+    for k in range(DEPTH):
+        addresses[:, :, k] = (slots[None, :] << k) + path
+        node = (1 << k) - 1 + path
+        index = feature[columns, node]
+        right = np.take_along_axis(values, index, axis=1) >= threshold[columns, node]
+        missing = np.take_along_axis(invalid, index, axis=1)
+        right = np.where(missing, ~default_left[columns, node], right)
+        path = 2 * path + right
+    addresses[:, :, MEMORY_LEAF] = (slots[None, :] << DEPTH) + path
+    return addresses.reshape(len(events), lanes, NUM_SLOTS, NUM_MEMORIES)
+
+
+class ModelMemories:
+    """Stored words of every model memory, per engine, bank, lane, memory and address."""
+
+    def __init__(self, num_lanes=32):
+        _check_lanes(num_lanes)
+        self.num_lanes = num_lanes
+        self.words = [[None] * NUM_BANKS for _ in range(NUM_ENGINES)]
+        self.arrays = [None] * NUM_BANKS
+
+    def load(self, bank, bank_model):
+        """Write one model into a bank of both engines, as a load does."""
+        bank = _check_bank(bank)
+        arrays = _arrays_of(bank_model, self.num_lanes)
+        if arrays["leaf"].shape[0] != self.num_lanes:
+            raise ValueError(f"model has {arrays['leaf'].shape[0]} lanes, not {self.num_lanes}")
+        memories = stored_memories(arrays)
+        self.arrays[bank] = arrays
+        for engine in range(NUM_ENGINES):
+            self.words[engine][bank] = [m.copy() for m in memories]
+
+    def _memory(self, engine, bank, memory):
+        words = self.words[engine][bank]
+        if words is None:
+            raise ValueError(f"bank {bank} holds no model")
+        return words[memory]
+
+    def read(self, engine, bank, lane, memory, address):
+        return int(self._memory(engine, bank, memory)[lane, address])
+
+    def decode(self, engine, bank, lane, memory, address):
+        """(status, syndrome, data used) of one stored word."""
+        return ecc_decode(self.read(engine, bank, lane, memory, address),
+                          memory_data_width(memory))
+
+    def flip(self, engine, bank, lane, memory, address, mask):
+        """Invert stored bits without new check bits, as an injection does."""
+        self._memory(engine, bank, memory)[lane, address] ^= int(mask)
+
+    def apply(self, flip):
+        flip = check_error_flip(flip, self.num_lanes)
+        self.flip(flip.engine, flip.bank, flip.lane, flip.memory, flip.address,
+                  error_flip_mask(flip))
+
+    def tree_words(self, engine, bank, lane, slot):
+        """Copies of the words of one tree, indexed by the path bits, per memory."""
+        result = []
+        for memory in range(NUM_MEMORIES):
+            size = 1 << (DEPTH if memory == MEMORY_LEAF else memory)
+            result.append(self._memory(engine, bank, memory)[lane, slot * size:(slot + 1) * size]
+                          .copy())
+        return result
+
+
+# ---------------------------------------------------------------------------
+# Error plan
+
+
+# One planned error: stored bits of one word inverted from first_seq to last_seq. second_bit
+# is None for a single bit and last_seq None for a flip without end.
+ErrorFlip = collections.namedtuple(
+    "ErrorFlip", ("engine", "bank", "lane", "memory", "address", "first_bit", "second_bit",
+                  "first_seq", "last_seq"), defaults=(None, 0, None))
+
+
+def check_error_flip(flip, num_lanes=MAX_LANES):
+    if isinstance(flip, dict):
+        flip = ErrorFlip(**flip)
+    elif not isinstance(flip, ErrorFlip):
+        flip = ErrorFlip(*flip)
+    engine = _check_int("engine", flip.engine, 0, NUM_ENGINES - 1)
+    bank = _check_bank(flip.bank)
+    lane = _check_int("lane", flip.lane, 0, num_lanes - 1)
+    memory = _check_int("memory", flip.memory, 0, MEMORY_LEAF)
+    address = _check_int("address", flip.address, 0, memory_depth(memory) - 1)
+    width = memory_word_width(memory)
+    first_bit = _check_int("first bit", flip.first_bit, 0, width - 1)
+    second_bit = flip.second_bit
+    if second_bit is not None and int(second_bit) < 0:
+        second_bit = None
+    if second_bit is not None:
+        second_bit = _check_int("second bit", second_bit, 0, width - 1)
+        if second_bit == first_bit:
+            raise ValueError(f"second bit equals first bit {first_bit}")
+    first_seq = _check_int("first sequence number", flip.first_seq, 0, SEQ_MASK)
+    last_seq = flip.last_seq
+    if last_seq is not None and int(last_seq) < 0:
+        last_seq = None
+    if last_seq is not None:
+        last_seq = _check_int("last sequence number", last_seq, first_seq, SEQ_MASK)
+    return ErrorFlip(engine, bank, lane, memory, address, first_bit, second_bit, first_seq,
+                     last_seq)
+
+
+def check_error_plan(plan, num_lanes=MAX_LANES):
+    return [check_error_flip(flip, num_lanes) for flip in plan]
+
+
+def error_flip_mask(flip):
+    mask = 1 << flip.first_bit
+    if flip.second_bit is not None:
+        mask |= 1 << flip.second_bit
+    return mask
+
+
+def error_flip_active(flip, seqs):
+    """Whether the flip is in effect for each sequence number (-1 for none)."""
+    seqs = np.asarray(seqs, dtype=np.int64)
+    active = seqs >= flip.first_seq
+    if flip.last_seq is not None:
+        active &= seqs <= flip.last_seq
+    return active
+
+
+def read_error_plan(path, num_lanes=MAX_LANES):
+    plan = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split("#", 1)[0].split()
+            if not fields:
+                continue
+            if len(fields) not in (8, 9):
+                raise ValueError(f"{path}:{number}: expected 8 or 9 fields, got {len(fields)}")
+            try:
+                values = [int(v, 10) for v in fields]
+            except ValueError:
+                raise ValueError(f"{path}:{number}: fields must be decimal integers") from None
+            try:
+                plan.append(check_error_flip(values, num_lanes))
+            except ValueError as error:
+                raise ValueError(f"{path}:{number}: {error}") from None
+    return plan
+
+
+def error_plan_line(flip):
+    values = [-1 if v is None else int(v) for v in flip]
+    return " ".join(str(v) for v in values)
+
+
+def write_error_plan(path, plan):
+    with open(path, "w") as handle:
+        for flip in check_error_plan(plan):
+            handle.write(error_plan_line(flip) + "\n")
+
+
+# ---------------------------------------------------------------------------
+# Decisions with errors
+
+
+def engine_of_seq(seq):
+    """Engine of an accepted event: the engines alternate from engine 0 after reset."""
+    return np.asarray(seq, dtype=np.int64) & 1
+
+
+def banks_of_seqs(seqs, swap_seqs=(), active_bank=0):
+    """Bank of each event from its sequence number (-1 for an event without one).
+
+    As bank_of_events, for sequence numbers that need not be consecutive.
+    """
+    seqs = np.asarray(seqs, dtype=np.int64)
+    banks = np.full(len(seqs), _check_bank(active_bank), dtype=np.uint8)
+    for swap in swap_seqs:
+        hits = np.nonzero(seqs == (int(swap) & SEQ_MASK))[0]
+        if hits.size:
+            banks[hits[0]:] ^= 1
+    return banks
+
+
+def _walk_stored_tree(words, feature_word, slot):
+    """Walk one tree over its stored words for every event, decoding each read.
+
+    Each read uses the corrected data of a CE and the stored data of a UE. Returns the leaf
+    value used and, per event and memory, the status, syndrome and address of the read.
+    """
+    count = feature_word.shape[0]
+    rows = np.arange(count)
+    path = np.zeros(count, dtype=np.int64)
+    status = np.zeros((count, NUM_MEMORIES), dtype=np.uint8)
+    syndrome = np.zeros((count, NUM_MEMORIES), dtype=np.int64)
+    address = np.zeros((count, NUM_MEMORIES), dtype=np.int64)
+    for k in range(DEPTH):
+        address[:, k] = (slot << k) + path
+        status[:, k], syndrome[:, k], data = ecc_decode_array(words[k][path], NODE_DATA_W)
+        threshold = ((data & 0xFFFF) ^ 0x8000) - 0x8000
+        feature = feature_word[rows, (data >> 16) & 0x3F]
+        value = (feature & 0xFFFF) + FEATURE_MIN
+        invalid = (feature >> 16) & 1
+        right = np.where(invalid == 1, ((data >> 22) & 1) == 0, value >= threshold)
+        path = 2 * path + right
+    address[:, MEMORY_LEAF] = (slot << DEPTH) + path
+    status[:, MEMORY_LEAF], syndrome[:, MEMORY_LEAF], data = ecc_decode_array(
+        words[MEMORY_LEAF][path], LEAF_DATA_W)
+    leaf = ((data & 0xFFFF) ^ 0x8000) - 0x8000
+    return leaf, status, syndrome, address
+
+
+def _tree_reports(status, syndrome, address):
+    """Per event, the lane's report for the tree: its first UE, otherwise its first CE.
+
+    Returns kind (-1 for none), memory, syndrome and address arrays.
+    """
+    count = status.shape[0]
+    ue = status == ECC_UNCORRECTABLE
+    ce = status == ECC_CORRECTED
+    kind = np.where(ue.any(axis=1), REPORT_UE, np.where(ce.any(axis=1), REPORT_CE, -1))
+    memory = np.where(kind == REPORT_UE, np.argmax(ue, axis=1), np.argmax(ce, axis=1))
+    rows = np.arange(count)
+    return kind, memory, syndrome[rows, memory], address[rows, memory]
+
+
+def expect_with_errors(recipes, events, error_plan=(), swap_seqs=(), active_bank=0,
+                       num_lanes=32, first_seq=0, seqs=None):
+    """Expected decisions and walk reports with planned errors in the stored words.
+
+    recipes, swap_seqs and active_bank are as for expect_swap. Each event takes its sequence
+    number from first_seq upwards, or from seqs, where -1 marks an event that the plan does
+    not apply to. An event of sequence number n runs on engine n mod 2, in its bank, and
+    sees every flip of that engine and bank in effect at n. Returns the decisions, with
+    parity_err set on events with a UE and corrected on events with a CE, and the reports
+    as a REPORT_DTYPE array ordered by event, slot and kind.
+    """
+    if len(recipes) != NUM_BANKS:
+        raise ValueError(f"recipes need one entry per bank, got {len(recipes)}")
+    events = np.asarray(events, dtype=EVENT_DTYPE)
+    count = len(events)
+    plan = check_error_plan(error_plan, num_lanes)
+    if seqs is None:
+        seqs = (first_seq + np.arange(count, dtype=np.int64)) & SEQ_MASK
+    else:
+        seqs = np.asarray(seqs, dtype=np.int64)
+        if seqs.shape != (count,):
+            raise ValueError(f"seqs has {seqs.size} entries for {count} events")
+    banks = banks_of_seqs(seqs, swap_seqs, active_bank)
+    engines = engine_of_seq(seqs)
+    with_seq = seqs >= 0
+
+    # Clean sums of each bank's events
+    memories = ModelMemories(num_lanes)
+    sums = np.zeros((count, NUM_CLASSES), dtype=np.int64)
+    for bank, (bank_model, _) in enumerate(recipes):
+        memories.load(bank, bank_model)
+        rows = np.nonzero(banks == bank)[0]
+        if rows.size:
+            sums[rows] = array_sums(memories.arrays[bank], events[rows])
+
+    # Group the flips by the tree that owns the word
+    trees = {}
+    for flip in plan:
+        key = (flip.engine, flip.bank, flip.lane, memory_slot(flip.memory, flip.address))
+        trees.setdefault(key, []).append(flip)
+
+    # Walk each tree with errors over the events that see one of its flips
+    words = feature_words(events)
+    regions = events["region"].astype(np.int64)
+    ue = np.zeros(count, dtype=bool)
+    ce = np.zeros(count, dtype=bool)
+    found = []
+    for (engine, bank, lane, slot), flips in sorted(trees.items()):
+        candidates = with_seq & (banks == bank) & (engines == engine)
+        active = np.stack([candidates & error_flip_active(flip, seqs) for flip in flips], axis=1)
+        rows = np.nonzero(active.any(axis=1))[0]
+        if rows.size == 0:
+            continue
+        clean = memories.tree_words(engine, bank, lane, slot)
+        clean_leaf = _walk_stored_tree(clean, words[rows], slot)[0]
+        arrays = memories.arrays[bank]
+        tree_class = int(arrays["class"][lane, slot])
+        contributes = bool(arrays["enable"][lane, slot]) & (
+            regions[rows] == int(arrays["model"][lane, slot]))
+        patterns, inverse = np.unique(active[rows], axis=0, return_inverse=True)
+        inverse = inverse.reshape(-1)
+        for p, pattern in enumerate(patterns):
+            members = np.nonzero(inverse == p)[0]
+            group = rows[members]
+            tree = [w.copy() for w in clean]
+            for flip, on in zip(flips, pattern):
+                if on:
+                    tree[flip.memory][memory_path(flip.memory, flip.address)] ^= \
+                        error_flip_mask(flip)
+            leaf, status, syndrome, address = _walk_stored_tree(tree, words[group], slot)
+            delta = np.where(contributes[members], leaf - clean_leaf[members], 0)
+            sums[group, tree_class] += delta
+            ue[group] |= (status == ECC_UNCORRECTABLE).any(axis=1)
+            ce[group] |= (status == ECC_CORRECTED).any(axis=1)
+            kind, memory, report_syndrome, report_address = _tree_reports(status, syndrome,
+                                                                           address)
+            hit = kind >= 0
+            for column in zip(group[hit], kind[hit], memory[hit], report_address[hit],
+                              report_syndrome[hit]):
+                found.append((int(column[0]), slot, int(column[1]), lane) + tuple(
+                    int(v) for v in column[2:]))
+
+    # Keep the lowest lane per event, slot and kind
+    found.sort()
+    reports = []
+    previous = None
+    for event, slot, kind, lane, memory, address, syndrome in found:
+        if (event, slot, kind) == previous:
+            continue
+        previous = (event, slot, kind)
+        reports.append((event, int(seqs[event]), kind, int(engines[event]), int(banks[event]),
+                        slot, lane, memory, address, syndrome))
+    reports = np.array(reports, dtype=REPORT_DTYPE)
+
+    # Decide every event with its bank's registers
+    class_scores = np.clip(sums, SCORE_MIN, SCORE_MAX)
+    decisions = np.zeros(count, dtype=DECISION_DTYPE)
+    for bank, (_, config) in enumerate(recipes):
+        rows = np.nonzero(banks == bank)[0]
+        if rows.size:
+            decisions[rows] = decisions_from_scores(class_scores[rows], events[rows], config, 0,
+                                                    bank)
+    decisions["seq"] = np.where(with_seq, seqs, 0) & SEQ_MASK
+    decisions["parity_err"] = ue
+    decisions["corrected"] = ce
+    return decisions, reports
+
+
+# ---------------------------------------------------------------------------
+# Logs, counters and causes
+
+
+def where_value(engine, bank, lane, memory, address):
+    """UE_WHERE, CE_WHERE or SCRUB_LOG_WHERE of one report."""
+    return (int(engine) | int(bank) << 1 | int(lane) << 8 | int(memory) << 16
+            | int(address) << 20)
+
+
+def log_status_value(valid, overflow, syndrome, ue=0):
+    """UE_STATUS, CE_STATUS or SCRUB_LOG_STATUS (ue for the scrub log only)."""
+    return int(bool(valid)) | int(bool(overflow)) << 1 | int(bool(ue)) << 2 | int(syndrome) << 8
+
+
+def walk_log(reports, kind):
+    """Expected walk log of one kind after the given reports, from a clear log.
+
+    The interface specification fixes the capture order only within one engine and slot,
+    so every report of the first reporting event, and of the event after it, which runs on
+    the other engine at the same time, is a candidate for the capture.
+    """
+    picked = np.asarray(reports, dtype=REPORT_DTYPE)
+    picked = picked[picked["kind"] == kind]
+    if picked.size == 0:
+        return {"valid": 0, "overflow": 0, "candidates": picked}
+    first = picked[np.argmin(picked["event"])]
+    next_seq = (int(first["seq"]) + 1) & SEQ_MASK
+    near = (picked["event"] == first["event"]) | (picked["seq"] == next_seq)
+    return {"valid": 1, "overflow": int(picked.size > 1), "candidates": picked[near]}
+
+
+def error_totals(decisions, reports):
+    """Counter increments, causes and BANK_UE bits that the events' errors produce."""
+    reports = np.asarray(reports, dtype=REPORT_DTYPE)
+    ue_reports = reports[reports["kind"] == REPORT_UE]
+    ce_reports = reports[reports["kind"] == REPORT_CE]
+    return {
+        "uncorrectable": int(np.count_nonzero(decisions["parity_err"])),
+        "corrected": int(np.count_nonzero(decisions["corrected"])),
+        "ue_reports": int(ue_reports.size),
+        "ce_reports": int(ce_reports.size),
+        "irq_ecc_ue": int(ue_reports.size > 0),
+        "irq_ecc_ce": int(ce_reports.size > 0),
+        "bank_ue": sum(1 << int(b) for b in np.unique(ue_reports["bank"])),
+    }
+
+
+def write_reports(path, reports):
+    """One line per report: event seq kind engine bank slot lane memory address syndrome
+    where, all decimal."""
+    with open(path, "w") as handle:
+        for r in np.asarray(reports, dtype=REPORT_DTYPE):
+            where = where_value(r["engine"], r["bank"], r["lane"], r["memory"], r["address"])
+            handle.write(f"{int(r['event'])} {int(r['seq'])} {int(r['kind'])} "
+                         f"{int(r['engine'])} {int(r['bank'])} {int(r['slot'])} "
+                         f"{int(r['lane'])} {int(r['memory'])} {int(r['address'])} "
+                         f"{int(r['syndrome'])} {where}\n")
+
+
+def read_reports(path):
+    rows = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split()
+            if not fields:
+                continue
+            if len(fields) != 11:
+                raise ValueError(f"{path}:{number}: expected 11 fields, got {len(fields)}")
+            rows.append(tuple(int(v) for v in fields[:10]))
+    return np.array(rows, dtype=REPORT_DTYPE)
 
 
 # ---------------------------------------------------------------------------
@@ -973,18 +1686,57 @@ def _command_expect(args):
     config = load_config(args.config) if args.config else default_config()
     _progress(f"computing {len(events)} decisions for {args.lanes} lanes")
     start = time.monotonic()
+    if args.errors_out and not args.error_plan:
+        raise ValueError("--errors-out needs --error-plan")
     if args.bank1_ensemble or args.swap:
         if not args.bank1_ensemble:
             raise ValueError("--swap needs --bank1-ensemble")
         bank1 = load_ensemble(args.bank1_ensemble)
         bank1_config = load_config(args.bank1_config) if args.bank1_config else default_config()
-        decisions = expect_swap([(ens, config), (bank1, bank1_config)], events, args.swap,
-                                args.active_bank, args.lanes, args.first_seq)
+        recipes = [(ens, config), (bank1, bank1_config)]
+    else:
+        recipes = [(ens, config)] * NUM_BANKS
+    if args.error_plan:
+        plan = read_error_plan(args.error_plan, args.lanes)
+        _progress(f"applying {len(plan)} flips of {args.error_plan}")
+        decisions, reports = expect_with_errors(recipes, events, plan, args.swap,
+                                                args.active_bank, args.lanes, args.first_seq)
+        if args.errors_out:
+            write_reports(args.errors_out, reports)
+        totals = error_totals(decisions, reports)
+        _progress(f"{totals['uncorrectable']} events with a UE, {totals['corrected']} with a CE, "
+                  f"{totals['ue_reports']} UE and {totals['ce_reports']} CE reports")
+    elif args.bank1_ensemble:
+        decisions = expect_swap(recipes, events, args.swap, args.active_bank, args.lanes,
+                                args.first_seq)
     else:
         decisions = expect(ens, events, config, args.lanes, args.first_seq, args.active_bank)
     write_expected(args.out, decisions)
     _progress(f"wrote {args.out} in {time.monotonic() - start:.1f} s, "
               f"{int(decisions['pass'].sum())} pass, {int(decisions['bank'].sum())} in bank 1")
+    return 0
+
+
+def _command_ecc_vectors(args):
+    _progress(f"writing decoder vectors, seed {args.seed}, {args.words} data words per kind")
+    count = write_ecc_vectors(args.out, args.seed, args.words)
+    _progress(f"wrote {args.out}: {count} vectors")
+    return 0
+
+
+def _command_ecc_word(args):
+    width = memory_data_width(args.memory)
+    if (args.data is None) == (args.word is None):
+        raise ValueError("give exactly one of --data and --word")
+    if args.data is not None:
+        data = int(args.data, 16)
+        print(f"data {data:x} check {ecc_encode(data, width):02x} "
+              f"stored {ecc_store(data, width):x}")
+        return 0
+    word = int(args.word, 16)
+    status, syndrome, data = ecc_decode(word, width)
+    print(f"stored {word:x} syndrome {syndrome:02x} status {ECC_STATUS_NAMES[status]} "
+          f"data {data:x}")
     return 0
 
 
@@ -1045,7 +1797,22 @@ def main(argv=None):
                          help="bank of the first event")
     command.add_argument("--swap", type=int, action="append", default=[],
                          help="sequence number of the first event of the other bank")
+    command.add_argument("--error-plan", help="stored-bit flips, one a line")
+    command.add_argument("--errors-out", help="write the walk reports of the error plan")
     command.set_defaults(run=_command_expect)
+
+    command = commands.add_parser("ecc-vectors", help="write the decoder test vectors")
+    command.add_argument("--out", required=True)
+    command.add_argument("--seed", type=int, default=1)
+    command.add_argument("--words", type=int, default=64, help="data words of each kind")
+    command.set_defaults(run=_command_ecc_vectors)
+
+    command = commands.add_parser("ecc-word", help="encode or decode one stored word")
+    command.add_argument("--memory", type=int, required=True,
+                         help="0 to 6 for a node level, 7 for the leaf")
+    command.add_argument("--data", help="data word to encode, hex")
+    command.add_argument("--word", help="stored word to decode, hex")
+    command.set_defaults(run=_command_ecc_word)
 
     args = parser.parse_args(argv)
     try:

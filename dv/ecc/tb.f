@@ -1,0 +1,2 @@
+rtl/oph_pkg.sv
+dv/ecc/oph_tb_ecc.sv
