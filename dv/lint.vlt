@@ -19,6 +19,7 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/*" -match "Bits of function variable are 
 // Tests take task outputs they do not need into locals, and the bench keeps the stream's beat
 // index and the last read's RVALID cycle for tests that want them
 lint_off -rule UNUSEDSIGNAL -file "*dv/top/oph_tb_top.sv"
+lint_off -rule UNUSEDSIGNAL -file "*dv/top/oph_tb_*.svh"
 
 // The scoreboard takes the whole TUSER and reads the region and coordinate from it
 lint_off -rule UNUSEDSIGNAL -file "*dv/top/oph_tb_scoreboard.sv" -match "*'i_feat_tuser'*"

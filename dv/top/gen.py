@@ -153,6 +153,8 @@ class Inputs:
         self.manifest = {}
         self.seed = args.seed
         self.next_seed = args.seed * 1000 + 1
+        plan_path = getattr(args, "error_plan", None)
+        self.error_plan = model.read_error_plan(plan_path, self.lanes) if plan_path else []
 
     def draw_seed(self):
         self.next_seed += 1
@@ -256,6 +258,13 @@ class Inputs:
                 config["code"][r][c] = int(self.rng.integers(1, 16))
         return config
 
+    def add_flip(self, engine, bank, lane, memory, address, first_bit, second_bit=None,
+                 first_seq=0, last_seq=None):
+        flip = model.ErrorFlip(engine, bank, lane, memory, address, first_bit, second_bit,
+                               first_seq, last_seq)
+        self.error_plan.append(model.check_error_flip(flip, self.lanes))
+        return len(self.error_plan) - 1
+
     def add_variant(self, image, config, bank=0):
         self.variants.append((image, config, bank))
         return len(self.variants) - 1
@@ -299,11 +308,23 @@ class Inputs:
                     handle.write(" ".join(str(v) for v in row) + "\n")
         self.manifest["configs"] = len(self.configs)
 
+        # Sequence numbers that the error plan assumes
+        if self.error_plan:
+            seqs = self.assumed_seqs()
+            model.write_error_plan(os.path.join(self.out, "errors.txt"), self.error_plan)
+            self.manifest["error_flips"] = len(self.error_plan)
+            progress(f"error plan of {len(self.error_plan)} flips over "
+                     f"{int((seqs >= 0).sum())} events taken as accepted")
+
         # Expected decisions of every variant, one line per event
         for v, (image, config, bank) in enumerate(self.variants):
             start = time.monotonic()
             ens = self.images[image]["ens"]
-            decisions = model.expect(ens, events, self.configs[config], self.lanes, bank=bank)
+            if self.error_plan:
+                decisions = self.write_errors(v, ens, self.configs[config], bank, events, seqs)
+            else:
+                decisions = model.expect(ens, events, self.configs[config], self.lanes,
+                                         bank=bank)
             with open(os.path.join(self.out, f"expect_{v}.txt"), "w") as handle:
                 for d in decisions:
                     handle.write(f"{int(d['class'])} {int(d['score'])} {int(d['code'])} "
@@ -345,6 +366,41 @@ class Inputs:
                 handle.write(f"{key} {int(value)}\n")
         progress(f"totals {totals}{' (dynamic)' if dynamic else ''}")
         progress(f"wrote {self.out}")
+
+    def assumed_seqs(self):
+        """Sequence number of every unit, counting each accepted or dynamic unit from 0."""
+        seqs = np.full(len(self.stream.units), -1, dtype=np.int64)
+        seq = 0
+        for i, unit in enumerate(self.stream.units):
+            if unit["outcome"] in (ACCEPTED, DYNAMIC):
+                seqs[i] = seq
+                seq += 1
+        return seqs
+
+    def write_errors(self, v, ens, config, bank, events, seqs):
+        """Decisions of one variant under the error plan, with its event flags and reports."""
+        decisions, reports = model.expect_with_errors(
+            [(ens, config)] * model.NUM_BANKS, events, self.error_plan, active_bank=bank,
+            num_lanes=self.lanes, seqs=seqs)
+        engines = model.engine_of_seq(seqs)
+        kinds = reports["kind"]
+        ue_reports = np.bincount(reports["event"][kinds == model.REPORT_UE],
+                                 minlength=len(events))
+        ce_reports = np.bincount(reports["event"][kinds == model.REPORT_CE],
+                                 minlength=len(events))
+        with open(os.path.join(self.out, f"ecc_{v}.txt"), "w") as handle:
+            for i, d in enumerate(decisions):
+                engine = int(engines[i]) if seqs[i] >= 0 else -1
+                handle.write(f"{int(seqs[i])} {engine} {int(d['parity_err'])} "
+                             f"{int(d['corrected'])} {int(ue_reports[i])} {int(ce_reports[i])}\n")
+        model.write_reports(os.path.join(self.out, f"ecc_reports_{v}.txt"), reports)
+        totals = model.error_totals(decisions, reports)
+        for key in ("uncorrectable", "corrected", "ue_reports", "ce_reports", "bank_ue"):
+            self.manifest[f"variant_{v}_{key}"] = totals[key]
+        progress(f"variant {v}: {totals['uncorrectable']} events with a UE, "
+                 f"{totals['corrected']} with a CE, {totals['ue_reports']} UE and "
+                 f"{totals['ce_reports']} CE reports")
+        return decisions
 
 
 # ---------------------------------------------------------------------------
@@ -1260,6 +1316,13 @@ TESTS = {
     "smoke_17": test_smoke,
     "swap_full_rate": lambda inputs: test_swap_full_rate(inputs, False),
     "swap_full_rate_long": lambda inputs: test_swap_full_rate(inputs, True),
+    # The scrub tests plant their errors through the registers on the long swap traffic
+    "scrub_repair": lambda inputs: test_swap_full_rate(inputs, True),
+    "scrub_full_rate": lambda inputs: test_swap_full_rate(inputs, True),
+    "scrub_load_race": lambda inputs: test_swap_full_rate(inputs, True),
+    "scrub_sweep_rate": lambda inputs: test_swap_full_rate(inputs, True),
+    "scrub_ue_bookkeeping": lambda inputs: test_swap_full_rate(inputs, True),
+    "scrub_walk_meet": lambda inputs: test_swap_full_rate(inputs, True),
     "swap_direct_load": test_swap_direct_load,
     "swap_write_hold": test_swap_write_hold,
     "swap_bg_load": test_swap_bg_load,
@@ -1277,6 +1340,11 @@ TESTS = {
     "counter_limits": test_counter_limits,
 }
 
+# Add the error-correction tests, which replace the parity tests of version 1.1
+import gen_ecc  # noqa: E402
+
+TESTS.update(gen_ecc.tests(sys.modules[__name__]))
+
 
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Write the inputs of one top-level test")
@@ -1284,6 +1352,7 @@ def main(argv=None):
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--lanes", type=int, default=32)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--error-plan", help="stored-bit flips to apply, one a line")
     args = parser.parse_args(argv)
     start = time.monotonic()
     progress(f"test {args.test} seed {args.seed} lanes {args.lanes}")

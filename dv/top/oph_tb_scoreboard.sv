@@ -92,8 +92,24 @@ module oph_tb_scoreboard
   int switch_new = 0;
   int switch_window = 0;
 
-  // Parity expectation by event index
+  // Error flags expected by event index: uncorrectable, corrected, and corrected or not
   bit parity_expected[int];
+  bit corrected_expected[int];
+  bit corrected_maybe[int];
+  bit errors_planted = 0;
+
+  // Error flags of the model's error plan, variant-major, and the sequence number it assumed
+  bit have_model_flags = 0;
+  int model_reports = 0;
+  byte model_flags[];
+  longint model_seq[];
+
+  // Flags the generator worked out itself, compared with the model's
+  int generator_flags[int];
+
+  // Flags of every record that left, by sequence number
+  bit record_corrected[longint];
+  bit record_uncorrectable[longint];
 
   // Decisions waiting for their record
   logged_t decision_log[$];
@@ -112,6 +128,8 @@ module oph_tb_scoreboard
   longint total_framing = 0;
   longint total_ambiguous = 0;
   longint total_parity = 0;
+  longint total_corrected = 0;
+  longint total_corrected_maybe = 0;
   longint records = 0;
   longint drops = 0;
   longint matched_per_variant[int];
@@ -173,6 +191,49 @@ module oph_tb_scoreboard
     end
     $display("scoreboard: %0d expected decisions of %0d variants from %s", events, variants,
              directory);
+    load_model_flags(directory);
+  endtask
+
+  // Per event of each variant: sequence number, engine, UE, CE and the report counts
+  task automatic load_model_flags(input string directory);
+    int file;
+    string path;
+    model_flags = new[num_variants * num_events];
+    model_seq = new[num_variants * num_events];
+    for (int v = 0; v < num_variants; v++) begin
+      path = $sformatf("%s/ecc_%0d.txt", directory, v);
+      file = $fopen(path, "r");
+      if (file == 0) begin
+        if (have_model_flags) $fatal(1, "scoreboard: %s is missing", path);
+        continue;
+      end
+      have_model_flags = 1;
+      for (int i = 0; i < num_events; i++) begin
+        longint seq;
+        int engine;
+        int ue;
+        int ce;
+        int ue_reports;
+        int ce_reports;
+        if ($fscanf(file, "%d %d %d %d %d %d", seq, engine, ue, ce, ue_reports, ce_reports) != 6)
+        begin
+          $fatal(1, "scoreboard: %s line %0d is short", path, i + 1);
+        end
+        if (seq >= 0 && engine != int'(seq % 2)) begin
+          $fatal(1, "scoreboard: %s line %0d gives engine %0d to seq %0d", path, i + 1, engine, seq);
+        end
+        model_reports += ue_reports + ce_reports;
+        model_seq[v*num_events+i] = seq;
+        model_flags[v*num_events+i] = byte'((ue != 0 ? FLAG_UNCORRECTABLE : 0)
+                                            | (ce != 0 ? FLAG_CORRECTED : 0));
+        if (ue != 0 || ce != 0) errors_planted = 1;
+      end
+      $fclose(file);
+    end
+    if (have_model_flags) begin
+      $display("scoreboard: error flags from the model's error plan, %0d walk reports in all variants",
+               model_reports);
+    end
   endtask
 
   // Closure and variant notes from the tests
@@ -231,6 +292,32 @@ module oph_tb_scoreboard
 
   function automatic void expect_parity(input int index);
     parity_expected[index] = 1;
+    errors_planted = 1;
+  endfunction
+
+  function automatic void expect_corrected(input int index);
+    corrected_expected[index] = 1;
+    corrected_maybe.delete(index);
+    errors_planted = 1;
+  endfunction
+
+  // The event may read a word before or after its error was planted
+  function automatic void maybe_corrected(input int index);
+    if (!corrected_expected.exists(index)) corrected_maybe[index] = 1;
+    errors_planted = 1;
+  endfunction
+
+  function automatic void clear_expected_errors(input int index);
+    parity_expected.delete(index);
+    corrected_expected.delete(index);
+    corrected_maybe.delete(index);
+  endfunction
+
+  // Flags of the record with a sequence number: -1 when no record left
+  function automatic int record_flags(input longint seq);
+    if (!record_corrected.exists(seq)) return -1;
+    return (record_corrected[seq] ? FLAG_CORRECTED : 0)
+        | (record_uncorrectable[seq] ? FLAG_UNCORRECTABLE : 0);
   endfunction
 
   // Variant of an event by its eighth beat and its sequence number; seq -1 skips the entries
@@ -303,6 +390,8 @@ module oph_tb_scoreboard
     total_framing = 0;
     total_ambiguous = 0;
     total_parity = 0;
+    total_corrected = 0;
+    total_corrected_maybe = 0;
     records = 0;
     drops = 0;
   endfunction
@@ -378,6 +467,28 @@ module oph_tb_scoreboard
     end
   endtask
 
+  // Model flags of an event, checked against the generator's own and against the sequence
+  // number the model took for it
+  function automatic int model_flags_of(input int variant, input int index, input seq_t seq);
+    int flags;
+    int own;
+    if (!have_model_flags || index >= num_events || variant >= num_variants) return 0;
+    flags = int'(model_flags[variant*num_events+index]);
+    if (flags != 0 && model_seq[variant*num_events+index] != longint'(seq)) begin
+      fail($sformatf("the model took event %0d as seq %0d for its errors, it has seq %0d", index,
+                     model_seq[variant*num_events+index], seq));
+    end
+    if (generator_flags.exists(index) || flags != 0) begin
+      own = generator_flags.exists(index) ? generator_flags[index] : 0;
+      if ((own & FLAG_MAYBE_CORRECTED) == 0
+          && (own & (FLAG_CORRECTED | FLAG_UNCORRECTABLE)) != flags) begin
+        fail($sformatf("event %0d: the model gives flags %0d, the generator %0d", index, flags,
+                       own));
+      end
+    end
+    return flags;
+  endfunction
+
   // Compare one trigger with the reference model
   function automatic bit decision_matches(input trigger_t trig, input expected_t want);
     return trig.class_index === class_t'(want.class_index) && trig.score === score_t'(want.score)
@@ -389,6 +500,9 @@ module oph_tb_scoreboard
     expected_t want;
     logged_t logged;
     bit parity;
+    bit corrected;
+    bit corrected_maybe_now;
+    int flags;
     longint trigger_cycle;
     accepted = in_flight[tag];
     in_flight.delete(tag);
@@ -414,7 +528,10 @@ module oph_tb_scoreboard
       return;
     end
     want = expected[accepted.variant*num_events+accepted.index];
-    parity = parity_expected.exists(accepted.index);
+    flags = model_flags_of(accepted.variant, accepted.index, trig.seq);
+    parity = parity_expected.exists(accepted.index) || (flags & FLAG_UNCORRECTABLE) != 0;
+    corrected = corrected_expected.exists(accepted.index) || (flags & FLAG_CORRECTED) != 0;
+    corrected_maybe_now = corrected_maybe.exists(accepted.index) && !corrected;
     seq_by_index[accepted.index] = longint'(trig.seq);
     variant_by_index[accepted.index] = accepted.variant;
     bank_by_index[accepted.index] = want.bank;
@@ -435,11 +552,7 @@ module oph_tb_scoreboard
         || trig.pass !== want.pass[0]
         || trig.parity_error !== parity) begin
       fail($sformatf(
-           {
-             "event %0d (variant %0d) trigger seq %0d coord %0h region %0d class %0d ",
-             "score %0d code %0d pass %0d parity %0d, expected seq %0d coord %0h ",
-             "region %0d class %0d score %0d code %0d pass %0d parity %0d"
-           },
+           "event %0d (variant %0d) trigger seq %0d coord %0h region %0d class %0d score %0d code %0d pass %0d parity %0d, expected seq %0d coord %0h region %0d class %0d score %0d code %0d pass %0d parity %0d",
            accepted.index,
            accepted.variant,
            trig.seq,
@@ -463,6 +576,8 @@ module oph_tb_scoreboard
            ));
     end
     if (trig.parity_error === 1'b1) total_parity++;
+    if (corrected) total_corrected++;
+    else if (corrected_maybe_now) total_corrected_maybe++;
 
     // Log the expected record
     logged.trigger = trig;
@@ -477,6 +592,8 @@ module oph_tb_scoreboard
     logged.scores = want.scores;
     logged.bank = want.bank;
     logged.index = accepted.index;
+    logged.corrected = corrected;
+    logged.corrected_maybe = corrected_maybe_now;
     decision_log.push_back(logged);
     seq_next = (seq_next + 1) & 64'hFFFF_FFFF;
   endtask
@@ -508,6 +625,9 @@ module oph_tb_scoreboard
     expected_beat[0][91:88] = want.trigger.code;
     expected_beat[0][92] = want.trigger.pass;
     expected_beat[0][93] = want.trigger.parity_error;
+    expected_beat[0][94] = want.corrected_maybe ? record_beat[0][94] : want.corrected;
+    record_corrected[longint'(seq)] = record_beat[0][94];
+    record_uncorrectable[longint'(seq)] = record_beat[0][93];
     expected_beat[0][127:96] = 32'(signed'(want.trigger.score));
     for (int b = 1; b < RECORD_BEATS; b++) begin
       expected_beat[b] = '0;
@@ -518,13 +638,15 @@ module oph_tb_scoreboard
     for (int b = 0; b < RECORD_BEATS; b++) begin
       if (record_beat[b] !== expected_beat[b]) begin
         fail($sformatf(
-             "record of event %0d (bank %0d) seq %0d beat %0d is %h, expected %h",
+             "record of event %0d (bank %0d) seq %0d beat %0d is %h, expected %h (corrected %0d%s)",
              want.index,
              want.bank,
              seq,
              b,
              record_beat[b],
-             expected_beat[b]
+             expected_beat[b],
+             want.corrected,
+             want.corrected_maybe ? " or not" : ""
              ));
       end
     end
@@ -547,8 +669,12 @@ module oph_tb_scoreboard
       total_framing = 0;
       total_ambiguous = 0;
       total_parity = 0;
+      total_corrected = 0;
+      total_corrected_maybe = 0;
       records = 0;
       drops = 0;
+      record_corrected.delete();
+      record_uncorrectable.delete();
       closure_begin.delete();
       closure_end_low.delete();
       closure_end_high.delete();

@@ -8,7 +8,7 @@
   localparam int SWAP_SETTLE_CYCLES = 8;
   localparam int FLIP_WAIT_LIMIT = 40000;
 
-  // Bank and parity bit of every record that left, by sequence number
+  // Bank and uncorrectable flag of every record that left, by sequence number
   int record_bank[longint];
   int record_parity[longint];
   int control_record_beat = 0;
@@ -188,6 +188,10 @@
   // Every swap and bank register at its reset value
   task automatic swap_reset_expect(input string what);
     status_expect(what, 0, 2'b00);
+    reg_expect("SCRUB_STATUS", 0);
+    reg_expect("ECC_INJECT_STATUS", INJECT_IDLE);
+    reg_expect("UE_STATUS", 0);
+    reg_expect("CE_STATUS", 0);
     swap_expect(what, 0, 0, 0, 0, 0);
     reg_expect("NEXT_SEQ", 0);
     reg_expect("SWAP_CTRL", 0);
@@ -410,8 +414,7 @@
     if (error_code == 0) reg_expect("LOAD_CRC", 32'(mf($sformatf("image_%0d_crc", image))));
     reg_read("LOAD_STATUS", data);
     reg_read("LOAD_CYCLES", cycles);
-    $display({"tb: background load of image %0d ended with code %0d at cycle %0d, ",
-              "LOAD_STATUS 0x%08h, LOAD_CYCLES %0d"}, image, error_code, irq_cycle, data, cycles);
+    $display("tb: background load of image %0d ended with code %0d at cycle %0d, LOAD_STATUS 0x%08h, LOAD_CYCLES %0d", image, error_code, irq_cycle, data, cycles);
   endtask
 
   // Bank 0 from a direct load, bank 1 from a background load, each with its configuration
@@ -699,8 +702,7 @@
       if (refused) begin
         rise = (bvalid_cycle + 4 < eighth + 3) ? bvalid_cycle + 4 : eighth + 3;
         if (irq_rise != rise) begin
-          fail($sformatf({"SWAP_SEQ write %0d cycles from the deciding beat: o_irq rose at %0d, ",
-                          "expected %0d"}, offset, irq_rise, rise));
+          fail($sformatf("SWAP_SEQ write %0d cycles from the deciding beat: o_irq rose at %0d, expected %0d", offset, irq_rise, rise));
         end
         swap_expect($sformatf("SWAP_SEQ write %0d cycles from the deciding beat", offset), 0, 1, 1,
                     next, next);
@@ -739,7 +741,7 @@
     decision_write(1, 1);
     swap_irq_on();
 
-    // List the loads: good, header, geometry, read, CRC, readback, parity, good, misaligned
+    // List the loads: good, header, geometry, read, CRC, readback, ECC, good, misaligned
     images = '{
         1,
         int'(mf("image_bad_magic")),
@@ -769,14 +771,19 @@
             status_expect($sformatf("background load %0d running", k), 0, 2'b01, 1, 0);
           end
 
-          // Corrupt a written word before readback, two data bits or the parity bit
+          // Corrupt a written word before readback: another code word with a zero syndrome (data
+          // bit 0 and the check bits of its column), or one check bit
           if (codes[k] == 5 || codes[k] == 6) begin
             wait_nodes_written(beats_before);
             if (codes[k] == 5) begin
+              logic [CHECK_BITS-1:0] column;
+              column = bit_syndrome(0, 0);
               bank_flip_both(1, 0, 0, 0, 0);
-              bank_flip_both(1, 0, 0, 0, 1);
+              for (int j = 0; j < CHECK_BITS; j++) begin
+                if (column[j]) bank_flip_both(1, 0, 0, 0, NODE_DATA_BITS + j);
+              end
             end else begin
-              bank_flip_both(1, 0, 0, 0, NODE_W - 1);
+              bank_flip_both(1, 0, 0, 0, NODE_WORD_BITS - 1);
             end
             $display("tb: word 0 of node level 0 lane 0 in bank 1 corrupted at cycle %0d", cycle);
           end
@@ -795,9 +802,12 @@
         reg_expect("LOAD_CRC", 0);
       end
       reg_expect("COUNTER", 0, COUNTER_REJECTED);
-      reg_expect("COUNTER", 0, COUNTER_PARITY);
-      reg_expect("PERR_STATUS", 0);
-      reg_expect("IRQ_STATUS", 0, -1, -1, field("IRQ.PARITY"));
+      reg_expect("COUNTER", 0, COUNTER_UNCORRECTABLE);
+      reg_expect("COUNTER", 0, COUNTER_CORRECTED);
+      reg_expect("UE_STATUS", 0);
+      reg_expect("CE_STATUS", 0);
+      reg_expect("IRQ_STATUS", 0, -1, -1, field("IRQ.ECC_UE") | field("IRQ.ECC_CE"));
+      bank_ue_expect($sformatf("after background load %0d", k), 2'b00);
 
       // Arm, which needs a valid inactive bank
       read_next_seq(next);
@@ -939,85 +949,61 @@
     final_checks();
   endtask
 
-  // Parity error planted in one bank's model word, read by one event of that bank
+  // UE planted in one bank's model word, read by one event of that bank
   task automatic bank_parity_case(input int bank, input int event_index, input int lane,
-                                  input int memory, input int address, input int bit_index,
-                                  input int count);
-    logic [31:0] data;
-    longint first;
+                                  input int memory, input int address, input int count);
     longint seq;
     int waited;
-    while (u_sb.first_cycle_of(event_index) < 0) @(posedge clk);
-    first = u_sb.first_cycle_of(event_index);
-    bank_flip_both(bank, lane, memory, address, bit_index);
-    while (cycle < first + BEATS_PER_EVENT - 1 + LATENCY) @(posedge clk);
-    bank_flip_both(bank, lane, memory, address, bit_index);
-    while (u_sb.seq_of(event_index) < 0) @(posedge clk);
+    planted_case($sformatf("bank %0d", bank), event_index, bank, lane, memory, address,
+                 word_bits(memory) - 1, word_bits(memory) - 2, count);
     seq = u_sb.seq_of(event_index);
     waited = 0;
     while (!record_bank.exists(seq) && waited < 1000) begin
       @(posedge clk);
       waited++;
     end
-    reg_expect("PERR_STATUS", field("PERR_STATUS.VALID"));
-    reg_expect("PERR_SEQ", 32'(seq));
-    reg_read("PERR_WHERE", data);
-    if (field_get(
-        data, "PERR_WHERE.BANK"
-      ) != bank || field_get(
-        data, "PERR_WHERE.LANE"
-      ) != lane || field_get(
-        data, "PERR_WHERE.MEMORY"
-      ) != memory || field_get(
-        data, "PERR_WHERE.ADDRESS"
-      ) != address) begin
-      fail($sformatf(
-           "PERR_WHERE 0x%08h, expected bank %0d lane %0d memory %0d address %0d",
-           data,
-           bank,
-           lane,
-           memory,
-           address
-           ));
-    end
-    reg_expect("COUNTER", count, COUNTER_PARITY);
-    reg_expect("IRQ_STATUS", field("IRQ.PARITY"), -1, -1, field("IRQ.PARITY"));
     if (!record_bank.exists(seq) || record_bank[seq] != bank || record_parity[seq] != 1) begin
-      fail($sformatf("record of seq %0d does not carry bank %0d and the parity flag", seq, bank));
+      fail($sformatf("record of seq %0d does not carry bank %0d and the error flag", seq, bank));
     end
-    $display("tb: parity error in bank %0d memory %0d logged for seq %0d, PERR_WHERE 0x%08h", bank,
-             memory, seq, data);
   endtask
 
   task automatic test_swap_parity();
     longint next;
     swap_setup();
+    enable_irq(load_causes() | swap_causes() | field("IRQ.ECC_UE") | field("IRQ.ECC_CE"));
     u_sb.expect_parity(int'(mf("bank0_event")));
     u_sb.expect_parity(int'(mf("bank1_event")));
 
-    // Plant an error in bank 0
+    // Plant a UE in bank 0
     fork
       play(0);
       bank_parity_case(0, int'(mf("bank0_event")), int'(mf("bank0_lane")), int'(mf(
-                       "bank0_memory")), int'(mf("bank0_address")), NODE_W - 1, 1);
+                       "bank0_memory")), int'(mf("bank0_address")), 1);
     join
     wait_idle();
-    reg_write("PERR_STATUS", field("PERR_STATUS.VALID"));
-    reg_write("IRQ_STATUS", field("IRQ.PARITY"));
-    reg_expect("PERR_STATUS", 0);
+    bank_ue_expect("after the bank 0 UE", 2'b01);
+    reg_write("UE_STATUS", LOG_VALID);
+    reg_write("IRQ_STATUS", field("IRQ.ECC_UE"));
+    reg_expect("UE_STATUS", 0);
 
-    // Plant an error in bank 1 after a swap
+    // Plant a UE in bank 1 after a swap
     read_next_seq(next);
     u_sb.set_variant_seq(1, next);
     swap_arm_quiet("arm for the bank 1 events", next);
     fork
       play(1);
       bank_parity_case(1, int'(mf("bank1_event")), int'(mf("bank1_lane")), int'(mf(
-                       "bank1_memory")), int'(mf("bank1_address")), LEAF_WORD_W - 1, 2);
+                       "bank1_memory")), int'(mf("bank1_address")), 2);
     join
     wait_idle();
+    reg_write("IRQ_STATUS", field("IRQ.ECC_UE") | field("IRQ.ECC_CE"));
     done_check("swap to bank 1", eighth_of(segment_first(1)), next, 1, 2'b11);
     record_banks_expect("bank 1 events", next, segment_events(1), 1);
+    bank_ue_expect("after the bank 1 UE", 2'b11);
+    log_expect("after the UEs", "CE", 0, 0);
+
+    // Single-bit errors in bank 1
+    single_bit_cases("ce", 1);
     final_checks();
   endtask
 

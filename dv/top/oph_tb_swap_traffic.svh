@@ -188,7 +188,9 @@
       fail($sformatf(
            "background load of image %0d: IRQ_STATUS 0x%08h, expected LOAD_ERR", image, data));
     end
-    if (data[IRQ_PARITY]) fail("PARITY cause set by a background load");
+    if ((data & (field("IRQ.ECC_UE") | field("IRQ.ECC_CE"))) != 0) begin
+      fail($sformatf("background load set an ECC cause, IRQ_STATUS 0x%08h", data));
+    end
     reg_write("IRQ_STATUS", field("IRQ.LOAD_DONE") | field("IRQ.LOAD_ERR"));
     reg_read("LOAD_STATUS", data);
     if (field_get(
@@ -679,7 +681,7 @@
   endtask
 
   // -------------------------------------------------------------------------
-  // Background load at full rate, then a readback parity error in the shadow bank
+  // Background load at full rate, then a readback error in the shadow bank
 
   task automatic test_swap_bg_load();
     longint started;
@@ -710,8 +712,9 @@
           fail($sformatf("background load took more than %0d cycles", mf("load_bound")));
         end
 
-        // Flip the parity bit of a shadow leaf word once every image beat has arrived, so the
-        // load has written it and the readback has not reached it
+        // Flip a check bit of a shadow leaf word once every image beat has arrived, so the
+        // load has written it and the readback has not reached it. The corrected error fails the
+        // readback, and goes to no log.
         beats = longint'(u_dram.beats_returned);
         background_load_start(1, started);
         while (u_dram.beats_returned < beats + mf(
@@ -719,17 +722,20 @@
         ) && cycle < started + LOAD_TIMEOUT)
         @(posedge clk);
         planted = cycle;
-        backdoor_flip_bank(0, 1, lane, MEMORY_LEAF, address, LEAF_WORD_W - 1);
-        $display("tb: parity bit of bank 1 leaf word %0d of lane %0d flipped at cycle %0d",
+        backdoor_flip_bank(0, 1, lane, LEAF_MEMORY, address, LEAF_WORD_BITS - 1);
+        $display("tb: check bit 5 of bank 1 leaf word %0d of lane %0d flipped at cycle %0d",
                  address, lane, planted);
-        background_load_wait(1, int'(LOAD_ERR_PARITY), ended, 1);
-        reg_expect("PERR_STATUS", 0);
-        reg_expect("COUNTER", 0, COUNTER_PARITY);
+        background_load_wait(1, 6, ended, 1);
+        reg_expect("UE_STATUS", 0);
+        reg_expect("CE_STATUS", 0);
+        reg_expect("COUNTER", 0, COUNTER_UNCORRECTABLE);
+        reg_expect("COUNTER", 0, COUNTER_CORRECTED);
+        bank_ue_expect("after the readback error", 2'b00);
       end
     join
     final_checks();
     check_no_loss();
     if (u_sb.accepted_in_bank(1) != 0 || u_sb.total_parity != 0) begin
-      fail("an event was decided in the shadow bank or marked with a parity error");
+      fail("an event was decided in the shadow bank or marked with an error");
     end
   endtask

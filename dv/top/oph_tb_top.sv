@@ -17,14 +17,21 @@ module oph_tb_top
   localparam int RECORD_QUIET_CYCLES = 40;
   localparam int PROGRESS_CYCLES = 100000;
   localparam int LOAD_TIME_LIMIT = 24000;
-  localparam int COUNTERS = 7;
+  localparam int SPEC_LATENCY = 73;
+  localparam int COUNTERS = 10;
+  localparam int LEGACY_COUNTERS = 7;
   localparam int COUNTER_ACCEPTED = 0;
   localparam int COUNTER_OVERRUN = 1;
   localparam int COUNTER_REJECTED = 2;
   localparam int COUNTER_FRAMING = 3;
   localparam int COUNTER_REC_SENT = 4;
   localparam int COUNTER_REC_DROPPED = 5;
-  localparam int COUNTER_PARITY = 6;
+  localparam int COUNTER_UNCORRECTABLE = 6;
+  localparam int COUNTER_CORRECTED = 7;
+  localparam int COUNTER_SCRUB_CE = 8;
+  localparam int COUNTER_SCRUB_UE = 9;
+  localparam logic [31:0] ALL_COUNTERS = 32'h3FF;
+  localparam logic [31:0] ALL_CAUSES = 32'h3FF;
   localparam logic [1:0] RESP_OKAY = 2'd0;
   localparam logic [1:0] RESP_SLVERR = 2'd2;
 
@@ -466,6 +473,7 @@ module oph_tb_top
     for (int e = 0; e < NUM_ENGINES; e++) backdoor_flip(e, lane, memory, address, bit_index);
   endtask
 
+
   // -------------------------------------------------------------------------
   // Test inputs
 
@@ -585,9 +593,9 @@ module oph_tb_top
     if (reg_address("LOAD_CYCLES") != 12'h034) wrong++;
     if (reg_address("IRQ_STATUS") != 12'h040) wrong++;
     if (reg_address("IRQ_ENABLE") != 12'h044) wrong++;
-    if (reg_address("PERR_STATUS") != 12'h050) wrong++;
-    if (reg_address("PERR_WHERE") != 12'h054) wrong++;
-    if (reg_address("PERR_SEQ") != 12'h058) wrong++;
+    if (reg_address("UE_STATUS") != 12'h050) wrong++;
+    if (reg_address("UE_WHERE") != 12'h054) wrong++;
+    if (reg_address("UE_SEQ") != 12'h058) wrong++;
     if (reg_address("COUNT_CLEAR") != 12'h060) wrong++;
     for (int i = 0; i < COUNTERS; i++) begin
       if (reg_address("COUNTER", i) != CSR_ADDR_W'(12'h080 + 4 * i)) wrong++;
@@ -608,19 +616,21 @@ module oph_tb_top
     if (field("LOAD_STATUS.DONE") != 32'h100) wrong++;
     if (field("LOAD_STATUS.ERROR") != 32'h200) wrong++;
     if (field("LOAD_STATUS.START_IGNORED") != 32'h1_0000) wrong++;
-    if (field("PERR_STATUS.VALID") != 32'h1) wrong++;
-    if (field("PERR_STATUS.OVERFLOW") != 32'h2) wrong++;
-    if (field("PERR_WHERE.ENGINE") != 32'h1) wrong++;
-    if (field("PERR_WHERE.LANE") != 32'h1F00) wrong++;
-    if (field("PERR_WHERE.MEMORY") != 32'h7_0000) wrong++;
-    if (field("PERR_WHERE.ADDRESS") != 32'h7FF0_0000) wrong++;
-    if (field("IRQ.LOAD_DONE") != 32'h1 << IRQ_LOAD_DONE) wrong++;
-    if (field("IRQ.LOAD_ERR") != 32'h1 << IRQ_LOAD_ERR) wrong++;
-    if (field("IRQ.PARITY") != 32'h1 << IRQ_PARITY) wrong++;
-    if (field("IRQ.REC_DROP") != 32'h1 << IRQ_REC_DROP) wrong++;
-    if (field("IRQ.OVERRUN") != 32'h1 << IRQ_OVERRUN) wrong++;
-    if (field("IRQ.FRAMING") != 32'h1 << IRQ_FRAMING) wrong++;
-    if (field("IRQ.REJECT") != 32'h1 << IRQ_REJECT) wrong++;
+    if (field("UE_STATUS.VALID") != 32'h1) wrong++;
+    if (field("UE_STATUS.OVERFLOW") != 32'h2) wrong++;
+    if (field("UE_STATUS.SYNDROME") != 32'h3F00) wrong++;
+    if (field("UE_WHERE.ENGINE") != 32'h1) wrong++;
+    if (field("UE_WHERE.LANE") != 32'h1F00) wrong++;
+    if (field("UE_WHERE.MEMORY") != 32'h7_0000) wrong++;
+    if (field("UE_WHERE.ADDRESS") != 32'h7FF0_0000) wrong++;
+    if (field("IRQ.LOAD_DONE") != 32'h1 << 0) wrong++;
+    if (field("IRQ.LOAD_ERR") != 32'h1 << 1) wrong++;
+    if (field("IRQ.ECC_UE") != 32'h1 << 2) wrong++;
+    if (field("IRQ.REC_DROP") != 32'h1 << 3) wrong++;
+    if (field("IRQ.OVERRUN") != 32'h1 << 4) wrong++;
+    if (field("IRQ.FRAMING") != 32'h1 << 5) wrong++;
+    if (field("IRQ.REJECT") != 32'h1 << 6) wrong++;
+    if (field("IRQ.ECC_CE") != 32'h1 << 9) wrong++;
     if (field("THRESH.VALUE") != 32'h01FF_FFFF) wrong++;
     if (field("LATENCY.L") != 32'hFF) wrong++;
     if (reg_address("NEXT_SEQ") != 12'h068) wrong++;
@@ -637,9 +647,42 @@ module oph_tb_top
     if (field("SWAP_STATUS.ARMED") != 32'h1) wrong++;
     if (field("SWAP_STATUS.DONE") != 32'h2) wrong++;
     if (field("SWAP_STATUS.REFUSED") != 32'h4) wrong++;
-    if (field("PERR_WHERE.BANK") != 32'h2) wrong++;
-    if (field("IRQ.SWAP_DONE") != 32'h1 << IRQ_SWAP_DONE) wrong++;
-    if (field("IRQ.SWAP_ERR") != 32'h1 << IRQ_SWAP_ERR) wrong++;
+    if (field("UE_WHERE.BANK") != 32'h2) wrong++;
+    if (field("IRQ.SWAP_DONE") != 32'h1 << 7) wrong++;
+    if (field("IRQ.SWAP_ERR") != 32'h1 << 8) wrong++;
+
+    // Error correction, scrub and injection
+    if (reg_address("SCRUB_CTRL") != 12'h700) wrong++;
+    if (reg_address("SCRUB_STATUS") != 12'h704) wrong++;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (reg_address("SCRUB_POSITION", e) != CSR_ADDR_W'(12'h708 + 4 * e)) wrong++;
+      if (reg_address("SCRUB_SWEEPS", e) != CSR_ADDR_W'(12'h710 + 4 * e)) wrong++;
+    end
+    if (reg_address("ECC_INJECT_WHERE") != 12'h720) wrong++;
+    if (reg_address("ECC_INJECT_BITS") != 12'h724) wrong++;
+    if (reg_address("ECC_INJECT_CTRL") != 12'h728) wrong++;
+    if (reg_address("ECC_INJECT_STATUS") != 12'h72C) wrong++;
+    if (reg_address("CE_STATUS") != 12'h740) wrong++;
+    if (reg_address("CE_WHERE") != 12'h744) wrong++;
+    if (reg_address("CE_SEQ") != 12'h748) wrong++;
+    if (reg_address("SCRUB_LOG_STATUS") != 12'h750) wrong++;
+    if (reg_address("SCRUB_LOG_WHERE") != 12'h754) wrong++;
+    if (field("CE_STATUS.VALID") != 32'h1) wrong++;
+    if (field("CE_STATUS.OVERFLOW") != 32'h2) wrong++;
+    if (field("CE_STATUS.SYNDROME") != 32'h3F00) wrong++;
+    if (field("SCRUB_LOG_STATUS.VALID") != 32'h1) wrong++;
+    if (field("SCRUB_LOG_STATUS.OVERFLOW") != 32'h2) wrong++;
+    if (field("SCRUB_LOG_STATUS.UE") != 32'h4) wrong++;
+    if (field("SCRUB_LOG_STATUS.SYNDROME") != 32'h3F00) wrong++;
+    if (field("SCRUB_CTRL.ENABLE") != 32'h1) wrong++;
+    if (field("SCRUB_CTRL.INTERVAL") != 32'hFFFF_0000) wrong++;
+    if (field("SCRUB_STATUS.BANK_UE") != 32'h3) wrong++;
+    if (field("ECC_INJECT_BITS.FIRST") != 32'h1F) wrong++;
+    if (field("ECC_INJECT_BITS.SECOND") != 32'h1F00) wrong++;
+    if (field("ECC_INJECT_BITS.TWO") != 32'h1_0000) wrong++;
+    if (field("ECC_INJECT_CTRL.GO") != 32'h1) wrong++;
+    if (field("ECC_INJECT_CTRL.CANCEL") != 32'h2) wrong++;
+    if (field("ECC_INJECT_STATUS.STATE") != 32'h7) wrong++;
     for (int r = 0; r < NUM_REGIONS; r++) begin
       if (bank_reg_address("CLASS_EN", 1, r) != CSR_ADDR_W'(12'h500 + 4 * r)) wrong++;
       if (bank_reg_address("CODE", 1, r) != CSR_ADDR_W'(12'h540 + 4 * r)) wrong++;
@@ -649,6 +692,204 @@ module oph_tb_top
     end
     if (wrong != 0) fail($sformatf("%0d register offsets or fields of the header differ", wrong));
     else $display("tb: register header matches the register map");
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Error correction: injection, logs and flags
+
+  localparam int INJECT_TIMEOUT = 4000;
+  localparam int INJECT_SETTLE_CYCLES = 20;
+  localparam int INJECT_SHOW_CYCLES = 8;
+
+  // Log register fields of the specification
+  localparam logic [31:0] LOG_VALID = 32'h1;
+  localparam logic [31:0] LOG_OVERFLOW = 32'h2;
+  localparam int LOG_SYNDROME_LSB = 8;
+
+  // Scrub findings and the scrub log are checked to be quiet at the end unless this is cleared
+  bit scrub_quiet = 1;
+
+  // Location word of UE_WHERE, CE_WHERE, SCRUB_LOG_WHERE and ECC_INJECT_WHERE
+  function automatic logic [31:0] where_value(input int engine, input int bank, input int lane,
+                                              input int memory, input int address);
+    return 32'(engine & 1) | (32'(bank & 1) << 1) | (32'(lane & 'h1F) << 8)
+        | (32'(memory & 7) << 16) | (32'(address & 'h7FF) << 20);
+  endfunction
+
+  function automatic string where_text(input logic [31:0] value);
+    return $sformatf("engine %0d bank %0d lane %0d memory %0d address %0d", value[0], value[1],
+                     value[12:8], value[18:16], value[30:20]);
+  endfunction
+
+  task automatic inject_state(output int state);
+    logic [31:0] data;
+    reg_read("ECC_INJECT_STATUS", data);
+    state = int'(data & 32'h7);
+  endtask
+
+  // Request an injection and wait until it leaves PENDING, or return at once when wait_end is 0
+  task automatic inject_request(input int engine, input int bank, input int lane, input int memory,
+                                input int address, input int first, input int second = -1,
+                                input bit wait_end = 1, output int state,
+                                input longint launch = -1);
+    longint waited;
+    reg_write("ECC_INJECT_WHERE", where_value(engine, bank, lane, memory, address));
+    reg_write("ECC_INJECT_BITS", 32'(first & 'h1F) | (32'((second < 0 ? 0 : second) & 'h1F) << 8)
+              | ((second >= 0) ? 32'h1_0000 : 32'h0));
+    reg_write("ECC_INJECT_CTRL", field("ECC_INJECT_CTRL.GO"), -1, -1, launch);
+
+    // The register map gives no cycle for STATE to follow a GO, so read it a little later
+    wait_cycles(INJECT_SHOW_CYCLES);
+    inject_state(state);
+    waited = 0;
+    while (wait_end && state == INJECT_PENDING && waited < INJECT_TIMEOUT) begin
+      wait_cycles(16);
+      waited += 16;
+      inject_state(state);
+    end
+    // The word has changed no later than 16 cycles after DONE reads
+    if (state == INJECT_DONE) wait_cycles(INJECT_SETTLE_CYCLES);
+  endtask
+
+  // Injection that must end in one state
+  task automatic inject(input string what, input int engine, input int bank, input int lane,
+                        input int memory, input int address, input int first,
+                        input int second = -1, input int expect_state = INJECT_DONE);
+    int state;
+    inject_request(engine, bank, lane, memory, address, first, second, 1, state);
+    if (state != expect_state) begin
+      fail($sformatf(
+           "%s: injection of bits %0d and %0d at %s ended %s, expected %s", what, first, second,
+           where_text(where_value(engine, bank, lane, memory, address)), inject_state_name(state),
+           inject_state_name(expect_state)));
+    end else begin
+      $display("tb: %s: injection of bits %0d and %0d at %s %s", what, first, second, where_text(
+               where_value(engine, bank, lane, memory, address)), inject_state_name(state));
+    end
+  endtask
+
+  // Same word in both engines; injecting the same bits again restores it
+  task automatic inject_both(input string what, input int bank, input int lane, input int memory,
+                             input int address, input int first, input int second = -1);
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      inject(what, e, bank, lane, memory, address, first, second);
+    end
+  endtask
+
+  // Planted word of the manifest by prefix; engine -1 plants both engines
+  task automatic inject_word(input string what, input string prefix, input int engine = -2);
+    int chosen;
+    chosen = (engine == -2) ? int'(mf({prefix, "_engine"})) : engine;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (chosen >= 0 && e != chosen) continue;
+      inject(what, e, int'(mf({prefix, "_bank"})), int'(mf({prefix, "_lane"})), int'(mf(
+             {prefix, "_memory"})), int'(mf({prefix, "_address"})), int'(mf({prefix, "_first"})),
+             int'(mf({prefix, "_second"})));
+    end
+  endtask
+
+  // Whole log: VALID, OVERFLOW and syndrome, then location and sequence number when VALID
+  task automatic log_expect(input string what, input string log, input bit valid,
+                            input bit overflow, input logic [31:0] where = '0,
+                            input logic [CHECK_BITS-1:0] syndrome = '0, input longint seq = -1);
+    logic [31:0] status;
+    logic [31:0] want;
+    logic [31:0] location;
+    logic [31:0] logged_seq;
+    want = (valid ? LOG_VALID : 0) | (overflow ? LOG_OVERFLOW : 0)
+        | (valid ? 32'(syndrome) << LOG_SYNDROME_LSB : 0);
+    reg_read({log, "_STATUS"}, status);
+    if (status !== want) begin
+      fail($sformatf("%s: %s_STATUS 0x%08h, expected 0x%08h", what, log, status, want));
+    end
+    if (valid) begin
+      reg_read({log, "_WHERE"}, location);
+      if (location !== where) begin
+        fail($sformatf("%s: %s_WHERE %s, expected %s", what, log, where_text(location), where_text(
+                       where)));
+      end
+      if (seq >= 0) begin
+        reg_read({log, "_SEQ"}, logged_seq);
+        if (logged_seq !== 32'(seq)) begin
+          fail($sformatf("%s: %s_SEQ %0d, expected %0d", what, log, logged_seq, seq));
+        end
+      end
+    end
+    $display("tb: %s: %s_STATUS 0x%08h", what, log, status);
+  endtask
+
+  task automatic log_clear(input string log);
+    reg_write({log, "_STATUS"}, LOG_VALID);
+  endtask
+
+  // Clear both walk logs and both ECC causes
+  task automatic ecc_clear();
+    log_clear("UE");
+    log_clear("CE");
+    reg_write("IRQ_STATUS", field("IRQ.ECC_UE") | field("IRQ.ECC_CE"));
+  endtask
+
+  task automatic bank_ue_expect(input string what, input logic [1:0] value);
+    logic [31:0] data;
+    reg_read("SCRUB_STATUS", data);
+    if (data[1:0] !== value) begin
+      fail($sformatf("%s: SCRUB_STATUS.BANK_UE %b, expected %b", what, data[1:0], value));
+    end
+  endtask
+
+  task automatic cause_expect(input string what, input bit ue, input bit ce);
+    logic [31:0] data;
+    reg_read("IRQ_STATUS", data);
+    if (((data & field("IRQ.ECC_UE")) != 0) !== ue || ((data & field("IRQ.ECC_CE")) != 0) !== ce)
+    begin
+      fail($sformatf("%s: IRQ_STATUS 0x%08h, expected ECC_UE %0d and ECC_CE %0d", what, data, ue,
+                     ce));
+    end
+  endtask
+
+  // Error flags of the generator's manifest, by event index
+  task automatic apply_flags();
+    int count;
+    count = 0;
+    for (int i = 0; i < mf("events"); i++) begin
+      string key;
+      longint flags;
+      key = $sformatf("flag_%0d", i);
+      if (!manifest.exists(key)) continue;
+      flags = manifest[key];
+      u_sb.generator_flags[i] = int'(flags);
+      u_sb.errors_planted = 1;
+      if (!u_sb.have_model_flags) begin
+        if ((flags & FLAG_UNCORRECTABLE) != 0) u_sb.expect_parity(i);
+        if ((flags & FLAG_CORRECTED) != 0) u_sb.expect_corrected(i);
+      end
+      if ((flags & FLAG_MAYBE_CORRECTED) != 0) u_sb.maybe_corrected(i);
+      count++;
+    end
+    if (count > 0) $display("tb: %0d events with expected error flags", count);
+  endtask
+
+  // Every event of a range carries its index as sequence number
+  task automatic seq_is_index(input string what, input int first, input int count);
+    int wrong;
+    wrong = 0;
+    for (int i = first; i < first + count; i++) begin
+      if (u_sb.seq_of(i) != i) wrong++;
+    end
+    if (wrong != 0) fail($sformatf("%s: %0d events do not carry their index as sequence number",
+                                   what, wrong));
+  endtask
+
+  // Read a counter and compare it with the count since a base value
+  task automatic counter_delta_expect(input string what, input int index, input longint base,
+                                      input longint low, input longint high = -1);
+    longint value;
+    counter_read(index, value);
+    if (high < 0) high = low;
+    if (value - base < low || value - base > high) begin
+      fail($sformatf("%s: counter %0d went from %0d to %0d, expected %0d to %0d more", what, index,
+                     base, value, low, high));
+    end
   endtask
 
   // -------------------------------------------------------------------------
@@ -685,7 +926,7 @@ module oph_tb_top
     geometry = 32'(NUM_LANES) | (32'(NUM_SLOTS) << 8) | (32'(DEPTH) << 16)
         | (32'(NUM_CLASSES) << 24) | (32'(NUM_REGIONS) << 28);
     reg_expect("ID", 32'h4F50_4842);
-    reg_expect("VERSION", 32'h0001_0001);
+    reg_expect("VERSION", 32'h0001_0002);
     reg_expect("GEOMETRY", geometry);
     reg_expect("LATENCY", 32'(LATENCY), -1, -1, field("LATENCY.L"));
     reg_expect("CTRL", 0);
@@ -693,7 +934,24 @@ module oph_tb_top
     reg_expect("LOAD_STATUS", 0);
     reg_expect("IRQ_STATUS", 0);
     reg_expect("IRQ_ENABLE", 0);
-    reg_expect("PERR_STATUS", 0);
+    reg_expect("UE_STATUS", 0);
+    reg_expect("UE_WHERE", 0);
+    reg_expect("UE_SEQ", 0);
+    reg_expect("CE_STATUS", 0);
+    reg_expect("CE_WHERE", 0);
+    reg_expect("CE_SEQ", 0);
+    reg_expect("SCRUB_LOG_STATUS", 0);
+    reg_expect("SCRUB_LOG_WHERE", 0);
+    reg_expect("SCRUB_CTRL", 0);
+    reg_expect("SCRUB_STATUS", 0);
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      reg_expect("SCRUB_POSITION", 0, e);
+      reg_expect("SCRUB_SWEEPS", 0, e);
+    end
+    reg_expect("ECC_INJECT_WHERE", 0);
+    reg_expect("ECC_INJECT_BITS", 0);
+    reg_expect("ECC_INJECT_CTRL", 0);
+    reg_expect("ECC_INJECT_STATUS", INJECT_IDLE);
     for (int i = 0; i < COUNTERS; i++) reg_expect("COUNTER", 0, i);
     for (int r = 0; r < NUM_REGIONS; r++) begin
       reg_expect("CLASS_EN", 32'hFF, r);
@@ -712,8 +970,8 @@ module oph_tb_top
     if (response !== RESP_SLVERR || data !== 0) begin
       fail($sformatf("read of 0x0FC gave 0x%08h response %0d", data, response));
     end
-    u_host.read(12'h09C, data, response, when);
-    if (response !== RESP_SLVERR) fail("read of 0x09C was not answered with SLVERR");
+    u_host.read(12'h0A8, data, response, when);
+    if (response !== RESP_SLVERR) fail("read of 0x0A8 was not answered with SLVERR");
     u_host.write(12'hFFC, 32'hFFFF_FFFF, 4'hF, response, when);
     if (response !== RESP_SLVERR) fail("write of 0xFFC was not answered with SLVERR");
     reg_write("ID", 32'h1234_5678);
@@ -727,8 +985,14 @@ module oph_tb_top
     reg_expect("CLASS_EN", 0, 1);
     reg_write("LOAD_ADDR_HI", 32'hFFFF_FF12);
     reg_expect("LOAD_ADDR_HI", 32'h12);
-    reg_write("IRQ_ENABLE", 32'hFFFF_FE00);
+    reg_write("IRQ_ENABLE", 32'hFFFF_FC00);
     reg_expect("IRQ_ENABLE", 0);
+    reg_write("ECC_INJECT_WHERE", 32'hFFFF_FFFF);
+    reg_expect("ECC_INJECT_WHERE", 32'h7FF7_1F03);
+    reg_write("ECC_INJECT_BITS", 32'hFFFF_FFFF);
+    reg_expect("ECC_INJECT_BITS", 32'h0001_1F1F);
+    reg_write("ECC_INJECT_WHERE", 0);
+    reg_write("ECC_INJECT_BITS", 0);
 
     // Byte strobes, and the threshold sign bit written alone
     reg_write("CODE", 32'h1234_5678, 2);
@@ -935,13 +1199,11 @@ module oph_tb_top
     rejected  = u_sb.total_rejected;
     framing   = u_sb.total_framing;
     ambiguous = u_sb.total_ambiguous;
-    $display(
-      "tb: counters accepted %0d overrun %0d rejected %0d framing %0d sent %0d dropped %0d parity %0d",
-      value[0], value[1], value[2], value[3], value[4], value[5], value[6]);
-    $display(
-      "tb: expected accepted %0d overrun %0d rejected %0d framing %0d (%0d either) sent %0d dropped %0d parity %0d",
-      u_sb.total_accepted, u_sb.total_overrun, rejected, framing, ambiguous, u_sb.records,
-      u_sb.drops, u_sb.total_parity);
+    $display("tb: counters accepted %0d overrun %0d rejected %0d framing %0d sent %0d dropped %0d uncorrectable %0d corrected %0d scrub %0d and %0d", value[0], value[1],
+             value[2], value[3], value[4], value[5], value[6], value[7], value[8], value[9]);
+    $display("tb: expected accepted %0d overrun %0d rejected %0d framing %0d (%0d either) sent %0d dropped %0d uncorrectable %0d corrected %0d (%0d either)",
+             u_sb.total_accepted, u_sb.total_overrun, rejected, framing, ambiguous, u_sb.records,
+             u_sb.drops, u_sb.total_parity, u_sb.total_corrected, u_sb.total_corrected_maybe);
     if (value[COUNTER_ACCEPTED] != (u_sb.total_accepted & 64'hFFFF_FFFF)) fail("ACCEPTED differs");
     if (value[COUNTER_OVERRUN] != u_sb.total_overrun) fail("OVERRUN differs");
     if (value[COUNTER_REJECTED] < rejected || value[COUNTER_REJECTED] > rejected + ambiguous
@@ -951,7 +1213,14 @@ module oph_tb_top
     end
     if (value[COUNTER_REC_SENT] != u_sb.records) fail("REC_SENT differs");
     if (value[COUNTER_REC_DROPPED] != u_sb.drops) fail("REC_DROPPED differs");
-    if (value[COUNTER_PARITY] != u_sb.total_parity) fail("PARITY differs");
+    if (value[COUNTER_UNCORRECTABLE] != u_sb.total_parity) fail("UNCORRECTABLE differs");
+    if (value[COUNTER_CORRECTED] < u_sb.total_corrected
+        || value[COUNTER_CORRECTED] > u_sb.total_corrected + u_sb.total_corrected_maybe) begin
+      fail("CORRECTED differs");
+    end
+    if (scrub_quiet && (value[COUNTER_SCRUB_CE] != 0 || value[COUNTER_SCRUB_UE] != 0)) begin
+      fail("SCRUB_CE or SCRUB_UE counted with no scrub finding expected");
+    end
     if (compare_generator_totals && mf("total_accepted") >= 0) begin
       if (value[COUNTER_ACCEPTED] != mf(
           "total_accepted"
@@ -967,16 +1236,39 @@ module oph_tb_top
     end
   endtask
 
+  // Logs, causes and BANK_UE stay empty in a test that plants no error
+  task automatic ecc_quiet_checks();
+    logic [31:0] data;
+    if (u_sb.errors_planted) return;
+    reg_expect("UE_STATUS", 0);
+    reg_expect("CE_STATUS", 0);
+    reg_read("IRQ_STATUS", data);
+    if ((data & (field("IRQ.ECC_UE") | field("IRQ.ECC_CE"))) != 0) begin
+      fail($sformatf("IRQ_STATUS 0x%08h has an ECC cause with no error planted", data));
+    end
+    if (scrub_quiet) begin
+      reg_expect("SCRUB_STATUS", 0);
+      reg_expect("SCRUB_LOG_STATUS", 0);
+    end
+  endtask
+
   // Checks that every test ends with
   task automatic final_checks();
     int total;
     wait_idle();
     u_sb.settle_drops();
     check_counters();
+    ecc_quiet_checks();
     u_trig.print_histogram();
     if (u_trig.triggers > 0) begin
       if (u_trig.bars() != 1 || !u_trig.histogram.exists(LATENCY)) begin
         fail($sformatf("latency histogram has %0d bars", u_trig.bars()));
+      end
+
+      // The trigger monitor pairs triggers by the package's latency, which must be L
+      if (LATENCY != SPEC_LATENCY) begin
+        fail($sformatf("triggers leave %0d cycles after the eighth beat, L is %0d", LATENCY,
+                       SPEC_LATENCY));
       end
     end
     $display("tb: %0d triggers, %0d records, %0d dropped, DRAM %0d bursts, max %0d outstanding",
@@ -1505,40 +1797,64 @@ module oph_tb_top
     final_checks();
   endtask
 
-  // Flip the parity bit of a word read by one event only, restore it after the event, and
-  // check the log, the interrupt and the parity counter
-  task automatic parity_case(input string name, input int event_index, input int lane,
-                             input int memory, input int address, input int bit_index,
-                             input int count);
-    logic [31:0] data;
-    longint first;
+  // Flip one or two stored bits of a word read by one event only, in both engines, restore them
+  // once the event has left, and check the log, the cause and the counter of the error kind.
+  // second -1 plants a CE, otherwise a UE.
+  task automatic planted_case(input string name, input int event_index, input int bank,
+                              input int lane, input int memory, input int address,
+                              input int first_bit, input int second_bit, input longint count);
     longint seq;
+    bit ue;
+    ue = (second_bit >= 0);
     while (u_sb.first_cycle_of(event_index) < 0) @(posedge clk);
-    first = u_sb.first_cycle_of(event_index);
-    backdoor_flip_both(lane, memory, address, bit_index);
-    while (cycle < first + 7 + 60) @(posedge clk);
-    backdoor_flip_both(lane, memory, address, bit_index);
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      backdoor_flip_bank(e, bank, lane, memory, address, first_bit);
+      if (ue) backdoor_flip_bank(e, bank, lane, memory, address, second_bit);
+    end
     while (u_sb.seq_of(event_index) < 0) @(posedge clk);
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      backdoor_flip_bank(e, bank, lane, memory, address, first_bit);
+      if (ue) backdoor_flip_bank(e, bank, lane, memory, address, second_bit);
+    end
     wait_cycles(4);
     seq = u_sb.seq_of(event_index);
-    if (irq !== 1'b1) fail($sformatf("o_irq not raised by the %s parity error", name));
-    reg_expect("PERR_STATUS", field("PERR_STATUS.VALID"));
-    reg_expect("PERR_SEQ", 32'(seq));
-    reg_read("PERR_WHERE", data);
-    if (field_get(
-        data, "PERR_WHERE.LANE"
-      ) != lane || field_get(
-        data, "PERR_WHERE.MEMORY"
-      ) != memory || field_get(
-        data, "PERR_WHERE.ADDRESS"
-      ) != address) begin
-      fail(
-        $sformatf(
-        "PERR_WHERE 0x%08h, expected lane %0d memory %0d address %0d", data, lane, memory, address
-        ));
+    if (irq !== 1'b1) fail($sformatf("o_irq not raised by the %s error", name));
+    log_expect(name, ue ? "UE" : "CE", 1, 0, where_value(int'(seq % 2), bank, lane, memory, address
+               ), flip_syndrome(memory, first_bit, second_bit), seq);
+    reg_expect("COUNTER", 32'(count), ue ? COUNTER_UNCORRECTABLE : COUNTER_CORRECTED);
+    cause_expect(name, ue, !ue);
+    $display("tb: %s error of bits %0d and %0d logged for seq %0d", name, first_bit, second_bit,
+             seq);
+  endtask
+
+  // Single-bit errors of the generator's extra segment: a node data bit and a leaf check bit
+  task automatic single_bit_cases(input string prefix, input int bank);
+    int node_event;
+    int leaf_event;
+    if (!manifest.exists({prefix, "_segment"})) begin
+      fail("the inputs have no single-bit segment");
+      return;
     end
-    reg_expect("COUNTER", count, COUNTER_PARITY);
-    $display("tb: %s parity error logged for seq %0d", name, seq);
+    node_event = int'(mf({prefix, "_node_event"}));
+    leaf_event = int'(mf({prefix, "_leaf_event"}));
+    u_sb.expect_corrected(node_event);
+    u_sb.expect_corrected(leaf_event);
+    ecc_clear();
+    fork
+      play(int'(mf({prefix, "_segment"})));
+      begin
+        planted_case("single-bit node", node_event, bank, int'(mf({prefix, "_node_lane"})), 6,
+                     int'(mf({prefix, "_node_address"})), 9, -1, 1);
+        log_clear("CE");
+        reg_write("IRQ_STATUS", field("IRQ.ECC_CE"));
+        planted_case("single-bit leaf", leaf_event, bank, int'(mf({prefix, "_leaf_lane"})),
+                     LEAF_MEMORY, int'(mf({prefix, "_leaf_address"})), LEAF_DATA_BITS + 3, -1, 2);
+      end
+    join
+    wait_idle();
+    log_expect("after the single-bit errors", "UE", 0, 0);
+    cause_expect("after the single-bit errors", 0, 1);
+    ecc_clear();
   endtask
 
   task automatic test_parity();
@@ -1551,23 +1867,27 @@ module oph_tb_top
     leaf_event = int'(mf("leaf_event"));
     u_sb.expect_parity(node_event);
     u_sb.expect_parity(leaf_event);
-    enable_irq(field("IRQ.LOAD_DONE") | field("IRQ.LOAD_ERR") | field("IRQ.PARITY"));
+    enable_irq(field("IRQ.LOAD_DONE") | field("IRQ.LOAD_ERR") | field("IRQ.ECC_UE") | field(
+               "IRQ.ECC_CE"));
     fork
       play(0);
       begin
-        // Node word, then clear the log and the cause
-        parity_case("node", node_event, int'(mf("node_lane")), int'(mf("node_level")), int'(mf(
-                    "node_address")), NODE_W - 1, 1);
-        reg_expect("IRQ_STATUS", field("IRQ.PARITY"), -1, -1, field("IRQ.PARITY"));
-        reg_write("PERR_STATUS", field("PERR_STATUS.VALID"));
-        reg_write("IRQ_STATUS", field("IRQ.PARITY"));
-        reg_expect("PERR_STATUS", 0);
+        // Two check bits of a node word, then clear the log and the cause
+        planted_case("node", node_event, 0, int'(mf("node_lane")), int'(mf("node_level")), int'(mf(
+                     "node_address")), NODE_WORD_BITS - 1, NODE_WORD_BITS - 2, 1);
+        reg_write("UE_STATUS", field("UE_STATUS.VALID"));
+        reg_write("IRQ_STATUS", field("IRQ.ECC_UE"));
+        reg_expect("UE_STATUS", 0);
 
-        // Leaf word
-        parity_case("leaf", leaf_event, int'(mf("leaf_lane")), MEMORY_LEAF, int'(mf("leaf_address"
-                    )), LEAF_WORD_W - 1, 2);
+        // Two check bits of a leaf word
+        planted_case("leaf", leaf_event, 0, int'(mf("leaf_lane")), LEAF_MEMORY, int'(mf(
+                     "leaf_address")), LEAF_WORD_BITS - 1, LEAF_WORD_BITS - 3, 2);
       end
     join
+    wait_idle();
+    log_expect("after the double-bit errors", "CE", 0, 0);
+    reg_expect("COUNTER", 0, COUNTER_CORRECTED);
+    single_bit_cases("ce", 0);
     final_checks();
   endtask
 
@@ -1674,7 +1994,7 @@ module oph_tb_top
       bit value;
       offset = first_offset + i;
       if (interrupt) reg_write("IRQ_STATUS", 32'h7F);
-      else reg_write("COUNT_CLEAR", 32'h7F);
+      else reg_write("COUNT_CLEAR", ALL_COUNTERS);
       wait_cycles(10);
       planned = cycle + 20 + latency + 8;
       eighth  = planned + 7;
@@ -1747,7 +2067,7 @@ module oph_tb_top
 
     // Counters cleared with no traffic, then ordinary traffic
     wait_idle();
-    reg_write("COUNT_CLEAR", 32'h7F);
+    reg_write("COUNT_CLEAR", ALL_COUNTERS);
     u_sb.settle_drops();
     u_sb.zero_totals();
     compare_generator_totals = 0;
@@ -2347,10 +2667,10 @@ module oph_tb_top
     return word <= 'h014 || (word >= 'h020 && word <= 'h034) || word == 'h040 || word == 'h044
         || word == 'h050 || word == 'h054 || word == 'h058 || word == 'h060
         || word == 'h068 || (word >= 'h070 && word <= 'h07C)
-        || (word >= 'h080 && word <= 'h098) || (word >= 'h100 && word <= 'h10C)
+        || (word >= 'h080 && word <= 'h0A4) || (word >= 'h100 && word <= 'h10C)
         || (word >= 'h140 && word <= 'h14C) || (word >= 'h200 && word <= 'h27C)
         || (word >= 'h500 && word <= 'h50C) || (word >= 'h540 && word <= 'h54C)
-        || (word >= 'h600 && word <= 'h67C);
+        || (word >= 'h600 && word <= 'h67C) || ecc_mapped(word);
   endfunction
 
   function automatic logic [31:0] csr_idle_value(input int address);
@@ -2358,11 +2678,11 @@ module oph_tb_top
     word = address & ~3;
     case (word)
       'h000: return 32'h4F50_4842;
-      'h004: return 32'h0001_0001;
+      'h004: return 32'h0001_0002;
       'h008:
       return 32'(NUM_LANES) | (32'(NUM_SLOTS) << 8) | (32'(DEPTH) << 16) | (32'(NUM_CLASSES) << 24)
           | (32'(NUM_REGIONS) << 28);
-      'h00C: return 32'(LATENCY);
+      'h00C: return 32'(SPEC_LATENCY);
       'h044: return field("IRQ.LOAD_DONE") | field("IRQ.LOAD_ERR");
       default:
       return (word >= 'h100 && word <= 'h10C || word >= 'h500 && word <= 'h50C) ? 32'hFF : 32'h0;
@@ -2403,6 +2723,62 @@ module oph_tb_top
     $display("tb: %s: 4096 byte addresses read, %0d wrong", when, wrong);
   endtask
 
+  // Words of the error-correction registers
+  function automatic bit ecc_mapped(input int word);
+    string names[11] = '{"SCRUB_CTRL", "SCRUB_STATUS", "ECC_INJECT_WHERE", "ECC_INJECT_BITS",
+                         "ECC_INJECT_CTRL", "ECC_INJECT_STATUS", "CE_STATUS", "CE_WHERE", "CE_SEQ",
+                         "SCRUB_LOG_STATUS", "SCRUB_LOG_WHERE"};
+    foreach (names[k]) if (word == int'(reg_address(names[k]))) return 1;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (word == int'(reg_address("SCRUB_POSITION", e))) return 1;
+      if (word == int'(reg_address("SCRUB_SWEEPS", e))) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Registers of version 1.2: read-only and W1C writes, reserved bits, and no aliasing with bank
+  // 1's decision registers
+  task automatic ecc_register_map();
+    logic [1:0] response;
+    longint at;
+    logic [31:0] data;
+    int read_only[11];
+    read_only = '{int'(reg_address("SCRUB_STATUS")), int'(reg_address("SCRUB_POSITION", 0)), int'(
+                  reg_address("SCRUB_POSITION", 1)), int'(reg_address("SCRUB_SWEEPS", 0)), int'(
+                  reg_address("SCRUB_SWEEPS", 1)), int'(reg_address("ECC_INJECT_STATUS")), int'(
+                  reg_address("CE_WHERE")), int'(reg_address("CE_SEQ")), int'(reg_address(
+                  "SCRUB_LOG_WHERE")), int'(reg_address("CE_STATUS")), int'(reg_address(
+                  "SCRUB_LOG_STATUS"))};
+    foreach (read_only[k]) begin
+      u_host.write(CSR_ADDR_W'(read_only[k]), 32'hFFFF_FFFF, 4'hF, response, at);
+      if (response !== RESP_OKAY) begin
+        fail($sformatf("write of read-only or W1C 0x%03h answered %0d", read_only[k], response));
+      end
+    end
+    csr_sweep("after writes to the error-correction status registers");
+    reg_write("SCRUB_CTRL", 32'hFFFF_FFFE);
+    reg_expect("SCRUB_CTRL", 32'hFFFF_0000);
+    reg_write("SCRUB_CTRL", 0);
+    reg_write("ECC_INJECT_CTRL", 32'hFFFF_FFFC);
+    reg_expect("ECC_INJECT_STATUS", INJECT_IDLE);
+    reg_expect("ECC_INJECT_CTRL", 0);
+
+    // Bank 1's thresholds and the error registers keep their own values
+    for (int c = 0; c < NUM_CLASSES; c++) bank_reg_write("THRESH", 1, 32'h0000_1230 + c, 0, c);
+    reg_write("SCRUB_CTRL", 32'h0005_0000);
+    reg_write("ECC_INJECT_WHERE", 32'h0013_0000);
+    reg_write("ECC_INJECT_BITS", 32'h0000_0304);
+    for (int c = 0; c < NUM_CLASSES; c++) bank_reg_expect("THRESH", 1, 32'h0000_1230 + c, 0, c);
+    reg_expect("SCRUB_CTRL", 32'h0005_0000);
+    reg_expect("ECC_INJECT_WHERE", 32'h0013_0000);
+    reg_expect("ECC_INJECT_BITS", 32'h0000_0304);
+    for (int c = 0; c < NUM_CLASSES; c++) bank_reg_write("THRESH", 1, 0, 0, c);
+    reg_write("SCRUB_CTRL", 0);
+    reg_write("ECC_INJECT_WHERE", 0);
+    reg_write("ECC_INJECT_BITS", 0);
+    csr_sweep("after the bank 1 thresholds and the error registers");
+  endtask
+
   task automatic test_csr_map();
     logic [1:0] response;
     longint at;
@@ -2441,6 +2817,7 @@ module oph_tb_top
     reg_expect("CTRL", 0);
     reg_write("CODE", 0, 1);
     reg_write("THRESH", 0, 3, 3);
+    ecc_register_map();
     program_config(0);
     load(0);
 
@@ -2456,13 +2833,15 @@ module oph_tb_top
 
   `include "oph_tb_swap_traffic.svh"
   `include "oph_tb_swap_control.svh"
+  `include "oph_tb_scrub.svh"
 
   // -------------------------------------------------------------------------
-  // Parity log races and counter limits
+  // Walk log races and counter limits
 
-  // Increment pulses and engine parity reports as the register block takes them
+  // Increment pulses and walk reports from both engines as the register block takes them
   longint count_pulse[COUNTERS] = '{default: -1};
-  int perr_meetings = 0;
+  int ue_meetings = 0;
+  int ce_meetings = 0;
 
   always @(posedge clk) begin
     if (u_dut.u_csr.i_count_accepted === 1'b1) count_pulse[COUNTER_ACCEPTED] = cycle;
@@ -2471,8 +2850,10 @@ module oph_tb_top
     if (u_dut.u_csr.i_count_framing === 1'b1) count_pulse[COUNTER_FRAMING] = cycle;
     if (u_dut.u_csr.i_count_rec_sent === 1'b1) count_pulse[COUNTER_REC_SENT] = cycle;
     if (u_dut.u_csr.i_count_rec_dropped === 1'b1) count_pulse[COUNTER_REC_DROPPED] = cycle;
-    if (u_dut.u_csr.i_count_parity === 1'b1) count_pulse[COUNTER_PARITY] = cycle;
-    if (u_dut.u_csr.i_perr_valid === '1) perr_meetings++;
+    if (u_dut.u_csr.i_count_uncorrectable === 1'b1) count_pulse[COUNTER_UNCORRECTABLE] = cycle;
+    if (u_dut.u_csr.i_count_corrected === 1'b1) count_pulse[COUNTER_CORRECTED] = cycle;
+    if (u_dut.u_csr.i_ue_valid === '1) ue_meetings++;
+    if (u_dut.u_csr.i_ce_valid === '1) ce_meetings++;
   end
 
   // Counter backdoor, a value forced between clock edges and released at once
@@ -2483,9 +2864,9 @@ module oph_tb_top
   for (genvar i = 0; i < COUNTERS; i++) begin : gen_deposit
     always @(deposit_request) begin
       if (deposit_index == i) begin
-        force u_dut.u_csr.gen_counter[i].u_counter.count_r = deposit_value;
+        force u_dut.u_csr.u_counters.gen_counter[i].u_counter.count_r = deposit_value;
         #1;
-        release u_dut.u_csr.gen_counter[i].u_counter.count_r;
+        release u_dut.u_csr.u_counters.gen_counter[i].u_counter.count_r;
       end
     end
   end
@@ -2506,7 +2887,10 @@ module oph_tb_top
       COUNTER_FRAMING: return "FRAMING";
       COUNTER_REC_SENT: return "REC_SENT";
       COUNTER_REC_DROPPED: return "REC_DROPPED";
-      default: return "PARITY";
+      COUNTER_UNCORRECTABLE: return "UNCORRECTABLE";
+      COUNTER_CORRECTED: return "CORRECTED";
+      COUNTER_SCRUB_CE: return "SCRUB_CE";
+      default: return "SCRUB_UE";
     endcase
   endfunction
 
@@ -2515,85 +2899,84 @@ module oph_tb_top
     return index == COUNTER_ACCEPTED || index == COUNTER_REC_SENT;
   endfunction
 
-  // Parity errors from both engines in one cycle: engine 0 at slot s + 8 of an even event, engine
-  // 1 at slot s of the next event
+  // Errors from both engines in one cycle: engine 0 at slot s + 8 of an even event, engine 1 at
+  // slot s of the next event. A second bit makes the error a UE.
+  task automatic both_engines_case(input string what, input int target, input int lane[NUM_ENGINES],
+                                   input int address[NUM_ENGINES], input int first_bit,
+                                   input int second_bit, input int segment);
+    longint seq;
+    bit ue;
+    int meetings;
+    ue = (second_bit >= 0);
+    meetings = ue ? ue_meetings : ce_meetings;
+    fork
+      play(segment);
+      begin
+        while (u_sb.first_cycle_of(target) < 0) @(posedge clk);
+        for (int e = 0; e < NUM_ENGINES; e++) begin
+          backdoor_flip(e, lane[e], 6, address[e], first_bit);
+          if (ue) backdoor_flip(e, lane[e], 6, address[e], second_bit);
+        end
+        while (u_sb.seq_of(target + 1) < 0) @(posedge clk);
+        for (int e = 0; e < NUM_ENGINES; e++) begin
+          backdoor_flip(e, lane[e], 6, address[e], first_bit);
+          if (ue) backdoor_flip(e, lane[e], 6, address[e], second_bit);
+        end
+        wait_cycles(4);
+      end
+    join
+    seq = u_sb.seq_of(target);
+    meetings = (ue ? ue_meetings : ce_meetings) - meetings;
+    $display("tb: %s: events %0d and %0d (seq %0d and %0d), %0d cycles with both engines reporting",
+             what, target, target + 1, seq, seq + 1, meetings);
+
+    // Engines take accepted events in turn from engine 0, so an even sequence number is engine 0's
+    if (seq[0] != 1'b0) fail($sformatf("%s: event %0d has the odd seq %0d", what, target, seq));
+    if (meetings == 0) fail($sformatf("%s: the two engines' reports did not meet in one cycle", what));
+    if (irq !== 1'b1) fail($sformatf("%s: o_irq not raised", what));
+    log_expect(what, ue ? "UE" : "CE", 1, 1, where_value(0, 0, lane[0], 6, address[0]),
+               flip_syndrome(6, first_bit, second_bit), seq);
+    log_expect(what, ue ? "CE" : "UE", 0, 0);
+    reg_expect("COUNTER", 2, ue ? COUNTER_UNCORRECTABLE : COUNTER_CORRECTED);
+    cause_expect(what, ue, !ue);
+    ecc_clear();
+    log_expect({what, ", cleared"}, ue ? "UE" : "CE", 0, 0);
+  endtask
+
   task automatic test_perr_both();
     int target;
-    int level;
     int lane[NUM_ENGINES];
     int address[NUM_ENGINES];
-    longint first;
-    longint seq;
-    logic [31:0] data;
     bringup();
     program_config(0);
     load(0);
     target = int'(mf("both_event"));
-    level  = int'(mf("both_level"));
     for (int e = 0; e < NUM_ENGINES; e++) begin
       lane[e] = int'(mf($sformatf("both_%0d_lane", e)));
       address[e] = int'(mf($sformatf("both_%0d_address", e)));
     end
     u_sb.expect_parity(target);
     u_sb.expect_parity(target + 1);
-    enable_irq(field("IRQ.LOAD_DONE") | field("IRQ.LOAD_ERR") | field("IRQ.PARITY"));
-    fork
-      play(0);
-      begin
-        while (u_sb.first_cycle_of(target) < 0) @(posedge clk);
-        first = u_sb.first_cycle_of(target);
-        for (int e = 0; e < NUM_ENGINES; e++) begin
-          backdoor_flip(e, lane[e], level, address[e], NODE_W - 1);
-        end
-        while (cycle < first + EVENT_SLOT_CYCLES + 7 + 60) @(posedge clk);
-        for (int e = 0; e < NUM_ENGINES; e++) begin
-          backdoor_flip(e, lane[e], level, address[e], NODE_W - 1);
-        end
-        while (u_sb.seq_of(target + 1) < 0) @(posedge clk);
-        wait_cycles(4);
-      end
-    join
-    seq = u_sb.seq_of(target);
-    $display("tb: events %0d and %0d (seq %0d and %0d), %0d cycles with both engines reporting",
-             target, target + 1, seq, seq + 1, perr_meetings);
+    enable_irq(field("IRQ.LOAD_DONE") | field("IRQ.LOAD_ERR") | field("IRQ.ECC_UE") | field(
+               "IRQ.ECC_CE"));
+    if (mf("both_level") != 6) fail("both_level is not 6");
+    both_engines_case("UEs of both engines", target, lane, address, NODE_WORD_BITS - 1,
+                      NODE_WORD_BITS - 2, 0);
 
-    // Engines take accepted events in turn from engine 0, so an even sequence number is engine 0's
-    if (seq[0] != 1'b0) fail($sformatf("event %0d has the odd seq %0d", target, seq));
-    if (perr_meetings == 0) fail("the two engines' parity errors did not meet in one cycle");
-    if (irq !== 1'b1) fail("o_irq not raised by the parity errors");
-    reg_expect("PERR_STATUS", field("PERR_STATUS.VALID") | field("PERR_STATUS.OVERFLOW"));
-    reg_expect("PERR_SEQ", 32'(seq));
-    reg_read("PERR_WHERE", data);
-    $display("tb: PERR_WHERE 0x%08h: engine %0d lane %0d memory %0d address %0d", data, field_get(
-             data, "PERR_WHERE.ENGINE"), field_get(data, "PERR_WHERE.LANE"), field_get(
-             data, "PERR_WHERE.MEMORY"), field_get(data, "PERR_WHERE.ADDRESS"));
-    if (field_get(
-            data, "PERR_WHERE.ENGINE"
-        ) != 0 || field_get(
-            data, "PERR_WHERE.LANE"
-        ) != lane[0] || field_get(
-            data, "PERR_WHERE.MEMORY"
-        ) != level || field_get(
-            data, "PERR_WHERE.ADDRESS"
-        ) != address[0]) begin
-      fail($sformatf(
-           "PERR_WHERE 0x%08h, expected engine 0 lane %0d memory %0d address %0d",
-           data,
-           lane[0],
-           level,
-           address[0]
-           ));
+    // The same with single-bit errors
+    target = int'(mf("ce_both_event"));
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      lane[e] = int'(mf($sformatf("ce_both_%0d_lane", e)));
+      address[e] = int'(mf($sformatf("ce_both_%0d_address", e)));
     end
-    reg_expect("COUNTER", 2, COUNTER_PARITY);
-    reg_expect("IRQ_STATUS", field("IRQ.PARITY"), -1, -1, field("IRQ.PARITY"));
-    reg_write("PERR_STATUS", field("PERR_STATUS.VALID"));
-    reg_write("IRQ_STATUS", field("IRQ.PARITY"));
-    reg_expect("PERR_STATUS", 0);
+    u_sb.expect_corrected(target);
+    u_sb.expect_corrected(target + 1);
+    both_engines_case("CEs of both engines", target, lane, address, 4, -1, 1);
     final_checks();
   endtask
 
-  // PERR_STATUS cleared around the cycle in which a parity error is reported, with VALID and
-  // OVERFLOW set by an earlier event
+  // UE_STATUS cleared around the cycle in which a UE is reported, with VALID and OVERFLOW set by
+  // an earlier event
   task automatic test_perr_clear_race();
     int latency;
     int offsets;
@@ -2611,6 +2994,7 @@ module oph_tb_top
     logic [31:0] status;
     logic [31:0] where;
     logic [31:0] logged_seq;
+    logic [CHECK_BITS-1:0] race_syndrome;
     bringup();
     program_config(0);
     load(0);
@@ -2624,116 +3008,134 @@ module oph_tb_top
     end
     race_lane = int'(mf("clear_race_lane"));
     race_address = int'(mf("clear_race_address"));
+    race_syndrome = flip_syndrome(LEAF_MEMORY, LEAF_WORD_BITS - 1, LEAF_WORD_BITS - 2);
 
-    // Time the race error by o_irq, which rises one cycle after the PARITY cause is set
-    enable_irq(field("IRQ.LOAD_DONE") | field("IRQ.LOAD_ERR") | field("IRQ.PARITY"));
+    // Time the race error by o_irq, which rises one cycle after the ECC_UE cause is set
+    enable_irq(field("IRQ.LOAD_DONE") | field("IRQ.LOAD_ERR") | field("IRQ.ECC_UE"));
     index = segment_first(0);
     u_sb.expect_parity(index);
-    backdoor_flip_both(race_lane, MEMORY_LEAF, race_address, LEAF_WORD_W - 1);
+    race_flip(race_lane, race_address);
     wait_cycles(10);
     planned  = cycle + 20;
     irq_rise = -1;
     u_stream.play_segment(0, planned);
     wait_decided();
-    backdoor_flip_both(race_lane, MEMORY_LEAF, race_address, LEAF_WORD_W - 1);
+    race_flip(race_lane, race_address);
     cause_delay = int'(irq_rise - 1 - (planned + 7));
-    $display("tb: PARITY cause set %0d cycles after the eighth beat, o_irq at cycle %0d",
+    $display("tb: ECC_UE cause set %0d cycles after the eighth beat, o_irq at cycle %0d",
              cause_delay, irq_rise);
     if (irq_rise < 0) begin
-      fail("o_irq not raised by the race event's parity error");
+      fail("o_irq not raised by the race event's UE");
       cause_delay = 0;
     end
-    reg_expect("PERR_STATUS", field("PERR_STATUS.VALID"));
-    reg_write("PERR_STATUS", field("PERR_STATUS.VALID"));
-    reg_write("IRQ_STATUS", field("IRQ.PARITY"));
+    reg_expect("UE_STATUS", LOG_VALID | (32'(race_syndrome) << LOG_SYNDROME_LSB));
+    reg_write("UE_STATUS", LOG_VALID);
+    reg_write("IRQ_STATUS", field("IRQ.ECC_UE"));
     enable_irq(field("IRQ.LOAD_DONE") | field("IRQ.LOAD_ERR"));
 
     for (int i = 0; i < offsets; i++) begin
       int offset;
       offset = first_offset + i;
 
-      // Primer: errors in two slots leave VALID and OVERFLOW set
+      // Primer: UEs in two slots leave VALID and OVERFLOW set
       index  = segment_first(1 + 2 * i);
       u_sb.expect_parity(index);
       for (int a = 0; a < 2; a++) begin
-        backdoor_flip_both(primer_lane, primer_level, primer_address[a], NODE_W - 1);
+        backdoor_flip_both(primer_lane, primer_level, primer_address[a], NODE_WORD_BITS - 1);
+        backdoor_flip_both(primer_lane, primer_level, primer_address[a], NODE_WORD_BITS - 2);
       end
       u_stream.play_segment(1 + 2 * i);
       wait_decided();
       for (int a = 0; a < 2; a++) begin
-        backdoor_flip_both(primer_lane, primer_level, primer_address[a], NODE_W - 1);
+        backdoor_flip_both(primer_lane, primer_level, primer_address[a], NODE_WORD_BITS - 1);
+        backdoor_flip_both(primer_lane, primer_level, primer_address[a], NODE_WORD_BITS - 2);
       end
-      reg_expect("PERR_STATUS", field("PERR_STATUS.VALID") | field("PERR_STATUS.OVERFLOW"));
+      reg_read("UE_STATUS", status);
+      if ((status & (LOG_VALID | LOG_OVERFLOW)) != (LOG_VALID | LOG_OVERFLOW)) begin
+        fail($sformatf("primer left UE_STATUS 0x%08h, expected VALID and OVERFLOW", status));
+      end
 
       // Race event, its error reported at eighth beat + cause_delay
       index = segment_first(2 + 2 * i);
       u_sb.expect_parity(index);
-      backdoor_flip_both(race_lane, MEMORY_LEAF, race_address, LEAF_WORD_W - 1);
+      race_flip(race_lane, race_address);
       wait_cycles(10);
       planned = cycle + 20 + latency;
       target  = planned + 7 + cause_delay + offset;
       fork
         u_stream.play_segment(2 + 2 * i, planned);
-        reg_write("PERR_STATUS", field("PERR_STATUS.VALID"), -1, -1, target - latency);
+        reg_write("UE_STATUS", LOG_VALID, -1, -1, target - latency);
       join
       if (last_bvalid != target) begin
-        fail($sformatf("PERR_STATUS clear BVALID at cycle %0d, planned %0d", last_bvalid, target));
+        fail($sformatf("UE_STATUS clear BVALID at cycle %0d, planned %0d", last_bvalid, target));
       end
       wait_decided();
-      backdoor_flip_both(race_lane, MEMORY_LEAF, race_address, LEAF_WORD_W - 1);
+      race_flip(race_lane, race_address);
       seq = u_sb.seq_of(index);
-      reg_read("PERR_STATUS", status);
-      reg_read("PERR_WHERE", where);
-      reg_read("PERR_SEQ", logged_seq);
-      $display(
-          "tb: PERR_STATUS clear %0d cycles from the error: PERR_STATUS 0x%08h, PERR_WHERE 0x%08h, PERR_SEQ %0d (race seq %0d)",
-          offset, status, where, logged_seq, seq);
+      reg_read("UE_STATUS", status);
+      reg_read("UE_WHERE", where);
+      reg_read("UE_SEQ", logged_seq);
+      $display("tb: UE_STATUS clear %0d cycles from the error: UE_STATUS 0x%08h, UE_WHERE 0x%08h, UE_SEQ %0d (race seq %0d)", offset, status, where, logged_seq, seq);
 
       // A clear before or with the error leaves it captured, a later clear empties the log
       if (offset <= 0) begin
-        if (status !== field("PERR_STATUS.VALID")) begin
+        if (status !== (LOG_VALID | (32'(race_syndrome) << LOG_SYNDROME_LSB))) begin
           fail($sformatf(
-               "clear %0d cycles from the error: PERR_STATUS 0x%08h, expected VALID only",
-               offset,
-               status
-               ));
+               "clear %0d cycles from the error: UE_STATUS 0x%08h, expected VALID only", offset,
+               status));
         end
-        if (logged_seq !== 32'(seq) || field_get(
-                where, "PERR_WHERE.ENGINE"
-            ) != 32'(seq[0]) || field_get(
-                where, "PERR_WHERE.LANE"
-            ) != race_lane || field_get(
-                where, "PERR_WHERE.MEMORY"
-            ) != MEMORY_LEAF || field_get(
-                where, "PERR_WHERE.ADDRESS"
-            ) != race_address) begin
+        if (logged_seq !== 32'(seq) || where !== where_value(int'(seq % 2), 0, race_lane,
+                                                              LEAF_MEMORY, race_address)) begin
           fail($sformatf("clear %0d cycles from the error: the race error was not captured", offset
                ));
         end
       end else if (status !== 0) begin
-        fail($sformatf(
-             "clear %0d cycles after the error: PERR_STATUS 0x%08h, expected 0", offset, status));
+        fail($sformatf("clear %0d cycles after the error: UE_STATUS 0x%08h, expected 0", offset,
+                       status));
       end
-      reg_write("PERR_STATUS", field("PERR_STATUS.VALID"));
+      reg_write("UE_STATUS", LOG_VALID);
     end
-    reg_write("IRQ_STATUS", field("IRQ.PARITY"));
+    reg_write("IRQ_STATUS", field("IRQ.ECC_UE"));
     play(1 + 2 * offsets);
+    wait_idle();
+
+    // The race event again with one bit of its word flipped: the corrected log takes it
+    index = segment_first(int'(mf("clear_single_segment")));
+    u_sb.expect_corrected(index);
+    backdoor_flip_both(race_lane, LEAF_MEMORY, race_address, 3);
+    play(int'(mf("clear_single_segment")));
+    wait_idle();
+    backdoor_flip_both(race_lane, LEAF_MEMORY, race_address, 3);
+    seq = u_sb.seq_of(index);
+    log_expect("single-bit race word", "CE", 1, 0, where_value(int'(seq % 2), 0, race_lane,
+               LEAF_MEMORY, race_address), flip_syndrome(LEAF_MEMORY, 3), seq);
+    log_expect("single-bit race word", "UE", 0, 0);
     final_checks();
   endtask
 
+  // Two check bits of the race word, a UE that leaves the data as stored
+  task automatic race_flip(input int lane, input int address);
+    backdoor_flip_both(lane, LEAF_MEMORY, address, LEAF_WORD_BITS - 1);
+    backdoor_flip_both(lane, LEAF_MEMORY, address, LEAF_WORD_BITS - 2);
+  endtask
+
   // Play one case of a counter, its first beat at a planned cycle when given, and wait until its
-  // increment has landed. PARITY cases read a root node word with its parity bit flipped.
+  // increment has landed. UNCORRECTABLE cases read a root node word with two check bits flipped.
   task automatic limit_case(input int index, input int case_index, input longint first = -1);
     int segment;
     segment = int'(mf($sformatf("limit_%0d_segment", index))) + case_index;
-    if (index == COUNTER_PARITY) begin
+    if (index == COUNTER_UNCORRECTABLE) begin
       u_sb.expect_parity(segment_first(segment));
-      backdoor_flip_both(0, 0, 0, NODE_W - 1);
+      backdoor_flip_both(0, 0, 0, NODE_WORD_BITS - 1);
+      backdoor_flip_both(0, 0, 0, NODE_WORD_BITS - 2);
     end
     u_stream.play_segment(segment, first);
     wait_decided();
     wait_cycles(40);
-    if (index == COUNTER_PARITY) backdoor_flip_both(0, 0, 0, NODE_W - 1);
+    if (index == COUNTER_UNCORRECTABLE) begin
+      backdoor_flip_both(0, 0, 0, NODE_WORD_BITS - 1);
+      backdoor_flip_both(0, 0, 0, NODE_WORD_BITS - 2);
+    end
     if (first >= 0 && u_sb.first_cycle_of(segment_first(segment)) != first) begin
       fail($sformatf(
            "case %0d of %s started at cycle %0d, planned %0d",
@@ -2764,7 +3166,7 @@ module oph_tb_top
     program_config(0);
     load(0);
     measure_write_latency(latency);
-    for (int index = 0; index < COUNTERS; index++) begin
+    for (int index = 0; index < LEGACY_COUNTERS; index++) begin
       if (index == COUNTER_REJECTED) hold(1);
       if (index == COUNTER_REC_DROPPED) begin
         u_sink.set_mode(3);
@@ -2857,12 +3259,14 @@ module oph_tb_top
     // Ordinary traffic from cleared counters
     wait_idle();
     u_sb.settle_drops();
-    reg_write("COUNT_CLEAR", 32'h7F);
+    reg_write("COUNT_CLEAR", ALL_COUNTERS);
     u_sb.zero_totals();
     compare_generator_totals = 0;
     play(int'(mf("limit_tail_segment")));
     final_checks();
   endtask
+
+  `include "oph_tb_ecc.svh"
 
   // -------------------------------------------------------------------------
   // Main
@@ -2886,6 +3290,7 @@ module oph_tb_top
                       ), int'(mf($sformatf("image_%0d_beats", k))));
     end
     u_sb.load_expected(directory, int'(mf("variants")), int'(mf("events")));
+    apply_flags();
     u_stream.open_file({directory, "/events.txt"});
 
     case (test_name)
@@ -2931,7 +3336,12 @@ module oph_tb_top
       "perr_both", "perr_both_5": test_perr_both();
       "perr_clear_race": test_perr_clear_race();
       "counter_limits": test_counter_limits();
-      default: $fatal(1, "tb: unknown test %s", test_name);
+      default: begin
+        bit found;
+        run_ecc_test(test_name, found);
+        if (!found) run_scrub_test(test_name, found);
+        if (!found) $fatal(1, "tb: unknown test %s", test_name);
+      end
     endcase
     $finish;
   end

@@ -61,7 +61,79 @@ package oph_tb_top_pkg;
     longint scores[NUM_CLASSES];
     int bank;
     int index;
+    bit corrected;
+    bit corrected_maybe;
   } logged_t;
+
+  // Event flags of the generator's manifest
+  localparam int FLAG_CORRECTED = 1;
+  localparam int FLAG_UNCORRECTABLE = 2;
+  localparam int FLAG_MAYBE_CORRECTED = 4;
+
+  // Stored model words of the interface specification
+  localparam int NODE_DATA_BITS = 23;
+  localparam int LEAF_DATA_BITS = 16;
+  localparam int CHECK_BITS = 6;
+  localparam int NODE_WORD_BITS = NODE_DATA_BITS + CHECK_BITS;
+  localparam int LEAF_WORD_BITS = LEAF_DATA_BITS + CHECK_BITS;
+  localparam int LEAF_MEMORY = 7;
+
+  // Data bits covered by each check bit, node columns; a leaf word uses bits 15:0
+  localparam logic [NODE_DATA_BITS-1:0] CHECK_ROW[CHECK_BITS] = '{
+      23'b111_0000_0000_0011_1111_1111,
+      23'b111_0000_1111_1100_0000_1111,
+      23'b111_0111_0001_1100_0111_0001,
+      23'b011_1011_0110_0101_1001_0010,
+      23'b101_1101_1010_1010_1010_0100,
+      23'b110_1110_1101_0011_0100_1000
+  };
+
+  function automatic int word_bits(input int memory);
+    return (memory == LEAF_MEMORY) ? LEAF_WORD_BITS : NODE_WORD_BITS;
+  endfunction
+
+  function automatic int data_bits(input int memory);
+    return (memory == LEAF_MEMORY) ? LEAF_DATA_BITS : NODE_DATA_BITS;
+  endfunction
+
+  // Syndrome of one stored bit inverted: its data column, or its own check bit
+  function automatic logic [CHECK_BITS-1:0] bit_syndrome(input int memory, input int position);
+    logic [CHECK_BITS-1:0] value;
+    value = '0;
+    if (position >= data_bits(memory)) begin
+      value[position-data_bits(memory)] = 1'b1;
+    end else begin
+      for (int j = 0; j < CHECK_BITS; j++) value[j] = CHECK_ROW[j][position];
+    end
+    return value;
+  endfunction
+
+  // Syndrome of one or two stored bits inverted; second -1 for one
+  function automatic logic [CHECK_BITS-1:0] flip_syndrome(input int memory, input int first,
+                                                          input int second = -1);
+    logic [CHECK_BITS-1:0] value;
+    value = bit_syndrome(memory, first);
+    if (second >= 0) value ^= bit_syndrome(memory, second);
+    return value;
+  endfunction
+
+  // Injection states
+  localparam int INJECT_IDLE = 0;
+  localparam int INJECT_PENDING = 1;
+  localparam int INJECT_DONE = 2;
+  localparam int INJECT_REFUSED = 3;
+  localparam int INJECT_ABORTED = 4;
+
+  function automatic string inject_state_name(input int state);
+    case (state)
+      INJECT_IDLE: return "IDLE";
+      INJECT_PENDING: return "PENDING";
+      INJECT_DONE: return "DONE";
+      INJECT_REFUSED: return "REFUSED";
+      INJECT_ABORTED: return "ABORTED";
+      default: return "undefined";
+    endcase
+  endfunction
 
   function automatic string outcome_name(input int outcome);
     case (outcome)
