@@ -10,6 +10,11 @@ module oph_tb_engine
 
   localparam int LOAD_W = load_data_width(NUM_LANES);
   localparam int READBACK_LIMIT = 2100;
+  localparam int RELEASE_LIMIT = 32;
+  localparam int INJECT_LIMIT = 200;
+  localparam int SWEEP_LIMIT = SCRUB_POSITIONS + 64;
+  localparam int WRITEBACK_TIME = 32;
+  localparam int SCRUB_SETTLE = 64;
   localparam int FLIP_MARGIN = 4;
   localparam int DRAIN_LIMIT = ENGINE_STAGES + 32;
   localparam int ERROR_PRINT_LIMIT = 40;
@@ -28,8 +33,10 @@ module oph_tb_engine
   bank_t i_start_bank;
   logic o_result_valid;
   engine_result_t o_result;
-  logic o_perr_valid;
-  parity_report_t o_perr;
+  logic o_ue_valid;
+  ecc_report_t o_ue;
+  logic o_ce_valid;
+  ecc_report_t o_ce;
   bank_t i_load_bank;
   logic i_load_clear;
   logic i_load_we;
@@ -40,37 +47,73 @@ module oph_tb_engine
   logic i_readback_start;
   logic o_readback_done;
   logic o_readback_mismatch;
-  logic o_readback_parity_err;
+  logic o_readback_ecc_err;
+  logic i_scrub_enable;
+  logic [SCRUB_INTERVAL_W-1:0] i_scrub_interval;
+  logic [NUM_BANKS-1:0] i_bank_valid;
+  logic [NUM_BANKS-1:0] i_load_claim;
+  logic [NUM_BANKS-1:0] o_scrub_released;
+  logic i_inject_start;
+  inject_request_t i_inject_request;
+  logic i_inject_cancel;
+  logic o_inject_done;
+  logic o_inject_refused;
+  logic o_inject_aborted;
+  logic o_scrub_report_valid;
+  scrub_report_t o_scrub_report;
+  logic [NUM_BANKS-1:0] o_scrub_count_ce;
+  logic [NUM_BANKS-1:0] o_scrub_count_ue;
+  model_addr_t [NUM_BANKS-1:0] o_scrub_position;
+  logic [NUM_BANKS-1:0][SCRUB_SWEEPS_W-1:0] o_scrub_sweeps;
 
   oph_engine #(
     .NUM_LANES(NUM_LANES),
     .ENGINE_ID(ENGINE_ID)
   ) u_dut (
-    .i_clk                (i_clk),
-    .i_rst_n              (i_rst_n),
-    .i_stage_we           (i_stage_we),
-    .i_stage_beat         (i_stage_beat),
-    .i_stage_data         (i_stage_data),
-    .i_stage_invalid      (i_stage_invalid),
-    .i_start              (i_start),
-    .i_start_region       (i_start_region),
-    .i_start_seq          (i_start_seq),
-    .i_start_bank         (i_start_bank),
-    .o_result_valid       (o_result_valid),
-    .o_result             (o_result),
-    .o_perr_valid         (o_perr_valid),
-    .o_perr               (o_perr),
-    .i_load_bank          (i_load_bank),
-    .i_load_clear         (i_load_clear),
-    .i_load_we            (i_load_we),
-    .i_load_section       (i_load_section),
-    .i_load_level         (i_load_level),
-    .i_load_addr          (i_load_addr),
-    .i_load_data          (i_load_data),
-    .i_readback_start     (i_readback_start),
-    .o_readback_done      (o_readback_done),
-    .o_readback_mismatch  (o_readback_mismatch),
-    .o_readback_parity_err(o_readback_parity_err)
+    .i_clk               (i_clk),
+    .i_rst_n             (i_rst_n),
+    .i_stage_we          (i_stage_we),
+    .i_stage_beat        (i_stage_beat),
+    .i_stage_data        (i_stage_data),
+    .i_stage_invalid     (i_stage_invalid),
+    .i_start             (i_start),
+    .i_start_region      (i_start_region),
+    .i_start_seq         (i_start_seq),
+    .i_start_bank        (i_start_bank),
+    .o_result_valid      (o_result_valid),
+    .o_result            (o_result),
+    .o_ue_valid          (o_ue_valid),
+    .o_ue                (o_ue),
+    .o_ce_valid          (o_ce_valid),
+    .o_ce                (o_ce),
+    .i_load_bank         (i_load_bank),
+    .i_load_clear        (i_load_clear),
+    .i_load_we           (i_load_we),
+    .i_load_section      (i_load_section),
+    .i_load_level        (i_load_level),
+    .i_load_addr         (i_load_addr),
+    .i_load_data         (i_load_data),
+    .i_readback_start    (i_readback_start),
+    .o_readback_done     (o_readback_done),
+    .o_readback_mismatch (o_readback_mismatch),
+    .o_readback_ecc_err  (o_readback_ecc_err),
+    .i_scrub_enable      (i_scrub_enable),
+    .i_scrub_interval    (i_scrub_interval),
+    .i_bank_valid        (i_bank_valid),
+    .i_load_claim        (i_load_claim),
+    .o_scrub_released    (o_scrub_released),
+    .i_inject_start      (i_inject_start),
+    .i_inject_request    (i_inject_request),
+    .i_inject_cancel     (i_inject_cancel),
+    .o_inject_done       (o_inject_done),
+    .o_inject_refused    (o_inject_refused),
+    .o_inject_aborted    (o_inject_aborted),
+    .o_scrub_report_valid(o_scrub_report_valid),
+    .o_scrub_report      (o_scrub_report),
+    .o_scrub_count_ce    (o_scrub_count_ce),
+    .o_scrub_count_ue    (o_scrub_count_ue),
+    .o_scrub_position    (o_scrub_position),
+    .o_scrub_sweeps      (o_scrub_sweeps)
   );
 
   // Clock
@@ -91,7 +134,8 @@ module oph_tb_engine
 
   // Expected results in start order
   typedef struct packed {
-    logic parity;
+    logic uncorrectable;
+    logic corrected;
     logic check_scores;
     bank_t bank;
     region_t region;
@@ -102,15 +146,21 @@ module oph_tb_engine
 
   expect_t expect_queue[$];
   longint start_queue[$];
-  parity_report_t perr_expected[$];
-  parity_report_t perr_seen[$];
+  ecc_report_t ue_expected[$];
+  ecc_report_t ue_seen[$];
+  ecc_report_t ce_expected[$];
+  ecc_report_t ce_seen[$];
+  scrub_report_t scrub_seen[$];
+  int scrub_ce_count[NUM_BANKS];
+  int scrub_ue_count[NUM_BANKS];
 
   // Event plan of one stream
   typedef struct packed {
     event_t data;
     bank_t bank;
     logic [31:0] start;
-    logic parity;
+    logic uncorrectable;
+    logic corrected;
     logic check_scores;
   } plan_t;
 
@@ -129,11 +179,16 @@ module oph_tb_engine
     logic [31:0] bit_index;
   } flip_t;
 
+  // A planted error: one or two stored bits of one word
   typedef struct packed {
     logic [31:0] lane;
     logic [31:0] memory;
     logic [31:0] address;
+    logic [31:0] first_bit;
+    logic [31:0] second_bit;
   } word_ref_t;
+
+  localparam logic [31:0] NO_BIT = '1;
 
   // One model per bank; the version 1.0 tests work through model, the bank under test
   oph_tb_engine_model models[NUM_BANKS];
@@ -149,7 +204,7 @@ module oph_tb_engine
   longint readback_start_cycle;
   int readback_done_count;
   bit readback_mismatch_seen;
-  bit readback_parity_seen;
+  bit readback_ecc_seen;
 
   // Report a failed check
   function automatic void fail(input string message);
@@ -161,15 +216,29 @@ module oph_tb_engine
     end
   endfunction
 
-  function automatic string report_text(input parity_report_t report);
+  function automatic string report_text(input ecc_report_t report);
     return $sformatf(
-      "engine %0d bank %0d lane %0d memory %0d address %0d seq 0x%08h",
+      "engine %0d bank %0d lane %0d memory %0d address %0d syndrome 0x%02h seq 0x%08h",
       report.engine,
       report.bank,
       report.lane,
       report.memory,
       report.address,
+      report.syndrome,
       report.seq
+    );
+  endfunction
+
+  function automatic string scrub_text(input scrub_report_t report);
+    return $sformatf(
+      "engine %0d bank %0d lane %0d memory %0d address %0d syndrome 0x%02h %s",
+      report.engine,
+      report.bank,
+      report.lane,
+      report.memory,
+      report.address,
+      report.syndrome,
+      report.uncorrectable ? "UE" : "CE"
     );
   endfunction
 
@@ -215,8 +284,8 @@ module oph_tb_engine
 
       always @(backdoor_read_request) begin
         if (backdoor_bank == bank && backdoor_lane == lane && backdoor_memory == MEMORY_LEAF) begin
-          backdoor_word = NODE_W'(
-              u_dut.gen_lane[lane].u_leaf.gen_bank[bank].u_ram.backdoor_read(backdoor_address));
+          backdoor_word = NODE_W
+            '(u_dut.gen_lane[lane].u_leaf.gen_bank[bank].u_ram.backdoor_read(backdoor_address));
           backdoor_ack = 1'b1;
         end
       end
@@ -247,7 +316,7 @@ module oph_tb_engine
     word = backdoor_word;
   endtask
 
-  // Result, parity and readback monitor
+  // Result, report and readback monitor
   function automatic void check_result();
     string   message;
     expect_t expected;
@@ -279,13 +348,22 @@ module oph_tb_engine
       fail($sformatf(
            "event %0d: seq 0x%08h, expected 0x%08h", expected.index, o_result.seq, expected.seq));
     end
-    if (o_result.parity_error !== expected.parity) begin
+    if (o_result.uncorrectable !== expected.uncorrectable) begin
       fail($sformatf(
-           "event %0d seq 0x%08h: parity flag %b, expected %b",
+           "event %0d seq 0x%08h: uncorrectable flag %b, expected %b",
            expected.index,
            expected.seq,
-           o_result.parity_error,
-           expected.parity
+           o_result.uncorrectable,
+           expected.uncorrectable
+           ));
+    end
+    if (o_result.corrected !== expected.corrected) begin
+      fail($sformatf(
+           "event %0d seq 0x%08h: corrected flag %b, expected %b",
+           expected.index,
+           expected.seq,
+           o_result.corrected,
+           expected.corrected
            ));
     end
     if (expected.check_scores && o_result.scores !== expected.scores) begin
@@ -313,7 +391,21 @@ module oph_tb_engine
       start_queue.delete();
       expect_queue.delete();
     end else begin
-      if ($isunknown({o_result_valid, o_perr_valid, o_readback_done})) begin
+      if ($isunknown(
+          {
+            o_result_valid,
+            o_ue_valid,
+            o_ce_valid,
+            o_readback_done,
+            o_scrub_released,
+            o_inject_done,
+            o_inject_refused,
+            o_inject_aborted,
+            o_scrub_report_valid,
+            o_scrub_count_ce,
+            o_scrub_count_ue
+          }
+        )) begin
         fail("engine control output unknown after reset");
       end
       if (i_start) begin
@@ -331,8 +423,18 @@ module oph_tb_engine
         void'(start_queue.pop_front());
         if (expect_queue.size() > 0) void'(expect_queue.pop_front());
       end
-      if (o_perr_valid === 1'b1) begin
-        perr_seen.push_back(o_perr);
+      if (o_ue_valid === 1'b1) begin
+        ue_seen.push_back(o_ue);
+      end
+      if (o_ce_valid === 1'b1) begin
+        ce_seen.push_back(o_ce);
+      end
+      if (o_scrub_report_valid === 1'b1) begin
+        scrub_seen.push_back(o_scrub_report);
+      end
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        scrub_ce_count[bank] += int'(o_scrub_count_ce[bank] === 1'b1);
+        scrub_ue_count[bank] += int'(o_scrub_count_ue[bank] === 1'b1);
       end
       if (o_readback_done === 1'b1) begin
         if (!readback_active) begin
@@ -346,7 +448,7 @@ module oph_tb_engine
         end
         readback_active = 1'b0;
         readback_mismatch_seen = o_readback_mismatch;
-        readback_parity_seen = o_readback_parity_err;
+        readback_ecc_seen = o_readback_ecc_err;
         readback_done_count++;
       end
       if (i_readback_start) begin
@@ -390,9 +492,20 @@ module oph_tb_engine
     i_readback_start = 1'b0;
   endtask
 
+  // The scrub stays off and the banks unclaimed unless a test says otherwise
+  task automatic idle_scrub_inputs();
+    i_scrub_enable = 1'b0;
+    i_scrub_interval = '0;
+    i_load_claim = '0;
+    i_inject_start = 1'b0;
+    i_inject_request = '0;
+    i_inject_cancel = 1'b0;
+  endtask
+
   task automatic idle_inputs();
     idle_event_inputs();
     idle_load_inputs();
+    idle_scrub_inputs();
   endtask
 
   task automatic apply_reset();
@@ -421,6 +534,41 @@ module oph_tb_engine
     @(negedge i_clk);
   endtask
 
+  // Claim a bank for a load as the loader does, and wait until the scrubber lets it go
+  task automatic claim_bank(input int bank);
+    int waited;
+    @(negedge i_clk);
+    i_load_claim[bank] = 1'b1;
+    i_bank_valid[bank] = 1'b0;
+    waited = 0;
+    while (o_scrub_released[bank] !== 1'b1 && waited < 2 * RELEASE_LIMIT) begin
+      @(negedge i_clk);
+      waited++;
+    end
+    $display("[cycle %0d] bank %0d claimed, released by the scrubber after %0d cycles", cycle,
+             bank, waited);
+    if (waited > RELEASE_LIMIT) begin
+      fail($sformatf(
+           "bank %0d released %0d cycles after the claim, limit %0d", bank, waited, RELEASE_LIMIT));
+    end
+  endtask
+
+  // End a load, with its bank valid or not
+  task automatic finish_load(input int bank, input bit valid);
+    @(negedge i_clk);
+    i_load_claim[bank] = 1'b0;
+    i_bank_valid[bank] = valid;
+  endtask
+
+  // Lane fields of the load bus: data in the low bits, junk in the bits that carry none
+  function automatic logic [IMAGE_NODE_W-1:0] node_field(input node_data_t node);
+    return {1'($urandom), node};
+  endfunction
+
+  function automatic logic [IMAGE_NODE_W-1:0] leaf_field(input logic signed [LEAF_W-1:0] value);
+    return {8'($urandom), value};
+  endfunction
+
   task automatic load_model(input int bank, input string label, input int gap_percent);
     logic [LOAD_W-1:0] data;
     int field;
@@ -430,6 +578,7 @@ module oph_tb_engine
     source = models[bank];
     $display("[cycle %0d] load %s into bank %0d: %0d lanes, write gaps %0d%%", cycle, label, bank,
              NUM_LANES, gap_percent);
+    if (i_load_claim[bank] !== 1'b1) claim_bank(bank);
     first_cycle = cycle;
     writes = 0;
     i_load_bank = bank_t'(bank);
@@ -462,9 +611,10 @@ module oph_tb_engine
     // Write the node vectors
     for (int level = 0; level < DEPTH; level++) begin
       for (int address = 0; address < level_words(level); address++) begin
-        data = '0;
+        data = LOAD_W'({$urandom, $urandom, $urandom, $urandom});
         for (int lane = 0; lane < NUM_LANES; lane++) begin
-          data[NODE_W*lane+:NODE_W] = node_with_parity(source.node_table[lane][level][address]);
+          data[IMAGE_NODE_W*lane+:IMAGE_NODE_W] =
+            node_field(source.node_table[lane][level][address]);
         end
         load_write(SECTION_NODE, level, address, data, gap_percent);
         writes++;
@@ -473,9 +623,9 @@ module oph_tb_engine
 
     // Write the leaf vectors
     for (int address = 0; address < LEAF_WORDS; address++) begin
-      data = '0;
+      data = LOAD_W'({$urandom, $urandom, $urandom, $urandom});
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        data[NODE_W*lane+:LEAF_WORD_W] = leaf_with_parity(source.leaf_table[lane][address]);
+        data[IMAGE_NODE_W*lane+:IMAGE_NODE_W] = leaf_field(source.leaf_table[lane][address]);
       end
       load_write(SECTION_LEAF, 0, address, data, gap_percent);
       writes++;
@@ -492,7 +642,7 @@ module oph_tb_engine
 
   // Readback with expected flags (0 or 1, -1 for either)
   task automatic readback(input int bank, input string label, input int expect_mismatch,
-                          input int expect_parity);
+                          input int expect_ecc);
     int done_before;
     int waited;
     done_before = readback_done_count;
@@ -512,8 +662,8 @@ module oph_tb_engine
       return;
     end
     $display(
-      "[cycle %0d] readback %s of bank %0d: done after %0d cycles, mismatch %b, parity error %b",
-      cycle, label, bank, waited + 1, readback_mismatch_seen, readback_parity_seen);
+      "[cycle %0d] readback %s of bank %0d: done after %0d cycles, mismatch %b, ECC error %b",
+      cycle, label, bank, waited + 1, readback_mismatch_seen, readback_ecc_seen);
     if (expect_mismatch >= 0 && readback_mismatch_seen != expect_mismatch[0]) begin
       fail($sformatf(
            "readback %s: o_readback_mismatch %b, expected %0d",
@@ -522,12 +672,9 @@ module oph_tb_engine
            expect_mismatch
            ));
     end
-    if (expect_parity >= 0 && readback_parity_seen != expect_parity[0]) begin
+    if (expect_ecc >= 0 && readback_ecc_seen != expect_ecc[0]) begin
       fail($sformatf(
-           "readback %s: o_readback_parity_err %b, expected %0d",
-           label,
-           readback_parity_seen,
-           expect_parity
+           "readback %s: o_readback_ecc_err %b, expected %0d", label, readback_ecc_seen, expect_ecc
            ));
     end
     readbacks_checked++;
@@ -537,6 +684,7 @@ module oph_tb_engine
   task automatic load_and_verify(input int bank, input string label, input int gap_percent);
     load_model(bank, label, gap_percent);
     readback(bank, label, 0, 0);
+    finish_load(bank, 1'b1);
   endtask
 
   seq_t next_seq;
@@ -561,7 +709,8 @@ module oph_tb_engine
     entry.data.seq = next_seq;
     next_seq = next_seq + 2;
     entry.start = (plan.size() == 0) ? 32'(gap) : plan[$].start + 32'(gap);
-    entry.parity = 1'b0;
+    entry.uncorrectable = 1'b0;
+    entry.corrected = 1'b0;
     entry.check_scores = 1'b1;
     plan.push_back(entry);
   endtask
@@ -693,34 +842,71 @@ module oph_tb_engine
     return -1;
   endfunction
 
-  // Expected parity reports of one event from its flipped words
+  function automatic logic [CHECK_BITS-1:0] planted_syndrome(input word_ref_t word);
+    logic [CHECK_BITS-1:0] syndrome;
+    syndrome = bit_syndrome(int'(word.memory), int'(word.first_bit));
+    if (word.second_bit != NO_BIT) begin
+      syndrome ^= bit_syndrome(int'(word.memory), int'(word.second_bit));
+    end
+    return syndrome;
+  endfunction
+
+  // Expected walk reports and flags of one event from its planted words. A lane reports its first
+  // UE along the walk, otherwise its first CE. The lowest lane with a UE sends the UE report of the
+  // slot, and the lowest lane with a CE and no UE sends its CE report.
   task automatic expect_reports(input int index, input word_ref_t words[$]);
-    parity_report_t report;
-    int best;
-    int slot;
-    for (slot = 0; slot < NUM_SLOTS; slot++) begin
-      best = -1;
-      for (int word = 0; word < words.size(); word++) begin
-        if (read_address(
-            index, words[word].lane, slot, words[word].memory
-          ) == int'(words[word].address)) begin
-          if (best < 0 || words[word].lane < words[best].lane ||
-              (words[word].lane == words[best].lane && words[word].memory < words[best].memory))
-            best = word;
+    ecc_report_t report;
+    int status;
+    int lane_report[MAX_LANES];
+    bit lane_ue[MAX_LANES];
+    bit lane_ce[MAX_LANES];
+    int reported;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        lane_report[lane] = -1;
+        lane_ue[lane] = 1'b0;
+        lane_ce[lane] = 1'b0;
+      end
+      for (int memory = 0; memory <= MEMORY_LEAF; memory++) begin
+        foreach (words[word]) begin
+          if (int'(words[word].memory) != memory || read_address(
+              index, words[word].lane, slot, memory
+            ) != int'(words[word].address)) begin
+            continue;
+          end
+          status = classify(memory, planted_syndrome(words[word]));
+          if (status == ECC_STATUS_UE) begin
+            plan[index].uncorrectable = 1'b1;
+            if (!lane_ue[words[word].lane]) lane_report[words[word].lane] = word;
+            lane_ue[words[word].lane] = 1'b1;
+          end else if (status == ECC_STATUS_CE) begin
+            plan[index].corrected = 1'b1;
+            if (lane_report[words[word].lane] < 0) lane_report[words[word].lane] = word;
+            lane_ce[words[word].lane] = 1'b1;
+          end
         end
       end
-      if (best >= 0) begin
-        report.engine = ENGINE_ID;
-        report.bank = plan[index].bank;
-        report.lane = lane_index_t'(words[best].lane);
-        report.memory = memory_t'(words[best].memory);
-        report.address = model_addr_t'(words[best].address);
-        report.seq = plan[index].data.seq;
-        perr_expected.push_back(report);
-        $display("  expect report: %s", report_text(report));
+      for (int kind = 0; kind < 2; kind++) begin
+        reported = -1;
+        for (int lane = NUM_LANES - 1; lane >= 0; lane--) begin
+          if ((kind == 0) ? lane_ue[lane] : (lane_ce[lane] && !lane_ue[lane])) begin
+            reported = lane;
+          end
+        end
+        if (reported >= 0) begin
+          report.engine = ENGINE_ID;
+          report.bank = plan[index].bank;
+          report.lane = lane_index_t'(reported);
+          report.memory = memory_t'(words[lane_report[reported]].memory);
+          report.address = model_addr_t'(words[lane_report[reported]].address);
+          report.syndrome = planted_syndrome(words[lane_report[reported]]);
+          report.seq = plan[index].data.seq;
+          if (kind == 0) ue_expected.push_back(report);
+          else ce_expected.push_back(report);
+          $display("  expect %s report: %s", (kind == 0) ? "UE" : "CE", report_text(report));
+        end
       end
     end
-    plan[index].parity = 1'b1;
   endtask
 
   // Drive the planned stream cycle by cycle and wait for its results
@@ -763,7 +949,8 @@ module oph_tb_engine
         i_start_seq = plan[index].data.seq;
         i_start_bank = plan[index].bank;
         last_start_cycle = cycle;
-        expected.parity = plan[index].parity;
+        expected.uncorrectable = plan[index].uncorrectable;
+        expected.corrected = plan[index].corrected;
         expected.check_scores = plan[index].check_scores;
         expected.bank = plan[index].bank;
         expected.region = plan[index].data.region;
@@ -807,36 +994,42 @@ module oph_tb_engine
              cycle - first_cycle, results_checked);
   endtask
 
-  // Compare parity reports as multisets
-  task automatic check_reports(input string label);
+  // Compare walk reports as multisets
+  task automatic compare_reports(input string label, input string kind,
+                                 ref ecc_report_t expected[$], ref ecc_report_t seen[$]);
     int found;
-    parity_report_t leftover[$];
-    leftover = perr_seen;
-    for (int expected = 0; expected < perr_expected.size(); expected++) begin
+    ecc_report_t leftover[$];
+    leftover = seen;
+    foreach (expected[index]) begin
       found = -1;
-      for (int seen = 0; seen < leftover.size(); seen++) begin
-        if (leftover[seen] === perr_expected[expected]) begin
-          found = seen;
+      foreach (leftover[candidate]) begin
+        if (leftover[candidate] === expected[index]) begin
+          found = candidate;
           break;
         end
       end
       if (found < 0) begin
-        fail($sformatf(
-             "stream %s: parity report missing: %s", label, report_text(perr_expected[expected])));
+        fail($sformatf("stream %s: %s report missing: %s", label, kind, report_text(expected[index])
+             ));
       end else begin
         leftover.delete(found);
       end
     end
-    foreach (leftover[seen]) begin
-      fail($sformatf("stream %s: unexpected parity report: %s", label, report_text(leftover[seen])
-           ));
+    foreach (leftover[index]) begin
+      fail($sformatf(
+           "stream %s: unexpected %s report: %s", label, kind, report_text(leftover[index])));
     end
-    if (perr_expected.size() > 0) begin
-      $display("stream %s: %0d parity reports seen, %0d expected", label, perr_seen.size(),
-               perr_expected.size());
+    if (expected.size() > 0 || seen.size() > 0) begin
+      $display("stream %s: %0d %s reports seen, %0d expected", label, seen.size(), kind,
+               expected.size());
     end
-    perr_seen.delete();
-    perr_expected.delete();
+    expected.delete();
+    seen.delete();
+  endtask
+
+  task automatic check_reports(input string label);
+    compare_reports(label, "UE", ue_expected, ue_seen);
+    compare_reports(label, "CE", ce_expected, ce_seen);
   endtask
 
   // Tests
@@ -1072,35 +1265,78 @@ module oph_tb_engine
     run_stream("sparse", -1);
   endtask
 
-  // Flip one word read by one event and check its flag and report
-  task automatic inject_single(input int index, input int lane, input int memory,
-                               input bit data_bit, input string label);
+  // Bits of a planted error: one for a CE and two for a UE, with a data bit or check bits only
+  function automatic word_ref_t make_error(input int lane, input int memory, input int address,
+                                           input bit uncorrectable, input bit data_bit);
+    word_ref_t word;
+    int data_width;
+    data_width = data_bits(memory);
+    word.lane = lane;
+    word.memory = memory;
+    word.address = address;
+    word.second_bit = NO_BIT;
+    if (data_bit) begin
+      word.first_bit = random_range(0, data_width - 1);
+    end else begin
+      word.first_bit = random_range(data_width, word_bits(memory) - 1);
+    end
+    if (uncorrectable) begin
+      do begin
+        if (data_bit) begin
+          word.second_bit = random_range(0, word_bits(memory) - 1);
+        end else begin
+          word.second_bit = random_range(data_width, word_bits(memory) - 1);
+        end
+      end while (word.second_bit == word.first_bit);
+    end
+    return word;
+  endfunction
+
+  // Flip the planted words of one event at its start, and work out its reports and flags
+  task automatic plant_words(input int index, input word_ref_t words[$], input string label);
+    foreach (words[word]) begin
+      $display(
+        "ecc %s: event %0d seq 0x%08h, lane %0d memory %0d address %0d, bits %0d %0d, syndrome 0x%02h",
+        label, index, plan[index].data.seq, words[word].lane, words[word].memory,
+        words[word].address, int'(words[word].first_bit),
+        (words[word].second_bit == NO_BIT) ? -1 : int'(words[word].second_bit), planted_syndrome(
+        words[word]));
+      schedule_flip(index, int'(plan[index].bank), words[word].lane, words[word].memory,
+                    words[word].address, words[word].first_bit);
+      if (words[word].second_bit != NO_BIT) begin
+        schedule_flip(index, int'(plan[index].bank), words[word].lane, words[word].memory,
+                      words[word].address, words[word].second_bit);
+      end
+
+      // A UE leaves its data as stored, so the scores change once a data bit of it flips
+      if (classify(
+          words[word].memory, planted_syndrome(words[word])
+        ) == ECC_STATUS_UE && (words[word].first_bit < data_bits(
+          words[word].memory
+        ) || words[word].second_bit < data_bits(
+          words[word].memory
+        ))) begin
+        plan[index].check_scores = 1'b0;
+      end
+    end
+    expect_reports(index, words);
+  endtask
+
+  // Plant one error in a word that the event alone reads
+  task automatic plant_single(input int index, input int lane, input int memory,
+                              input bit uncorrectable, input bit data_bit, input string label);
     int slot;
-    int address;
-    int bit_index;
     word_ref_t words[$];
     slot = private_slot(index, lane, memory);
     if (slot < 0) begin
-      fail(
-        $sformatf(
-        "parity %s: no word of lane %0d memory %0d private to event %0d", label, lane, memory, index
-        ));
+      fail($sformatf(
+           "ecc %s: no word of lane %0d memory %0d private to event %0d", label, lane, memory, index
+           ));
       return;
     end
-    address = read_address(index, lane, slot, memory);
-    if (memory == MEMORY_LEAF) begin
-      bit_index = data_bit ? random_range(0, LEAF_W - 1) : LEAF_PARITY_BIT;
-    end else begin
-      bit_index = data_bit ? random_range(0, NODE_W - 2) : NODE_PARITY_BIT;
-    end
-    $display("parity %s: event %0d seq 0x%08h, lane %0d memory %0d slot %0d address %0d bit %0d",
-             label, index, plan[index].data.seq, lane, memory, slot, address, bit_index);
-    schedule_flip(index, int'(plan[index].bank), lane, memory, address, bit_index);
-    words.push_back('{lane: lane, memory: memory, address: address});
-    expect_reports(index, words);
-
-    // Leave scores unchecked once a data bit changes the walk or the leaf
-    if (data_bit) plan[index].check_scores = 1'b0;
+    words.push_back(
+      make_error(lane, memory, read_address(index, lane, slot, memory), uncorrectable, data_bit));
+    plant_words(index, words, label);
   endtask
 
   // Find a slot where a node word and a leaf word are both private to the event
@@ -1128,23 +1364,52 @@ module oph_tb_engine
     return -1;
   endfunction
 
-  task automatic flip_words(input int index, input word_ref_t words[$], input string label);
-    foreach (words[word]) begin
-      $display("parity %s: event %0d seq 0x%08h, lane %0d memory %0d address %0d", label, index,
-               plan[index].data.seq, words[word].lane, words[word].memory, words[word].address);
-      schedule_flip(index, int'(plan[index].bank), words[word].lane, words[word].memory,
-                    words[word].address,
-                    (words[word].memory == MEMORY_LEAF) ? LEAF_PARITY_BIT : NODE_PARITY_BIT);
+  // Find a node level of one slot whose word is private to the event, -1 when there is none
+  function automatic int private_level(input int index, input int lane, input int slot,
+                                       input int exclude_level);
+    for (int level = DEPTH - 1; level >= 2; level--) begin
+      if (level != exclude_level && word_private(
+          index, lane, level, read_address(index, lane, slot, level)
+        )) begin
+        return level;
+      end
     end
-    expect_reports(index, words);
-  endtask
+    return -1;
+  endfunction
 
-  task automatic test_parity(input int count);
+  // Find a slot other than exclude_slot with private words for a node and the leaf of the last
+  // lane and a node of lane 0 at another level
+  function automatic int private_triple(input int index, input int exclude_slot,
+                                        output int high_level, output int low_level);
+    int lane_high;
+    int first;
+    int slot;
+    lane_high = NUM_LANES - 1;
+    first = random_range(0, NUM_SLOTS - 1);
+    for (int step = 0; step < NUM_SLOTS; step++) begin
+      slot = (first + step) % NUM_SLOTS;
+      if (slot == exclude_slot || !word_private(
+          index, lane_high, MEMORY_LEAF, read_address(index, lane_high, slot, MEMORY_LEAF)
+        )) begin
+        continue;
+      end
+      high_level = private_level(index, lane_high, slot, -1);
+      if (high_level < 0) continue;
+      low_level = private_level(index, 0, slot, (lane_high == 0) ? high_level : -1);
+      if (low_level >= 0) return slot;
+    end
+    high_level = -1;
+    low_level  = -1;
+    return -1;
+  endfunction
+
+  task automatic test_ecc(input int count);
     int index;
     int slot;
     int other_slot;
     int level;
     int other_level;
+    int low_level;
     int lane_high;
     int address;
     int gap;
@@ -1153,7 +1418,7 @@ module oph_tb_engine
     int alone[$];
     start_sequence_numbers();
     model.make_random_model(85, 50, 4);
-    load_and_verify(test_bank, "parity model", 0);
+    load_and_verify(test_bank, "ecc model", 0);
 
     // Plan a full-rate stream with two events alone in the pipeline
     alone = '{count - 12, count - 5};
@@ -1170,33 +1435,45 @@ module oph_tb_engine
     plan_schedule(1'b0, 0);
     lane_high = NUM_LANES - 1;
 
-    // Parity bits of a node and a leaf mid-stream
-    inject_single(10, random_range(0, lane_high), random_range(4, DEPTH - 1), 1'b0,
-                  "node parity bit");
-    inject_single(20, random_range(0, lane_high), MEMORY_LEAF, 1'b0, "leaf parity bit");
+    // One bit of a node or leaf word is a CE and leaves the decision exact
+    plant_single(10, random_range(0, lane_high), random_range(4, DEPTH - 1), 1'b0, 1'b1,
+                 "node data bit");
+    plant_single(15, random_range(0, lane_high), MEMORY_LEAF, 1'b0, 1'b1, "leaf data bit");
+    plant_single(20, random_range(0, lane_high), random_range(4, DEPTH - 1), 1'b0, 1'b0,
+                 "node check bit");
+    plant_single(25, random_range(0, lane_high), MEMORY_LEAF, 1'b0, 1'b0, "leaf check bit");
 
-    // Data bits of a node and a leaf mid-stream
-    inject_single(30, random_range(0, lane_high), random_range(4, DEPTH - 1), 1'b1,
-                  "node data bit");
-    inject_single(40, random_range(0, lane_high), MEMORY_LEAF, 1'b1, "leaf data bit");
+    // Two bits are a UE
+    plant_single(30, random_range(0, lane_high), random_range(4, DEPTH - 1), 1'b1, 1'b1,
+                 "node two bits");
+    plant_single(35, random_range(0, lane_high), MEMORY_LEAF, 1'b1, 1'b1, "leaf two bits");
+    plant_single(40, random_range(0, lane_high), random_range(3, DEPTH - 1), 1'b1, 1'b0,
+                 "node two check bits");
 
-    // Lowest lane wins in one slot, lowest memory in another
+    // Several words: the lowest lane reports, a lane reports its first UE along the walk before
+    // any CE, and a lane with a UE stays out of the CE report
     index = 50;
     slot = private_pair(index, lane_high, 0, -1, level);
-    other_slot = private_pair(index, lane_high, lane_high, slot, other_level);
+    other_slot = private_triple(index, slot, other_level, low_level);
     if (slot < 0 || other_slot < 0) begin
-      fail($sformatf("parity: no private words for the multiple flip of event %0d", index));
+      fail($sformatf("ecc: no private words for the several errors of event %0d", index));
     end else begin
       words.delete();
-      words.push_back('{lane: lane_high, memory: level,
-                      address: read_address(index, lane_high, slot, level)});
-      words.push_back('{lane: 0, memory: MEMORY_LEAF,
-                      address: read_address(index, 0, slot, MEMORY_LEAF)});
-      words.push_back('{lane: lane_high, memory: MEMORY_LEAF,
-                      address: read_address(index, lane_high, other_slot, MEMORY_LEAF)});
-      words.push_back('{lane: lane_high, memory: other_level,
-                      address: read_address(index, lane_high, other_slot, other_level)});
-      flip_words(index, words, "several words");
+      words.push_back(make_error(
+                      lane_high, level, read_address(index, lane_high, slot, level), 1'b0, 1'b1));
+      words.push_back(make_error(
+                      0, MEMORY_LEAF, read_address(index, 0, slot, MEMORY_LEAF), 1'b0, 1'b0));
+      words.push_back(
+        make_error(
+        lane_high, other_level, read_address(index, lane_high, other_slot, other_level), 1'b0, 1'b1
+        ));
+      words.push_back(
+        make_error(
+        lane_high, MEMORY_LEAF, read_address(index, lane_high, other_slot, MEMORY_LEAF), 1'b1, 1'b0
+        ));
+      words.push_back(make_error(
+                      0, low_level, read_address(index, 0, other_slot, low_level), 1'b0, 1'b0));
+      plant_words(index, words, "several words");
     end
 
     // A slot that adds nothing to the event
@@ -1208,22 +1485,22 @@ module oph_tb_engine
       for (int memory = DEPTH - 1; memory <= MEMORY_LEAF && words.size() == 0; memory++) begin
         address = read_address(index, 0, candidate, memory);
         if (word_private(index, 0, memory, address)) begin
-          words.push_back('{lane: 0, memory: memory, address: address});
+          words.push_back(make_error(0, memory, address, 1'b0, 1'b1));
         end
       end
     end
     if (words.size() == 0) begin
-      fail($sformatf("parity: no private word in a slot outside event %0d", index));
+      fail($sformatf("ecc: no private word in a slot outside event %0d", index));
     end else begin
-      flip_words(index, words, "slot outside the region");
+      plant_words(index, words, "slot outside the region");
     end
 
     // Low levels on events alone in the pipeline
-    inject_single(alone[0], random_range(0, lane_high), random_range(1, 3), 1'b0,
-                  "low level parity bit");
-    inject_single(alone[1], random_range(0, lane_high), 0, 1'b0, "level 0 parity bit");
+    plant_single(alone[0], random_range(0, lane_high), random_range(1, 3), 1'b0, 1'b0,
+                 "low level check bit");
+    plant_single(alone[1], random_range(0, lane_high), 0, 1'b1, 1'b1, "level 0 two bits");
 
-    run_stream("parity", -1);
+    run_stream("ecc", -1);
   endtask
 
   // Compare every model RAM word with the table through the backdoor
@@ -1235,14 +1512,12 @@ module oph_tb_engine
       for (int level = 0; level < DEPTH; level++) begin
         for (int address = 0; address < level_words(level); address++) begin
           backdoor_read(bank, lane, level, address, word);
-          if (word !== node_with_parity(models[bank].node_table[lane][level][address]))
-            mismatches++;
+          if (word !== node_stored(models[bank].node_table[lane][level][address])) mismatches++;
         end
       end
       for (int address = 0; address < LEAF_WORDS; address++) begin
         backdoor_read(bank, lane, MEMORY_LEAF, address, word);
-        if (word[LEAF_WORD_W-1:0] !== leaf_with_parity(models[bank].leaf_table[lane][address]))
-          mismatches++;
+        if (word !== NODE_W'(leaf_stored(models[bank].leaf_table[lane][address]))) mismatches++;
       end
 
       // Let time pass once per lane, because Verilator limits the backdoor calls of one time step
@@ -1258,66 +1533,69 @@ module oph_tb_engine
     backdoor_flip(bank, lane, memory, address, bit_index);
   endtask
 
+  // Flip one stored data bit and the check bits of its column, which keeps the syndrome at zero
+  task automatic flip_codeword(input int bank, input int lane, input int memory, input int address,
+                               input int data_bit);
+    logic [CHECK_BITS-1:0] column;
+    column = bit_syndrome(memory, data_bit);
+    flip_now(bank, lane, memory, address, data_bit);
+    for (int check = 0; check < CHECK_BITS; check++) begin
+      if (column[check]) flip_now(bank, lane, memory, address, data_bits(memory) + check);
+    end
+  endtask
+
+  // Plant an error in one word, read back, restore it and read back again
+  task automatic readback_error(input int lane, input int memory, input int address,
+                                input int first_bit, input int second_bit, input string label);
+    $display("readback %s: lane %0d memory %0d address %0d, bits %0d %0d", label, lane, memory,
+             address, first_bit, second_bit);
+    for (int pass = 0; pass < 2; pass++) begin
+      flip_now(test_bank, lane, memory, address, first_bit);
+      if (second_bit >= 0) flip_now(test_bank, lane, memory, address, second_bit);
+      if (pass == 0) readback(test_bank, label, 1, 1);
+      else readback(test_bank, {label, ", restored"}, 0, 0);
+    end
+  endtask
+
   task automatic test_readback(input int count);
     int lane;
     int level;
     int address;
     int first_bit;
-    int second_bit;
     start_sequence_numbers();
     model.make_random_model(85, 50, 4);
-    load_and_verify(test_bank, "readback model", 20);
+    load_model(test_bank, "readback model", 20);
+    readback(test_bank, "readback model", 0, 0);
     backdoor_compare(test_bank);
 
-    // Two bits of a node word keep parity
-    lane = random_range(0, NUM_LANES - 1);
+    // Two bits and one bit of a node word and of a leaf word
     level = random_range(2, DEPTH - 1);
-    address = random_range(0, level_words(level) - 1);
-    first_bit = random_range(0, THRESHOLD_W - 1);
-    second_bit = random_range(THRESHOLD_W, NODE_W - 2);
-    $display("readback: lane %0d level %0d address %0d, bits %0d and %0d", lane, level, address,
-             first_bit, second_bit);
-    flip_now(test_bank, lane, level, address, first_bit);
-    flip_now(test_bank, lane, level, address, second_bit);
-    readback(test_bank, "node two bits", 1, 0);
-    flip_now(test_bank, lane, level, address, first_bit);
-    flip_now(test_bank, lane, level, address, second_bit);
-    readback(test_bank, "node restored", 0, 0);
-
-    // Two bits of a leaf word
-    lane = random_range(0, NUM_LANES - 1);
-    address = random_range(0, LEAF_WORDS - 1);
-    first_bit = random_range(0, 7);
-    second_bit = random_range(8, LEAF_W - 1);
-    $display("readback: lane %0d leaf address %0d, bits %0d and %0d", lane, address, first_bit,
-             second_bit);
-    flip_now(test_bank, lane, MEMORY_LEAF, address, first_bit);
-    flip_now(test_bank, lane, MEMORY_LEAF, address, second_bit);
-    readback(test_bank, "leaf two bits", 1, 0);
-    flip_now(test_bank, lane, MEMORY_LEAF, address, first_bit);
-    flip_now(test_bank, lane, MEMORY_LEAF, address, second_bit);
-    readback(test_bank, "leaf restored", 0, 0);
-
-    // One bit of a node word
-    lane = random_range(0, NUM_LANES - 1);
-    level = random_range(0, DEPTH - 1);
-    address = random_range(0, level_words(level) - 1);
-    first_bit = random_range(0, NODE_W - 1);
-    $display("readback: lane %0d level %0d address %0d, bit %0d", lane, level, address, first_bit);
-    flip_now(test_bank, lane, level, address, first_bit);
-    readback(test_bank, "node one bit", -1, 1);
-    flip_now(test_bank, lane, level, address, first_bit);
-    readback(test_bank, "node one bit restored", 0, 0);
-
-    // One bit of a leaf word
-    lane = random_range(0, NUM_LANES - 1);
-    address = random_range(0, LEAF_WORDS - 1);
+    first_bit = random_range(0, NODE_BITS - 1);
+    readback_error(random_range(0, NUM_LANES - 1), level, random_range(0, level_words(level) - 1),
+                   first_bit, (first_bit + random_range(1, NODE_W - 1)) % NODE_W, "node two bits");
     first_bit = random_range(0, LEAF_WORD_W - 1);
-    $display("readback: lane %0d leaf address %0d, bit %0d", lane, address, first_bit);
-    flip_now(test_bank, lane, MEMORY_LEAF, address, first_bit);
-    readback(test_bank, "leaf one bit", -1, 1);
-    flip_now(test_bank, lane, MEMORY_LEAF, address, first_bit);
-    readback(test_bank, "leaf one bit restored", 0, 0);
+    readback_error(random_range(0, NUM_LANES - 1), MEMORY_LEAF, random_range(0, LEAF_WORDS - 1),
+                   first_bit, (first_bit + random_range(1, LEAF_WORD_W - 1)) % LEAF_WORD_W,
+                   "leaf two bits");
+    level = random_range(0, DEPTH - 1);
+    readback_error(random_range(0, NUM_LANES - 1), level, random_range(0, level_words(level) - 1),
+                   random_range(0, NODE_W - 1), -1, "node one bit");
+    readback_error(random_range(0, NUM_LANES - 1), MEMORY_LEAF, random_range(0, LEAF_WORDS - 1),
+                   random_range(0, LEAF_WORD_W - 1), -1, "leaf one bit");
+
+    // A word changed into another codeword is found by the signatures alone
+    for (int memory = DEPTH - 1; memory <= MEMORY_LEAF; memory++) begin
+      lane = random_range(0, NUM_LANES - 1);
+      address = random_range(0, (memory == MEMORY_LEAF) ? LEAF_WORDS - 1 : level_words(memory) - 1);
+      first_bit = random_range(0, data_bits(memory) - 1);
+      $display("readback: lane %0d memory %0d address %0d, codeword of data bit %0d", lane, memory,
+               address, first_bit);
+      flip_codeword(test_bank, lane, memory, address, first_bit);
+      readback(test_bank, "another codeword", 1, 0);
+      flip_codeword(test_bank, lane, memory, address, first_bit);
+      readback(test_bank, "another codeword, restored", 0, 0);
+    end
+    finish_load(test_bank, 1'b1);
 
     // Events still see the loaded model
     plan_clear();
@@ -1435,9 +1713,9 @@ module oph_tb_engine
     end
   endtask
 
-  // Load one bank beside traffic, then plant a parity error in it at a word that events of the
-  // other bank read, and read it back with the error and without
-  task automatic readback_parity_beside_traffic(input int bank, input string label);
+  // Load one bank beside traffic, then plant an error in it at a word that events of the other
+  // bank read, and read it back with the error and without
+  task automatic readback_ecc_beside_traffic(input int bank, input string label);
     int count;
     int index;
     int lane;
@@ -1455,7 +1733,7 @@ module oph_tb_engine
     memory = random_range(0, MEMORY_LEAF);
     slot = random_range(0, NUM_SLOTS - 1);
     address = read_address(index, lane, slot, memory);
-    bit_index = (memory == MEMORY_LEAF) ? LEAF_PARITY_BIT : NODE_PARITY_BIT;
+    bit_index = random_range(0, word_bits(memory) - 1);
     $display("%s: bank %0d lane %0d memory %0d address %0d bit %0d, read in bank %0d by event %0d",
              label, bank, lane, memory, address, bit_index, 1 - bank, index);
     readback_last = 0;
@@ -1465,9 +1743,10 @@ module oph_tb_engine
         repeat (NUM_SLOTS + 5) @(negedge i_clk);
         load_model(bank, label, 0);
         flip_now(bank, lane, memory, address, bit_index);
-        readback(bank, {label, ", planted"}, -1, 1);
+        readback(bank, {label, ", planted"}, 1, 1);
         flip_now(bank, lane, memory, address, bit_index);
         readback(bank, {label, ", restored"}, 0, 0);
+        finish_load(bank, 1'b1);
         readback_last = cycle;
       end
     join
@@ -1489,16 +1768,15 @@ module oph_tb_engine
       slot = (first + step) % NUM_SLOTS;
       address = read_address(index, lane, slot, memory);
       if (word_private_in(index, other, lane, memory, address)) begin
-        $display("parity %s: event %0d seq 0x%08h bank %0d, flip in bank %0d", label, index,
+        $display("ecc %s: event %0d seq 0x%08h bank %0d, flip in bank %0d", label, index,
                  plan[index].data.seq, plan[index].bank, other);
-        $display("parity %s: lane %0d memory %0d address %0d, expect no report", label, lane,
-                 memory, address);
-        schedule_flip(index, other, lane, memory, address,
-                      (memory == MEMORY_LEAF) ? LEAF_PARITY_BIT : NODE_PARITY_BIT);
+        $display("ecc %s: lane %0d memory %0d address %0d, expect no report", label, lane, memory,
+                 address);
+        schedule_flip(index, other, lane, memory, address, random_range(0, word_bits(memory) - 1));
         return;
       end
     end
-    fail($sformatf("parity %s: no word of bank %0d private around event %0d", label, other, index));
+    fail($sformatf("ecc %s: no word of bank %0d private around event %0d", label, other, index));
   endtask
 
   // Find the first planned event of a bank from an index on
@@ -1509,7 +1787,7 @@ module oph_tb_engine
     return -1;
   endfunction
 
-  task automatic bank_parity(input int count);
+  task automatic bank_ecc(input int count);
     int index;
     int lane_high;
     string name;
@@ -1521,22 +1799,22 @@ module oph_tb_engine
       name  = $sformatf("bank %0d", bank);
       index = event_of_bank(10 + 30 * bank, bank);
       if (index >= 0) begin
-        inject_single(index, random_range(0, lane_high), random_range(2, DEPTH - 1), 1'b0, {
-                      name, " node parity bit"});
+        plant_single(index, random_range(0, lane_high), random_range(2, DEPTH - 1), 1'b0, 1'b1, {
+                     name, " node data bit"});
       end
       index = event_of_bank(20 + 30 * bank, bank);
       if (index >= 0) begin
-        inject_single(index, random_range(0, lane_high), MEMORY_LEAF, 1'b0, {
-                      name, " leaf parity bit"});
+        plant_single(index, random_range(0, lane_high), MEMORY_LEAF, 1'b1, 1'b0, {
+                     name, " leaf two check bits"});
       end
       index = event_of_bank(30 + 30 * bank, bank);
       if (index >= 0) begin
         inject_other_bank(index, random_range(0, lane_high), random_range(3, MEMORY_LEAF), {
                           name, " word of the other bank"});
       end
-      if (index < 0) fail($sformatf("bank parity: too few events of bank %0d", bank));
+      if (index < 0) fail($sformatf("bank ecc: too few events of bank %0d", bank));
     end
-    run_stream("parity in both banks", -1);
+    run_stream("errors in both banks", -1);
   endtask
 
   task automatic test_banks(input int count);
@@ -1572,11 +1850,376 @@ module oph_tb_engine
     plan_schedule(1'b0, 0);
     run_stream("either bank after the load", -1);
 
-    // A readback parity error of one bank stays out of the other bank's events
-    readback_parity_beside_traffic(random_range(0, NUM_BANKS - 1), "readback parity");
+    // A readback ECC error of one bank stays out of the other bank's events
+    readback_ecc_beside_traffic(random_range(0, NUM_BANKS - 1), "readback ecc");
 
-    // Parity errors of events in both banks
-    bank_parity(100);
+    // Errors seen by events of both banks
+    bank_ecc(100);
+  endtask
+
+  // Scrub
+
+  // Sweep position of a word: leaf address, or the node words counted level by level
+  function automatic int sweep_position(input int memory, input int address);
+    return (memory == MEMORY_LEAF) ? address : NUM_SLOTS * ((1 << memory) - 1) + address;
+  endfunction
+
+  function automatic bit position_used(input int position, input int used[$]);
+    foreach (used[index]) begin
+      if (used[index] == position) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Pick a random word of a memory and a random lane at a sweep position that no other pick uses
+  function automatic word_ref_t scrub_error(input int memory, input bit uncorrectable,
+                                            ref int used[$]);
+    int address;
+    int position;
+    do begin
+      address = random_range(0, (memory == MEMORY_LEAF) ? LEAF_WORDS - 1 : level_words(memory) - 1);
+      position = sweep_position(memory, address);
+    end while (position_used(
+      position, used
+    ));
+    used.push_back(position);
+    return make_error(random_range(0, NUM_LANES - 1), memory, address, uncorrectable, chance(50));
+  endfunction
+
+  function automatic logic [NODE_W-1:0] flip_mask(input word_ref_t word);
+    logic [NODE_W-1:0] mask;
+    mask = NODE_W'(1) << word.first_bit;
+    if (word.second_bit != NO_BIT) mask |= NODE_W'(1) << word.second_bit;
+    return mask;
+  endfunction
+
+  // Stored word of the model, without errors
+  function automatic logic [NODE_W-1:0] model_word(input int bank, input word_ref_t word);
+    if (word.memory == MEMORY_LEAF) begin
+      return NODE_W'(leaf_stored(models[bank].leaf_table[word.lane][word.address]));
+    end
+    return node_stored(models[bank].node_table[word.lane][word.memory][word.address]);
+  endfunction
+
+  function automatic scrub_report_t scrub_expected(input int bank, input word_ref_t word);
+    scrub_report_t report;
+    report.engine = ENGINE_ID;
+    report.bank = bank_t'(bank);
+    report.lane = lane_index_t'(word.lane);
+    report.memory = memory_t'(word.memory);
+    report.address = model_addr_t'(word.address);
+    report.syndrome = planted_syndrome(word);
+    report.uncorrectable = classify(word.memory, report.syndrome) == ECC_STATUS_UE;
+    return report;
+  endfunction
+
+  // Plant an error with the engine's injection command
+  task automatic inject(input int bank, input word_ref_t word);
+    int waited;
+    inject_request_t request;
+    logic [NODE_W-1:0] stored;
+    request.bank = bank_t'(bank);
+    request.lane = lane_index_t'(word.lane);
+    request.memory = memory_t'(word.memory);
+    request.address = model_addr_t'(word.address);
+    request.flip = flip_mask(word);
+    $display("[cycle %0d] inject: bank %0d lane %0d memory %0d address %0d, flip 0x%08h", cycle,
+             bank, word.lane, word.memory, word.address, request.flip);
+    @(negedge i_clk);
+    i_inject_start   = 1'b1;
+    i_inject_request = request;
+    @(negedge i_clk);
+    i_inject_start = 1'b0;
+    waited = 1;
+    while (o_inject_done !== 1'b1 && o_inject_refused !== 1'b1 && o_inject_aborted !== 1'b1
+           && waited < INJECT_LIMIT) begin
+      @(negedge i_clk);
+      waited++;
+    end
+    if (o_inject_done !== 1'b1) begin
+      fail($sformatf(
+           "inject: not done within %0d cycles (refused %b, aborted %b)",
+           waited,
+           o_inject_refused,
+           o_inject_aborted
+           ));
+      return;
+    end
+    $display("[cycle %0d] inject: done after %0d cycles", cycle, waited);
+
+    // Give the write command time to pass the distribution tree
+    repeat (SCRUB_SETTLE) @(negedge i_clk);
+    backdoor_read(bank, word.lane, word.memory, word.address, stored);
+    if (stored !== (model_word(bank, word) ^ flip_mask(word))) begin
+      fail($sformatf(
+           "inject: stored word 0x%08h, expected 0x%08h",
+           stored,
+           model_word(
+             bank, word
+           ) ^ flip_mask(
+             word
+           )
+           ));
+    end
+  endtask
+
+  // Run the scrub until the bank has finished one more sweep, then stop it and let it settle
+  task automatic sweep_once(input int bank, input int writebacks, input string label);
+    int sweeps;
+    int waited;
+    int limit;
+    sweeps = int'(o_scrub_sweeps[bank]);
+    limit  = SWEEP_LIMIT + WRITEBACK_TIME * writebacks;
+    @(negedge i_clk);
+    i_scrub_enable = 1'b1;
+    waited = 0;
+    while (int'(o_scrub_sweeps[bank]) == sweeps && waited < 2 * limit) begin
+      @(negedge i_clk);
+      waited++;
+    end
+    i_scrub_enable = 1'b0;
+    $display("[cycle %0d] sweep %s: bank %0d swept in %0d cycles, limit %0d", cycle, label, bank,
+             waited, limit);
+    if (waited > limit) begin
+      fail($sformatf("sweep %s: bank %0d took %0d cycles, limit %0d", label, bank, waited, limit));
+    end
+    if (o_scrub_position[bank] !== '0) begin
+      fail($sformatf(
+           "sweep %s: bank %0d at position %0d after its sweep", label, bank, o_scrub_position[bank]
+           ));
+    end
+    repeat (SCRUB_SETTLE) @(negedge i_clk);
+  endtask
+
+  // Start an injection into a bank that full-rate events keep busy, and cancel it
+  task automatic inject_cancel(input int bank);
+    word_ref_t word;
+    inject_request_t request;
+    logic [NODE_W-1:0] stored_before;
+    logic [NODE_W-1:0] stored_after;
+    int done_seen;
+    int aborted_seen;
+    word = make_error(random_range(0, NUM_LANES - 1), random_range(0, DEPTH - 1), 0, 1'b0, 1'b1);
+    word.address = random_range(0, level_words(word.memory) - 1);
+    backdoor_read(bank, word.lane, word.memory, word.address, stored_before);
+    request = '{
+      bank: bank_t'(bank),
+      lane: lane_index_t'(word.lane),
+      memory: memory_t'(word.memory),
+      address: model_addr_t'(word.address),
+      flip: flip_mask(word)
+    };
+    plan_clear();
+    plan_bank_stream(40, bank, 100);
+    plan_schedule(1'b0, 0);
+    done_seen = 0;
+    aborted_seen = 0;
+    fork
+      run_stream("injection under full-rate events", -1);
+      begin
+        repeat (3 * NUM_SLOTS) @(negedge i_clk);
+        $display("[cycle %0d] inject: bank %0d lane %0d memory %0d address %0d under traffic",
+                 cycle, bank, word.lane, word.memory, word.address);
+        i_inject_start   = 1'b1;
+        i_inject_request = request;
+        @(negedge i_clk);
+        i_inject_start = 1'b0;
+        repeat (INJECT_LIMIT) begin
+          @(negedge i_clk);
+          done_seen += int'(o_inject_done === 1'b1);
+        end
+        i_inject_cancel = 1'b1;
+        @(negedge i_clk);
+        i_inject_cancel = 1'b0;
+        aborted_seen += int'(o_inject_aborted === 1'b1);
+        repeat (4) begin
+          @(negedge i_clk);
+          aborted_seen += int'(o_inject_aborted === 1'b1);
+        end
+        $display("[cycle %0d] inject: cancelled, %0d done and %0d aborted pulses", cycle,
+                 done_seen, aborted_seen);
+      end
+    join
+    repeat (SCRUB_SETTLE) @(negedge i_clk);
+    backdoor_read(bank, word.lane, word.memory, word.address, stored_after);
+    if (done_seen != 0 || aborted_seen != 1) begin
+      fail($sformatf(
+           "inject under traffic: %0d done and %0d aborted pulses, expected 0 and 1",
+           done_seen,
+           aborted_seen
+           ));
+    end
+    if (stored_after !== stored_before) begin
+      fail($sformatf(
+           "inject under traffic: word changed from 0x%08h to 0x%08h after the cancel",
+           stored_before,
+           stored_after
+           ));
+    end
+  endtask
+
+  // Compare the scrub reports and counts with the planted errors
+  task automatic check_scrub(input int bank, input word_ref_t words[$], input string label);
+    int found;
+    int corrected;
+    int uncorrectable;
+    scrub_report_t report;
+    scrub_report_t leftover[$];
+    leftover = scrub_seen;
+    corrected = 0;
+    uncorrectable = 0;
+    foreach (words[word]) begin
+      report = scrub_expected(bank, words[word]);
+      if (report.uncorrectable) uncorrectable++;
+      else corrected++;
+      found = -1;
+      foreach (leftover[candidate]) begin
+        if (leftover[candidate] === report) begin
+          found = candidate;
+          break;
+        end
+      end
+      if (found < 0) fail($sformatf("scrub %s: report missing: %s", label, scrub_text(report)));
+      else leftover.delete(found);
+    end
+    foreach (leftover[index]) begin
+      fail($sformatf("scrub %s: unexpected report: %s", label, scrub_text(leftover[index])));
+    end
+    $display("scrub %s: %0d reports, counts CE %0d %0d, UE %0d %0d", label, scrub_seen.size(),
+             scrub_ce_count[0], scrub_ce_count[1], scrub_ue_count[0], scrub_ue_count[1]);
+    for (int other = 0; other < NUM_BANKS; other++) begin
+      if (scrub_ce_count[other] != ((other == bank) ? corrected : 0)
+          || scrub_ue_count[other] != ((other == bank) ? uncorrectable : 0)) begin
+        fail($sformatf(
+             "scrub %s: bank %0d counted %0d CE and %0d UE, expected %0d and %0d",
+             label,
+             other,
+             scrub_ce_count[other],
+             scrub_ue_count[other],
+             (other == bank) ? corrected : 0,
+             (other == bank) ? uncorrectable : 0
+             ));
+      end
+    end
+    scrub_seen.delete();
+    scrub_ce_count = '{default: 0};
+    scrub_ue_count = '{default: 0};
+  endtask
+
+  // Compare planted words with the model through the backdoor, repaired or still in error
+  task automatic check_words(input int bank, input word_ref_t words[$], input string label);
+    logic [NODE_W-1:0] stored;
+    logic [NODE_W-1:0] expected;
+    foreach (words[word]) begin
+      expected = model_word(bank, words[word]);
+      if (classify(words[word].memory, planted_syndrome(words[word])) == ECC_STATUS_UE) begin
+        expected ^= flip_mask(words[word]);
+      end
+      backdoor_read(bank, words[word].lane, words[word].memory, words[word].address, stored);
+      $display("scrub %s: lane %0d memory %0d address %0d holds 0x%08h, expected 0x%08h", label,
+               words[word].lane, words[word].memory, words[word].address, stored, expected);
+      if (stored !== expected) begin
+        fail($sformatf(
+             "scrub %s: lane %0d memory %0d address %0d holds 0x%08h, expected 0x%08h",
+             label,
+             words[word].lane,
+             words[word].memory,
+             words[word].address,
+             stored,
+             expected
+             ));
+      end
+    end
+  endtask
+
+  // Plant CEs and a UE in one bank, sweep it while events of the other bank run, and find the
+  // CEs repaired and the UE left
+  task automatic test_scrub();
+    int bank;
+    int used[$];
+    word_ref_t planted[$];
+    word_ref_t errors_left[$];
+    word_ref_t word;
+    int writebacks;
+    watchdog_limit = cycle + 300_000;
+    start_sequence_numbers();
+    bank = 1 - test_bank;
+    models[0].make_random_model(85, 50, 4);
+    models[1].make_random_model(85, 50, 4);
+    load_and_verify(0, "first model", 0);
+    load_and_verify(1, "second model", 0);
+
+    // Plant CEs in the leaf, a flop level and a macro level, and a UE anywhere. The first
+    // positions stay clear, which a sweep may start before the scrub stops.
+    used = '{0, 1, 2, 3};
+    for (int index = 0; index < 4; index++) begin
+      case (index)
+        0: word = scrub_error(MEMORY_LEAF, 1'b0, used);
+        1: word = scrub_error(random_range(0, 1), 1'b0, used);
+        2: word = scrub_error(random_range(2, DEPTH - 1), 1'b0, used);
+        default: word = scrub_error(random_range(0, MEMORY_LEAF), 1'b1, used);
+      endcase
+      $display("scrub: plant %s at lane %0d memory %0d address %0d, bits %0d %0d",
+               (index == 3) ? "UE" : "CE", word.lane, word.memory, word.address,
+               int'(word.first_bit), (word.second_bit == NO_BIT) ? -1 : int'(word.second_bit));
+      flip_now(bank, word.lane, word.memory, word.address, word.first_bit);
+      if (word.second_bit != NO_BIT) begin
+        flip_now(bank, word.lane, word.memory, word.address, word.second_bit);
+      end
+      planted.push_back(word);
+    end
+    word = scrub_error(random_range(0, MEMORY_LEAF), 1'b0, used);
+    inject(bank, word);
+    planted.push_back(word);
+    writebacks = 4;
+
+    // Sweep while events of the other bank run
+    plan_clear();
+    plan_bank_stream(120, test_bank, 50);
+    plan_schedule(1'b1, 10);
+    scrub_seen.delete();
+    scrub_ce_count = '{default: 0};
+    scrub_ue_count = '{default: 0};
+    fork
+      run_stream("beside the sweep", -1);
+      sweep_once(bank, writebacks, "with planted errors");
+    join
+    check_scrub(bank, planted, "first sweep");
+    check_words(bank, planted, "after the first sweep");
+
+    // The next sweep finds the UE alone
+    errors_left.delete();
+    foreach (planted[index]) begin
+      if (classify(planted[index].memory, planted_syndrome(planted[index])) == ECC_STATUS_UE) begin
+        errors_left.push_back(planted[index]);
+      end
+    end
+    sweep_once(bank, 0, "with the UE left");
+    check_scrub(bank, errors_left, "second sweep");
+
+    // Mend the UE, then decide events of both banks with both banks swept
+    foreach (errors_left[index]) begin
+      flip_now(bank, errors_left[index].lane, errors_left[index].memory, errors_left[index].address,
+               errors_left[index].first_bit);
+      flip_now(bank, errors_left[index].lane, errors_left[index].memory, errors_left[index].address,
+               errors_left[index].second_bit);
+    end
+    errors_left.delete();
+    plan_clear();
+    plan_bank_stream(200, -1, 60);
+    plan_schedule(1'b1, 10);
+    @(negedge i_clk);
+    i_scrub_enable = 1'b1;
+    run_stream("both banks swept", -1);
+    i_scrub_enable = 1'b0;
+    repeat (SCRUB_SETTLE) @(negedge i_clk);
+    check_scrub(bank, errors_left, "clean banks");
+    backdoor_compare(0);
+    backdoor_compare(1);
+
+    // An injection that the walk keeps waiting ends with its cancel and writes nothing
+    inject_cancel(test_bank);
+    backdoor_compare(test_bank);
   endtask
 
   // Test selection and summary
@@ -1596,7 +2239,10 @@ module oph_tb_engine
     end
     last_start_cycle = 0;
     watchdog_limit = 400_000;
+    scrub_ce_count = '{default: 0};
+    scrub_ue_count = '{default: 0};
     i_rst_n = 1'b0;
+    i_bank_valid = '0;
     idle_inputs();
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("TEST=%s", name)) name = "random";
@@ -1629,7 +2275,8 @@ module oph_tb_engine
       "regions": test_regions(600);
       "back_to_back": test_back_to_back(600);
       "sparse": test_sparse(400);
-      "parity": test_parity(80);
+      "ecc": test_ecc(80);
+      "scrub": test_scrub();
       "readback": test_readback(40);
       "reset": test_reset(60);
       "banks": test_banks((NUM_LANES > 8) ? 300 : 600);

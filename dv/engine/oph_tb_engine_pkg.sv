@@ -6,9 +6,24 @@ package oph_tb_engine_pkg;
 
   localparam int LEVEL_WORDS_MAX = NUM_SLOTS << (DEPTH - 1);
   localparam int LEAVES_PER_TREE = 1 << DEPTH;
-  localparam int NODE_PARITY_BIT = NODE_W - 1;
-  localparam int LEAF_PARITY_BIT = LEAF_WORD_W - 1;
   localparam int POOL_ENTRIES = 4;
+  localparam int CHECK_BITS = 6;
+  localparam int NODE_BITS = 23;
+  localparam int LEAF_BITS = 16;
+  localparam int ECC_STATUS_CLEAN = 0;
+  localparam int ECC_STATUS_CE = 1;
+  localparam int ECC_STATUS_UE = 2;
+
+  // Data bits covered by each check bit, as the specification's table lists them for node words.
+  // A leaf word takes the bits below 16 of the same rows.
+  localparam logic [NODE_BITS-1:0] CHECK_ROWS[CHECK_BITS] = '{
+    23'b111_0000_0000_0011_1111_1111,
+    23'b111_0000_1111_1100_0000_1111,
+    23'b111_0111_0001_1100_0111_0001,
+    23'b011_1011_0110_0101_1001_0010,
+    23'b101_1101_1010_1010_1010_0100,
+    23'b110_1110_1101_0011_0100_1000
+  };
   localparam logic signed [LEAF_W-1:0] LEAF_FULL_POSITIVE = 16'sh7FFF;
   localparam logic signed [LEAF_W-1:0] LEAF_FULL_NEGATIVE = 16'sh8000;
 
@@ -73,14 +88,63 @@ package oph_tb_engine_pkg;
     return {junk, 3'(class_index), 2'(model), enable};
   endfunction
 
-  function automatic node_word_t make_node(input int feature, input int threshold,
+  function automatic node_data_t make_node(input int feature, input int threshold,
                                            input bit default_left);
-    node_word_t word;
-    word.parity = 1'b0;
-    word.default_left = default_left;
-    word.feature = feature_index_t'(feature);
-    word.threshold = THRESHOLD_W'(threshold);
-    return node_with_parity(word);
+    node_data_t node;
+    node.default_left = default_left;
+    node.feature = feature_index_t'(feature);
+    node.threshold = THRESHOLD_W'(threshold);
+    return node;
+  endfunction
+
+  // Check bits of a data word, from the rows of the specification
+  function automatic logic [CHECK_BITS-1:0] check_of(input logic [NODE_BITS-1:0] data);
+    logic [CHECK_BITS-1:0] check;
+    for (int row = 0; row < CHECK_BITS; row++) begin
+      check[row] = ^(data & CHECK_ROWS[row]);
+    end
+    return check;
+  endfunction
+
+  // Stored words, check bits above the data
+  function automatic logic [NODE_W-1:0] node_stored(input node_data_t node);
+    return {check_of(NODE_BITS'(node)), NODE_BITS'(node)};
+  endfunction
+
+  function automatic logic [LEAF_WORD_W-1:0] leaf_stored(input logic signed [LEAF_W-1:0] value);
+    logic [LEAF_BITS-1:0] data;
+    data = value;
+    return {check_of(NODE_BITS'(data)), data};
+  endfunction
+
+  function automatic int data_bits(input int memory);
+    return (memory == MEMORY_LEAF) ? LEAF_BITS : NODE_BITS;
+  endfunction
+
+  function automatic int word_bits(input int memory);
+    return data_bits(memory) + CHECK_BITS;
+  endfunction
+
+  // Syndrome of flipping one stored bit: the column of a data bit, or the check bit itself
+  function automatic logic [CHECK_BITS-1:0] bit_syndrome(input int memory, input int bit_index);
+    logic [CHECK_BITS-1:0] column;
+    if (bit_index >= data_bits(memory)) begin
+      return CHECK_BITS'(1) << (bit_index - data_bits(memory));
+    end
+    for (int row = 0; row < CHECK_BITS; row++) begin
+      column[row] = CHECK_ROWS[row][bit_index];
+    end
+    return column;
+  endfunction
+
+  // Decode rule of the specification
+  function automatic int classify(input int memory, input logic [CHECK_BITS-1:0] syndrome);
+    if (syndrome == '0) return ECC_STATUS_CLEAN;
+    if ($countones(syndrome) == 1) return ECC_STATUS_CE;
+    for (int bit_index = 0; bit_index < data_bits(memory); bit_index++) begin
+      if (syndrome == bit_syndrome(memory, bit_index)) return ECC_STATUS_CE;
+    end
+    return ECC_STATUS_UE;
   endfunction
 
   function automatic int level_words(input int level);
@@ -105,7 +169,7 @@ package oph_tb_engine_pkg;
   // Model image contents and the decision arithmetic, held apart from the design
   class oph_tb_engine_model;
     int lanes;
-    node_word_t node_table[MAX_LANES][DEPTH][LEVEL_WORDS_MAX];
+    node_data_t node_table[MAX_LANES][DEPTH][LEVEL_WORDS_MAX];
     logic signed [LEAF_W-1:0] leaf_table[MAX_LANES][LEAF_WORDS];
     logic [7:0] tag_table[MAX_LANES][NUM_SLOTS];
     logic [BIAS_FIELD_W-1:0] bias_table[NUM_REGIONS][NUM_CLASSES];
@@ -128,7 +192,7 @@ package oph_tb_engine_pkg;
       walk_t result;
       int path;
       int address;
-      node_word_t node;
+      node_data_t node;
       logic signed [FEATURE_W-1:0] feature;
       logic signed [THRESHOLD_W-1:0] threshold;
       bit right;

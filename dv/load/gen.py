@@ -26,7 +26,7 @@ PARAM_BASE_HI = 3
 PARAM_ERROR_BURST = 4
 PARAM_READBACK_DELAY = 5
 PARAM_MISMATCH = 6
-PARAM_PARITY = 7
+PARAM_ECC = 7
 PARAM_CORRUPT_BEAT = 8
 PARAM_COUNT = 9
 
@@ -36,10 +36,6 @@ READBACK_CYCLES_MAX = 2100
 
 def progress(message):
     print(f"gen: {message}", flush=True)
-
-
-def parity(value):
-    return bin(value).count("1") & 1
 
 
 def load_data_width(lanes):
@@ -79,7 +75,7 @@ def node_words(arrays, lanes):
                 field = ((int(arrays["threshold"][lane, slot, node]) & 0xFFFF)
                          | (int(arrays["feature"][lane, slot, node]) << 16)
                          | (int(arrays["default_left"][lane, slot, node]) << 22))
-                data |= (field | (parity(field) << 23)) << (24 * lane)
+                data |= field << (24 * lane)
             words.append(data)
     return words
 
@@ -92,7 +88,7 @@ def leaf_words(arrays, lanes):
         data = 0
         for lane in range(lanes):
             value = int(arrays["leaf"][lane, slot, leaf]) & 0xFFFF
-            data |= (value | (parity(value) << 16)) << (24 * lane)
+            data |= value << (24 * lane)
         words.append(data)
     return words
 
@@ -163,11 +159,12 @@ def main():
     elif test == "readback_mismatch":
         params[PARAM_MISMATCH] = rng.choice([1, 2, 3])
         params[PARAM_READBACK_DELAY] = rng.randrange(50, READBACK_CYCLES_MAX + 1)
-    elif test == "readback_parity":
-        params[PARAM_PARITY] = rng.choice([1, 2, 3])
+    elif test in ("readback_ecc", "readback_parity"):
+        params[PARAM_ECC] = rng.choice([1, 2, 3])
         params[PARAM_READBACK_DELAY] = rng.randrange(50, READBACK_CYCLES_MAX + 1)
     elif test not in ("good", "misaligned", "start_busy", "drain", "shadow", "shadow_wait",
-                      "start_armed", "shadow_error", "ctrl_bits"):
+                      "start_armed", "shadow_error", "ctrl_bits", "release_late",
+                      "release_lag"):
         parser.error(f"unknown test {test}")
 
     # Expected CRC over every beat before the trailer

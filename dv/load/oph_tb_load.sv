@@ -17,6 +17,7 @@ module oph_tb_load
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int DRAIN_CYCLES = LATENCY + EVENT_SLOT_CYCLES;
   localparam int MAX_PRINTS = 10;
+  localparam int RELEASE_DELAY_MAX = 30;
 
   // Beats ahead of the node vectors
   localparam int TAG_FIRST_BEAT = 1 + BIAS_BEATS;
@@ -31,7 +32,7 @@ module oph_tb_load
   localparam int PARAM_ERROR_BURST = 4;
   localparam int PARAM_READBACK_DELAY = 5;
   localparam int PARAM_MISMATCH = 6;
-  localparam int PARAM_PARITY = 7;
+  localparam int PARAM_ECC = 7;
   localparam int PARAM_CORRUPT_BEAT = 8;
   localparam int PARAM_COUNT = 9;
 
@@ -103,7 +104,12 @@ module oph_tb_load
   logic                             readback_start;
   logic           [NUM_ENGINES-1:0] readback_done;
   logic           [NUM_ENGINES-1:0] readback_mismatch;
-  logic           [NUM_ENGINES-1:0] readback_parity_err;
+  logic           [NUM_ENGINES-1:0] readback_ecc_err;
+  logic           [  NUM_BANKS-1:0] load_claim;
+  logic           [  NUM_BANKS-1:0] scrub_released;
+  logic           [  NUM_BANKS-1:0] engine_released     [NUM_ENGINES];
+  logic           [  NUM_BANKS-1:0] engine_granted      [NUM_ENGINES];
+  logic           [  NUM_BANKS-1:0] granted;
 
   // Register block ports
   logic                             csr_awvalid;
@@ -124,7 +130,9 @@ module oph_tb_load
   logic                             csr_load_start;
   logic                             csr_load_shadow;
   logic           [ AXI_ADDR_W-1:0] csr_load_addr;
-  parity_report_t                   csr_perr            [     NUM_ENGINES];
+  ecc_report_t                      csr_ue              [     NUM_ENGINES];
+  ecc_report_t                      csr_ce              [     NUM_ENGINES];
+  scrub_report_t                    csr_scrub_report    [     NUM_ENGINES];
 
   // Testbench controls
   logic           [ AXI_ADDR_W-1:0] base;
@@ -133,7 +141,11 @@ module oph_tb_load
   int                               r_gap_percent;
   int                               readback_delay;
   logic           [NUM_ENGINES-1:0] mismatch_flags;
-  logic           [NUM_ENGINES-1:0] parity_flags;
+  logic           [NUM_ENGINES-1:0] ecc_flags;
+  int                               release_delay       [NUM_ENGINES];
+  int                               release_lag;
+  bit                               restart_at_end;
+  bit                               restart_shadow;
   int                               closed_delay;
   int                               idle_hold;
   bit                               idle_force_low;
@@ -156,10 +168,13 @@ module oph_tb_load
   int                               seed;
   int                               failures;
 
-  // Starts come from the testbench or from LOAD_CTRL writes
-  assign dut_start  = start || csr_load_start;
-  assign dut_shadow = start ? start_shadow : csr_load_shadow;
-  assign dut_addr   = start ? start_addr : csr_load_addr;
+  // Starts come from the testbench, from LOAD_CTRL writes or at the end of a load
+  logic restart;
+
+  assign restart    = restart_at_end && (done || error);
+  assign dut_start  = start || csr_load_start || restart;
+  assign dut_shadow = start ? start_shadow : restart ? restart_shadow : csr_load_shadow;
+  assign dut_addr   = (start || restart) ? start_addr : csr_load_addr;
 
   oph_load #(
     .NUM_LANES(NUM_LANES)
@@ -206,7 +221,9 @@ module oph_tb_load
     .o_readback_start     (readback_start),
     .i_readback_done      (readback_done),
     .i_readback_mismatch  (readback_mismatch),
-    .i_readback_parity_err(readback_parity_err)
+    .i_readback_ecc_err   (readback_ecc_err),
+    .o_load_claim         (load_claim),
+    .i_scrub_released     (scrub_released)
   );
 
   // Register block outputs left unread
@@ -219,6 +236,12 @@ module oph_tb_load
   logic   [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] unused_class_en;
   score_t [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] unused_thresh;
   code_t  [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] unused_code;
+  logic                                                     unused_scrub_enable;
+  logic   [                             SCRUB_INTERVAL_W-1:0] unused_scrub_interval;
+  logic   [                                  NUM_ENGINES-1:0] unused_inject_start;
+  inject_request_t                                          unused_inject_request;
+  logic                                                     unused_inject_cancel;
+  logic   [                                    NUM_BANKS-1:0] unused_bank_ue;
 
   // Register block, for the LOAD_CTRL decode and the load status
   oph_csr #(
@@ -258,6 +281,7 @@ module oph_tb_load
     .i_swap_armed        (swap_armed),
     .i_swap_seq          ('0),
     .i_next_seq          ('0),
+    .i_swap_may_come     (1'b0),
     .i_swap_done         (1'b0),
     .i_swap_done_seq     ('0),
     .i_swap_refused      (1'b0),
@@ -275,9 +299,28 @@ module oph_tb_load
     .i_count_framing     (1'b0),
     .i_count_rec_sent    (1'b0),
     .i_count_rec_dropped (1'b0),
-    .i_count_parity      (1'b0),
-    .i_perr_valid        ('0),
-    .i_perr              (csr_perr),
+    .i_count_uncorrectable(1'b0),
+    .i_count_corrected   (1'b0),
+    .i_ue_valid          ('0),
+    .i_ue                (csr_ue),
+    .i_ce_valid          ('0),
+    .i_ce                (csr_ce),
+    .i_scrub_report_valid('0),
+    .i_scrub_report      (csr_scrub_report),
+    .i_scrub_count_ce    ('0),
+    .i_scrub_count_ue    ('0),
+    .i_scrub_position    ('0),
+    .i_scrub_sweeps      ('0),
+    .o_scrub_enable      (unused_scrub_enable),
+    .o_scrub_interval    (unused_scrub_interval),
+    .o_inject_start      (unused_inject_start),
+    .o_inject_request    (unused_inject_request),
+    .o_inject_cancel     (unused_inject_cancel),
+    .i_inject_done       ('0),
+    .i_inject_refused    ('0),
+    .i_inject_aborted    ('0),
+    .i_load_claim        (load_claim),
+    .o_bank_ue           (unused_bank_ue),
     .o_irq               (unused_irq),
     .o_class_en          (unused_class_en),
     .o_thresh            (unused_thresh),
@@ -324,13 +367,19 @@ module oph_tb_load
     .i_load_level         (load_level),
     .i_load_addr          (load_addr),
     .i_load_data          (load_data),
+    .i_load_bank          (load_bank),
     .i_readback_start     (readback_start),
     .i_readback_delay     (readback_delay),
     .i_mismatch           (mismatch_flags[0]),
-    .i_parity             (parity_flags[0]),
+    .i_ecc                (ecc_flags[0]),
+    .i_load_claim         (load_claim),
+    .i_release_delay      (release_delay[0]),
+    .i_release_lag        (release_lag),
     .o_readback_done      (readback_done[0]),
     .o_readback_mismatch  (readback_mismatch[0]),
-    .o_readback_parity_err(readback_parity_err[0])
+    .o_readback_ecc_err   (readback_ecc_err[0]),
+    .o_scrub_released     (engine_released[0]),
+    .o_granted            (engine_granted[0])
   );
 
   oph_tb_load_engine #(
@@ -345,14 +394,24 @@ module oph_tb_load
     .i_load_level         (load_level),
     .i_load_addr          (load_addr),
     .i_load_data          (load_data),
+    .i_load_bank          (load_bank),
     .i_readback_start     (readback_start),
     .i_readback_delay     (readback_delay),
     .i_mismatch           (mismatch_flags[1]),
-    .i_parity             (parity_flags[1]),
+    .i_ecc                (ecc_flags[1]),
+    .i_load_claim         (load_claim),
+    .i_release_delay      (release_delay[1]),
+    .i_release_lag        (release_lag),
     .o_readback_done      (readback_done[1]),
     .o_readback_mismatch  (readback_mismatch[1]),
-    .o_readback_parity_err(readback_parity_err[1])
+    .o_readback_ecc_err   (readback_ecc_err[1]),
+    .o_scrub_released     (engine_released[1]),
+    .o_granted            (engine_granted[1])
   );
+
+  // Release a bank once both scrubbers have let it go, as the top does
+  assign scrub_released = engine_released[0] & engine_released[1];
+  assign granted = engine_granted[0] & engine_granted[1];
 
   // Report a failed check
   function automatic void fail(input string message);
@@ -429,6 +488,9 @@ module oph_tb_load
   int                 closed_cycle;
   int                 idle_cycle;
   int                 bank_idle_cycle;
+  int                 grant_cycle;
+  bit                 stale_seen;
+  int                 ready_cycle;
   int                 readback_starts;
   bit                 read_error_seen;
   int                 read_error_cycle;
@@ -507,6 +569,12 @@ module oph_tb_load
       end
       expect_refused = 0;
 
+      // Check the claim, held from the cycle after the start to the end
+      if (load_claim != (in_load ? NUM_BANKS'(1) << target : '0)) begin
+        fail($sformatf("cycle %0d: o_load_claim %b, expected %b", cycle, load_claim,
+                       in_load ? NUM_BANKS'(1) << target : '0));
+      end
+
       // Classify a start
       if (dut_start) begin
         starts_seen++;
@@ -526,6 +594,7 @@ module oph_tb_load
           closed_cycle = -1;
           idle_cycle = -1;
           bank_idle_cycle = -1;
+          grant_cycle = -1;
           readback_starts = 0;
           read_error_seen = 0;
           request_seen = 0;
@@ -550,7 +619,7 @@ module oph_tb_load
       if (load_request) request_seen = 1;
 
       // Track the drain of a direct load
-      if (in_load && ingest_closed && closed_cycle < 0) closed_cycle = cycle;
+      if (in_load && ingest_closed && closed_cycle < 0 && cycle > start_cycle) closed_cycle = cycle;
       if (in_load && pipe_idle && closed_cycle >= 0 && cycle > closed_cycle && idle_cycle < 0) begin
         idle_cycle = cycle;
       end
@@ -561,23 +630,39 @@ module oph_tb_load
         bank_idle_cycle = cycle;
       end
 
+      // Track the release of the target bank by both scrubbers
+      if (in_load && grant_cycle < 0 && granted[target]) grant_cycle = cycle;
+      if (in_load && load_claim[target] && scrub_released[target] && !granted[target]) begin
+        stale_seen = 1;
+      end
+
+      // The clear follows the later of the drain and the release
       if (load_clear) begin
         if (!in_load) fail($sformatf("cycle %0d: load clear outside a load", cycle));
         if (clear_seen) fail($sformatf("cycle %0d: second load clear", cycle));
         if (in_shadow) begin
-          if (bank_idle_cycle < 0 || cycle != bank_idle_cycle + 1) begin
+          ready_cycle = (bank_idle_cycle > grant_cycle) ? bank_idle_cycle : grant_cycle;
+          if (bank_idle_cycle < 0 || grant_cycle < 0 || cycle != ready_cycle + 1) begin
             fail($sformatf(
-                 "cycle %0d: load clear, started at %0d, bank %0d idle at %0d",
+                 "cycle %0d: load clear, started at %0d, bank %0d idle at %0d, released at %0d",
                  cycle,
                  start_cycle,
                  target,
-                 bank_idle_cycle
+                 bank_idle_cycle,
+                 grant_cycle
                  ));
           end
-        end else if (idle_cycle < 0 || cycle != idle_cycle + 1) begin
-          fail($sformatf(
-               "cycle %0d: load clear, closed at %0d, idle at %0d", cycle, closed_cycle, idle_cycle
-               ));
+        end else begin
+          ready_cycle = (idle_cycle > grant_cycle) ? idle_cycle : grant_cycle;
+          if (idle_cycle < 0 || grant_cycle < 0 || cycle != ready_cycle + 1) begin
+            fail($sformatf(
+                 "cycle %0d: load clear, closed at %0d, idle at %0d, released at %0d",
+                 cycle,
+                 closed_cycle,
+                 idle_cycle,
+                 grant_cycle
+                 ));
+          end
         end
         if (bank_busy[target]) fail($sformatf("cycle %0d: load clear with bank busy", cycle));
         clear_seen = 1;
@@ -602,6 +687,9 @@ module oph_tb_load
       end
       if ((load_we || readback_start) && bank_busy[target]) begin
         fail($sformatf("cycle %0d: bank %0d written with events in flight", cycle, target));
+      end
+      if ((load_clear || load_we || readback_start) && !granted[target]) begin
+        fail($sformatf("cycle %0d: bank %0d written before its release", cycle, target));
       end
 
       // Check the read address channel
@@ -1087,11 +1175,11 @@ module oph_tb_load
     mismatch_flags = params[PARAM_MISMATCH][NUM_ENGINES-1:0] | NUM_ENGINES'(1);
     run_load(base, LOAD_ERR_READBACK, 1, 1);
     if (bank_valid != 2'b01) fail($sformatf("valid banks %b, expected 01", bank_valid));
-    parity_flags = NUM_ENGINES'(2);
-    run_load(base, LOAD_ERR_PARITY, 1, 1);
+    ecc_flags = NUM_ENGINES'(2);
+    run_load(base, LOAD_ERR_ECC, 1, 1);
     if (bank_valid != 2'b01) fail($sformatf("valid banks %b, expected 01", bank_valid));
     mismatch_flags = '0;
-    parity_flags   = '0;
+    ecc_flags      = '0;
     run_load(base, LOAD_OK, 1, 1);
     if (bank_valid != 2'b11) fail($sformatf("valid banks %b, expected 11", bank_valid));
 
@@ -1168,6 +1256,64 @@ module oph_tb_load
                LOAD_STATUS_START_IGNORED);
   endtask
 
+  // Releases that come long after the drain hold the clear and the first write
+  task automatic test_release_late();
+    int delays[3][NUM_ENGINES];
+    delays = '{'{400, 380}, '{150, 260}, '{500, 20}};
+    idle_hold = 0;
+    for (int round = 0; round < 3; round++) begin
+      bit shadow;
+      shadow = (round != 0);
+      if (round == 1) busy_always[0] <= 1;
+      release_delay = delays[round];
+      run_load(base, LOAD_OK, 1, shadow);
+      check_writes(PADDED_BEATS);
+      $display("[%0d] %s load: released at +%0d, cleared at +%0d, %0d cycles", cycle,
+               shadow ? "background" : "direct", grant_cycle - start_cycle,
+               clear_cycle - start_cycle, end_cycle - start_cycle);
+      // The model releases its delay plus one cycle after the first claim cycle
+      if (grant_cycle - start_cycle != 2 + ((delays[round][0] > delays[round][1]) ?
+                                             delays[round][0] : delays[round][1])) begin
+        fail("release did not wait for the slower scrubber");
+      end
+      if (clear_cycle != grant_cycle + 1) fail("load clear did not follow the release");
+    end
+    if (bank_valid != 2'b11) fail($sformatf("valid banks %b, expected 11", bank_valid));
+  endtask
+
+  // A load started in the end cycle of a load of the same bank must not take a
+  // release that is still high from the first claim
+  task automatic test_release_lag();
+    int ends_before;
+    release_lag = 6;
+    release_delay = '{10, 12};
+    closed_delay = 1;
+    idle_hold = 0;
+    for (int round = 0; round < 2; round++) begin
+      bit shadow;
+      shadow = (round == 1);
+      if (shadow) busy_always[0] <= 1;
+      ends_before = ends;
+      stale_seen = 0;
+      restart_shadow = shadow;
+      restart_at_end = 1;
+      pulse_start(base, shadow);
+      wait_end(ends_before);
+      @(negedge clk);
+      restart_at_end = 0;
+      check_end(base, shadow, LOAD_OK, 1);
+      if (!in_load) fail("no load started in the end cycle");
+      wait_end(ends_before + 1);
+      check_end(base, shadow, LOAD_OK, 1);
+      check_writes(PADDED_BEATS);
+      $display("[%0d] second %s load: released at +%0d, cleared at +%0d, stale release %0s",
+               cycle, shadow ? "background" : "direct", grant_cycle - start_cycle,
+               clear_cycle - start_cycle, stale_seen ? "seen" : "not seen");
+      if (!stale_seen) fail("the second load saw no stale release");
+    end
+    if (bank_valid != 2'b11) fail($sformatf("valid banks %b, expected 11", bank_valid));
+  endtask
+
   // Drop the bench prefix and a lane count suffix from a test name
   function automatic string base_name(input string full);
     string name;
@@ -1209,7 +1355,13 @@ module oph_tb_load
     r_gap_percent = 0;
     readback_delay = int'(params[PARAM_READBACK_DELAY]);
     mismatch_flags = '0;
-    parity_flags = '0;
+    ecc_flags = '0;
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      release_delay[engine] = int'($urandom_range(RELEASE_DELAY_MAX));
+    end
+    release_lag = 0;
+    restart_at_end = 0;
+    restart_shadow = 0;
     closed_delay = 1;
     idle_hold = int'($urandom_range(DRAIN_CYCLES));
     idle_force_low = 0;
@@ -1231,8 +1383,12 @@ module oph_tb_load
     csr_arvalid = 1'b0;
     csr_araddr  = '0;
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-      csr_perr[engine] = '0;
-      csr_perr[engine].engine = engine[0];
+      csr_ue[engine] = '0;
+      csr_ue[engine].engine = engine[0];
+      csr_ce[engine] = '0;
+      csr_ce[engine].engine = engine[0];
+      csr_scrub_report[engine] = '0;
+      csr_scrub_report[engine].engine = engine[0];
     end
 
     // Reset
@@ -1254,12 +1410,12 @@ module oph_tb_load
         mismatch_flags = params[PARAM_MISMATCH][NUM_ENGINES-1:0];
         test_readback(LOAD_ERR_READBACK);
       end
-      "readback_parity": begin
-        parity_flags = params[PARAM_PARITY][NUM_ENGINES-1:0];
-        test_readback(LOAD_ERR_PARITY);
+      "readback_ecc", "readback_parity": begin
+        ecc_flags = params[PARAM_ECC][NUM_ENGINES-1:0];
+        test_readback(LOAD_ERR_ECC);
         mismatch_flags = '1;
-        test_readback(LOAD_ERR_PARITY);
-        parity_flags = '0;
+        test_readback(LOAD_ERR_ECC);
+        ecc_flags = '0;
         test_readback(LOAD_ERR_READBACK);
       end
       "misaligned": test_misaligned();
@@ -1270,6 +1426,8 @@ module oph_tb_load
       "start_armed": test_start_armed();
       "shadow_error": test_shadow_error();
       "ctrl_bits": test_ctrl_bits();
+      "release_late": test_release_late();
+      "release_lag": test_release_lag();
       default: $fatal(1, "unknown test %s", name);
     endcase
 

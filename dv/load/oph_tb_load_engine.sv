@@ -4,7 +4,8 @@ module oph_tb_load_engine
   import oph_pkg::*;
 #(
   parameter int NUM_LANES = NUM_LANES_FULL,
-  parameter int ENGINE_ID = 0
+  parameter int ENGINE_ID = 0,
+  parameter int MAX_RELEASE_LAG = 16
 ) (
   input  logic                                           i_clk,
   input  logic                                           i_rst_n,
@@ -14,13 +15,19 @@ module oph_tb_load_engine
   input  logic          [                   LEVEL_W-1:0] i_load_level,
   input  model_addr_t                                    i_load_addr,
   input  logic          [load_data_width(NUM_LANES)-1:0] i_load_data,
+  input  bank_t                                          i_load_bank,
   input  logic                                           i_readback_start,
   input  int                                             i_readback_delay,
   input  logic                                           i_mismatch,
-  input  logic                                           i_parity,
+  input  logic                                           i_ecc,
+  input  logic          [                 NUM_BANKS-1:0] i_load_claim,
+  input  int                                             i_release_delay,
+  input  int                                             i_release_lag,
   output logic                                           o_readback_done,
   output logic                                           o_readback_mismatch,
-  output logic                                           o_readback_parity_err
+  output logic                                           o_readback_ecc_err,
+  output logic          [                 NUM_BANKS-1:0] o_scrub_released,
+  output logic          [                 NUM_BANKS-1:0] o_granted
 );
 
   localparam int DATA_W = load_data_width(NUM_LANES);
@@ -40,6 +47,13 @@ module oph_tb_load_engine
   bit                    readback_started;
   int                    countdown;
 
+  // Scrubber release model
+  // The claim reaches the model i_release_lag cycles late, as through a
+  // pipeline, and the release follows i_release_delay cycles after that.
+  logic [MAX_RELEASE_LAG-1:0] claim_line    [NUM_BANKS];
+  logic [  NUM_BANKS-1:0] claim_seen;
+  int                     hold_count      [NUM_BANKS];
+
   // Index of a node vector in image order
   function automatic int node_index(input int level, input int address);
     return NUM_SLOTS * ((1 << level) - 1) + address;
@@ -54,13 +68,76 @@ module oph_tb_load_engine
     writes = 0;
   endtask
 
+  // Check that only the data bits of each lane field are set
+  function automatic void check_fields(input load_section_e section,
+                                       input logic [DATA_W-1:0] data);
+    int data_w;
+    data_w = (section == SECTION_NODE) ? NODE_DATA_W : LEAF_W;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if ((data[lane*IMAGE_NODE_W+:IMAGE_NODE_W] >> data_w) != '0) begin
+        $error("engine %0d: lane %0d field 0x%06h has bits above the %0d data bits", ENGINE_ID,
+               lane, data[lane*IMAGE_NODE_W+:IMAGE_NODE_W], data_w);
+      end
+    end
+    if ((data >> (NUM_LANES * IMAGE_NODE_W)) != '0) begin
+      $error("engine %0d: load data set above the lane fields", ENGINE_ID);
+    end
+  endfunction
+
+  // Release each claimed bank after the lag and the delay
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        claim_line[bank] <= '0;
+        hold_count[bank] <= 0;
+      end
+      o_scrub_released <= '0;
+    end else begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        claim_line[bank] <= {claim_line[bank][MAX_RELEASE_LAG-2:0], i_load_claim[bank]};
+        if (!claim_seen[bank]) begin
+          hold_count[bank] <= 0;
+          o_scrub_released[bank] <= 1'b0;
+        end else if (hold_count[bank] < i_release_delay) begin
+          hold_count[bank] <= hold_count[bank] + 1;
+        end else begin
+          o_scrub_released[bank] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_claim_seen
+    assign claim_seen[bank] = (i_release_lag == 0) ? i_load_claim[bank] :
+        claim_line[bank][i_release_lag-1];
+  end
+
+  // A release is granted when it rose after the claim in force did. One still
+  // high from an earlier claim must fall and rise again.
+  logic [NUM_BANKS-1:0] claim_r;
+  logic [NUM_BANKS-1:0] stale_r;
+  logic [NUM_BANKS-1:0] stale;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      claim_r <= '0;
+      stale_r <= '0;
+    end else begin
+      claim_r <= i_load_claim;
+      stale_r <= stale & o_scrub_released;
+    end
+  end
+
+  assign stale = stale_r | (i_load_claim & ~claim_r & o_scrub_released);
+  assign o_granted = i_load_claim & o_scrub_released & ~stale;
+
   always @(posedge i_clk) begin
     int address;
     int level;
     if (!i_rst_n) begin
       o_readback_done <= 1'b0;
       o_readback_mismatch <= 1'b0;
-      o_readback_parity_err <= 1'b0;
+      o_readback_ecc_err <= 1'b0;
       cleared = 0;
       readback_started = 0;
       countdown = 0;
@@ -70,7 +147,13 @@ module oph_tb_load_engine
     end else begin
       o_readback_done <= 1'b0;
       o_readback_mismatch <= 1'b0;
-      o_readback_parity_err <= 1'b0;
+      o_readback_ecc_err <= 1'b0;
+
+      // Nothing reaches a bank that the scrubber has not let go for this load
+      if ((i_load_clear || i_load_we || i_readback_start) && !o_granted[i_load_bank]) begin
+        $error("engine %0d: load bus on bank %0d before its release (claim %b, released %b)",
+               ENGINE_ID, i_load_bank, i_load_claim, o_scrub_released);
+      end
 
       // Start a load
       if (i_load_clear) begin
@@ -106,6 +189,7 @@ module oph_tb_load_engine
             end
           end
           SECTION_NODE: begin
+            check_fields(SECTION_NODE, i_load_data);
             if (level >= DEPTH || address >= (NUM_SLOTS << level)) begin
               $error("engine %0d: node level %0d address %0d", ENGINE_ID, level, address);
             end else begin
@@ -114,6 +198,7 @@ module oph_tb_load_engine
             end
           end
           default: begin
+            check_fields(SECTION_LEAF, i_load_data);
             leaf_data[address] = i_load_data;
             leaf_count[address]++;
           end
@@ -132,7 +217,7 @@ module oph_tb_load_engine
         if (countdown == 0) begin
           o_readback_done <= 1'b1;
           o_readback_mismatch <= i_mismatch;
-          o_readback_parity_err <= i_parity;
+          o_readback_ecc_err <= i_ecc;
           cleared = 0;
         end
       end
