@@ -2,7 +2,7 @@ Mutation testing
 ================
 
 The mutation run checks that the tests notice a broken design. It plants at
-least 30 one-line faults in the RTL (38 at present), one at a time, each in a
+least 30 one-line faults in the RTL (40 at present), one at a time, each in a
 copy of the project, and runs the one test that is expected to catch it. A
 fault that makes its test fail is killed. A fault that lets its test pass has
 survived, and it either gets a test that kills it or is shown to change
@@ -64,7 +64,8 @@ protocol or waived.
        ``TEST FAILED`` line or the testbench watchdog
      - Pass
    * - equivalent
-     - The test passed, and eqy proved the faulty module equal to the product
+     - The test passed, and eqy proved the fan-out cone of the changed line
+       equal to the product's
      - Pass
    * - protocol equivalent
      - The test passed, and the unit's miter proved the faulty unit equal to
@@ -117,8 +118,12 @@ interfaces* describes.
      - ``oph_inflight.sv``
    * - fbuf, lane, leaf, reduce
      - ``oph_fbuf.sv``, ``oph_lane.sv``, ``oph_leaf.sv``, ``oph_reduce.sv``
+   * - scrub
+     - ``oph_scrub.sv``
    * - engine
-     - ``oph_engine.sv``, ``oph_signature.sv``
+     - ``oph_engine.sv``, ``oph_readback.sv``, ``oph_collect.sv``,
+       ``oph_signature.sv``, ``oph_distribute.sv``, ``oph_lowest.sv``,
+       ``oph_any.sv``
    * - merge
      - ``oph_merge.sv``, ``oph_fifo.sv``
    * - decide, rec
@@ -126,9 +131,12 @@ interfaces* describes.
    * - load
      - ``oph_load.sv``, ``oph_crc32.sv``
    * - csr
-     - ``oph_csr.sv``, ``oph_csr_counter.sv``
+     - ``oph_csr.sv``, ``oph_csr_bus.sv``, ``oph_csr_control.sv``,
+       ``oph_csr_counter.sv``, ``oph_csr_counters.sv``,
+       ``oph_csr_decision.sv``, ``oph_csr_log.sv``, ``oph_csr_logs.sv``,
+       ``oph_csr_scrub.sv``
 
-The package, the RAM wrappers and the top level are left out. A line is a
+The packages, the RAM wrappers and the top level are left out. A line is a
 candidate when it is logic (an assignment, a condition, a ``case`` or
 ``return`` expression, a port expression, or the continuation of one of these)
 and one of the operators below applies to it. Comments, the module header,
@@ -213,9 +221,17 @@ feature. Every test is a CI test of the registered list.
    * - fbuf, lane, leaf, reduce, engine
      - ``engine_random``
      - ``engine_readback`` (readback, signature, drain and sequencing),
-       ``engine_parity`` (parity and error), ``engine_saturate``
+       ``engine_scrub`` (scrub, write-back, flush, release, claim, sweep and
+       injection), ``engine_ecc`` (ECC, syndrome, corrected and
+       uncorrectable flags, error flags and reports), ``engine_saturate``
        (``SCORE_MAX`` and ``SCORE_MIN``), ``engine_banks`` (bank),
        ``engine_regions`` (region and bias)
+   * - scrub
+     - ``scrub_random``
+     - ``scrub_inject`` (injection), ``scrub_claim`` (claim, flush, release
+       and quiet count), ``scrub_findings`` (findings, reports, CE and UE
+       counts and the issue history), ``scrub_interval`` (interval and
+       wait), ``scrub_walk`` (walk busy)
    * - ingest
      - ``outcomes``
      - ``swap_after_reset`` (``bank_ready``), ``swap_registers`` (refusal,
@@ -236,13 +252,17 @@ feature. Every test is a CI test of the registered list.
    * - load
      - ``load_good_2``
      - The load test of each error (CRC, response, geometry, header,
-       readback parity and mismatch, alignment), ``load_start_busy``
+       readback ECC and mismatch, alignment), ``load_release_late`` (bank
+       claim and scrub release), ``load_start_busy``
        (ignored start), ``load_start_armed`` (start while a swap is armed),
        ``load_shadow_wait`` (bank busy and bank wait), ``load_shadow_2``
        (other background load and bank lines)
    * - csr
      - ``smoke``
-     - ``parity`` (parity log), ``load_errors`` (load status), ``hold``,
+     - ``ecc_ue_bookkeeping`` (bank UE flags), ``ecc_inject_limits``
+       (injection target, bits and checks), ``scrub_repair`` (scrub control,
+       position, sweeps and scrub log), ``ecc_walk`` (CE and UE logs),
+       ``load_errors`` (load status), ``hold``,
        ``races`` (counters and interrupts), ``swap_write_hold`` (decision
        write hold), ``swap_refused`` (refused swaps), ``swap_registers``
        (other swap lines)
@@ -252,10 +272,13 @@ Keeping the table
 
 The drawn columns of a row never change. When the RTL changes, a row whose old
 text is on exactly one line of its file moves to that line, and only its line
-number changes. A row leaves the table when its old text is gone, when it is
-on more than one line of its file, or when its fault does not build. A comment
-in the table names every row that left and why. A row that left never comes
-back in another form, and its id is never used again.
+number changes. A row leaves the table when its old text is gone from its
+file, when it is on more than one line of its file, or when its fault does not
+build. The file is a drawn column, so a row whose text has moved to another
+file leaves as well. A changed text is a gone line, never an edit of the row.
+A comment in the table names every row that left and why. A row that left is
+never edited back in, and its id is never used again. Its line, as it now
+reads, can come back only as a new row of a later draw.
 
 To refill a class that has lost rows, run:
 
@@ -267,21 +290,22 @@ It draws from the current RTL with the same random source, skips lines that
 the table already holds, keeps the spread across units and appends the new
 rows under a comment with the new digest, until each class holds ``count``
 rows (15 by default). ``--changed-since`` limits the draw to lines added or
-changed since a git revision, and then only the rows already on those lines
-count towards the spread. Without ``--add`` the script compares a fresh draw
-with the table and leaves the table as it is. The test and waiver columns are
-kept up after the draw.
+changed since a git revision, every line of a file that the revision does not
+hold included, and then only the rows already on those lines count towards the
+spread. Without ``--add`` the script compares a fresh draw with the table and
+leaves the table as it is. The test and waiver columns are kept up after the
+draw.
 
 The waiver column holds one of these:
 
 * ``-`` for a row that must be killed.
 * ``eqy:`` and a reason, for a fault that is equivalent. After the test
-  passes, the run proves the faulty module equal to the product's with eqy
-  (``NUM_LANES`` = 2 where the module has it) and counts the row as equivalent
+  passes, the run proves the fan-out cone of the changed line equal to the
+  product's with eqy, as described below, and counts the row as equivalent
   only if the proof passes.
 * ``eqy unmatched=NAME,...:`` and a reason, for a fault in the reset value of
   a register. eqy matches nets of the same name in both designs and proves
-  each one separately, so a changed reset value always fails at the register
+  them equal, so a changed reset value always fails at the register
   itself. The named nets are left unmatched, so that the proof follows the
   register's value through the logic that reads it to the next matched net.
   Name the register and the nets between it and the first register that
@@ -292,6 +316,52 @@ The waiver column holds one of these:
   protocol equivalent only if the proof closes.
 * ``waived:`` and a reason, for a fault that survives without a proof. At most
   two rows are waived.
+
+Equivalence proofs with eqy
+---------------------------
+
+An ``eqy`` row is proved on the part of its module that the changed line can
+reach. After the row's test passes, ``run.py`` elaborates the product's module
+and the faulty one with Yosys and the slang frontend, flattened and at
+``NUM_LANES`` = 2 where the module has it. It takes the cells whose source
+range covers the changed line, or, for a line that only connects nets, the
+bits of the signal that the line assigns. From there it follows every net
+forward, through registers, to the outputs, which gives the fan-out cone of the
+line. Both designs are then cut down to that cone:
+
+* A register outside the cone in both designs never sees the fault, so its
+  output becomes an input port of the same name in both.
+* An output outside the cone is left out, with the logic that only it needs.
+* A register that drives a net named by ``unmatched=`` stays in.
+
+eqy proves the two cones equal as one partition (``merge *``) with its
+SymbiYosys strategy and the SMT engine (``smtbmc yices``, depth 2). A line
+that leaves neither a cell nor an assigned signal after elaboration is proved
+on the whole module in the same way. The proof has its own wall-clock limit of
+``MUTANT_TIMEOUT`` (900 s by default), elaboration included, and counts only if
+eqy passes within it. The files of the proof stay in
+``build/mutants/<id>/eqy/``: both cones in JSON, ``mutant.eqy`` and
+``eqy.log``.
+
+.. list-table:: Proof times of the eqy rows
+   :header-rows: 1
+
+   * - Row
+     - Cone of the changed line, SMT strategy
+     - Whole module, SAT strategy
+   * - M12
+     - 6 to 8 s
+     - 604 s
+   * - M32
+     - 6 to 7 s
+     - 385 s
+
+The earlier setup proved the whole module with eqy's SAT strategy. Besides
+taking minutes, it called a real fault equivalent, an inverted bank bit in
+``oph_reduce``. The cone setup fails on the inverted result bank of
+``oph_reduce`` (the fault of M41) and on M12's line with ``<`` in place of
+``>``, and it proves M12's line with ``> SCORE_MAX - 1``, which is equivalent
+too. M32 has since left the table, and its time was measured before.
 
 Miter proofs under the input protocol
 -------------------------------------
@@ -333,9 +403,10 @@ folder.
    * - ``oph_miter_ram_sp.sv``
      - The RAM wrapper's ports only, read as a blackbox and cut
 
-The miters assume the following and nothing else. Walk, load and readback
-commands, banks, levels, addresses and data are free in every cycle, including
-combinations that the engine never drives.
+The miters assume the following and nothing else. Walk, load, readback, scrub
+and injection commands, banks, levels, addresses and data are free in every
+cycle, including combinations that the engine never drives. So are the lane's
+walk reports and scrub results at the leaf's inputs.
 
 .. list-table:: Assumptions of the miters
    :header-rows: 1
@@ -362,8 +433,9 @@ combinations that the engine never drives.
        cycle after reset.
 
 The miter asserts that every output of the unit is equal in both copies in
-every cycle, except the readback outputs (``o_readback_mismatch`` and
-``o_readback_parity_err``). These must be equal from the second cycle after
+every cycle, the walk's error reports, the scrub results and the write-back
+busy flags included, except the readback outputs (``o_readback_mismatch`` and
+``o_readback_ecc_err``). These must be equal from the second cycle after
 both a write clear and a read clear have been seen since the last reset,
 because each signature reaches its output through one more register. The
 engine uses them only within that time. *Ophiuroid-BDT
@@ -378,16 +450,18 @@ two copies is equal in every cycle, with these exceptions. The readback
 strobes and valids (``write_r``, ``readback_r``, ``readback_data_valid_r``
 and ``readback_word_valid_r``) are equal from the second or third cycle after
 reset, when a changed reset value has left them. The signatures and the
-readback parity flag are equal once their clear has been seen, and the
+readback ECC flag are equal once their clear has been seen, and the
 mismatch register once both clears have been seen. These assertions are
 proved along with the outputs, so they add no assumption.
 
-Both proofs close by k-induction at depth 10, the lane's in about 15 seconds
-and the leaf's in about a minute. They also close at depth 3. At depth 2 the
-induction fails, because it may start from an unreachable state in which
-``readback_r`` differs in the first cycle after reset. A depth of 10 lets the
-base case reach the compared readback outputs. Each miter was checked on
-faults that are not equivalent. Every one of them fails the base case by step
+Both proofs close by k-induction at depth 10, each in two and a half to four
+minutes while the other faults of the run share the machine. The cover tasks
+take 30 to 40 seconds for the lane and 10 to 15 for the leaf. Both proofs also
+close at depth 3, in about a minute. At depth 2 the induction fails at the
+assertion on ``readback_data_valid_r``, because it may start from an
+unreachable state in the first cycles after reset. A depth of 10 lets the base
+case reach the compared readback outputs. Each miter was checked on faults
+that are not equivalent. Every one of them fails the base case by step
 7, where step 0 is the reset cycle, at a readback output or the register that
 drives it.
 
@@ -398,14 +472,14 @@ drives it.
      - Failed assertion
    * - Leaf write strobe stuck at 1 after reset (``write_r <= 1'b1;`` in
        place of ``write_r <= i_leaf_write;``)
-     - ``o_readback_mismatch`` of the leaf, step 7
+     - ``mismatch_r`` of the leaf, which drives ``o_readback_mismatch``,
+       step 7, after ``write_r`` at step 3
    * - M37 with the clear of the leaf write signature tied to 0
-     - ``o_readback_mismatch`` of the leaf, step 6
-   * - M04 with the read clear left out of the lane's readback parity flag
-     - ``o_readback_parity_err`` of the lane, step 6
+     - ``mismatch_r`` of the leaf, step 6
+   * - M04 with the read clear left out of the lane's readback ECC flag
+     - ``o_readback_ecc_err`` of the lane, step 6
    * - Clear of the lane read signature tied to 0
-     - ``mismatch_r`` of the lane, which drives ``o_readback_mismatch``,
-       step 7
+     - ``mismatch_r`` of the lane, step 7
 
 Changes for the model banks
 ---------------------------
@@ -522,13 +596,164 @@ class is the smallest that gives every unit with changed lines a new row.
    * - Record
      - M49 (bank bit of beat 0)
 
+Changes for error correction and the scrubber
+---------------------------------------------
+
+Error correction on the model memories, the scrubber, the distribution and
+reduction trees of the engine and the split of the register block changed
+most of the files drawn from, so the table was revised before it was run
+again. Every row whose old text is still on exactly one line of its file moved
+to that line.
+
+.. list-table:: Rows that moved
+   :header-rows: 1
+
+   * - Row
+     - File
+     - Old line
+     - New line
+   * - M01, M02, M33, M43
+     - ``oph_ingest.sv``
+     - 178, 218, 209, 240
+     - 186, 226, 217, 248
+   * - M03
+     - ``oph_fbuf.sv``
+     - 52
+     - 56
+   * - M04, M34, M44
+     - ``oph_lane.sv``
+     - 50, 209, 168
+     - 98, 396, 351
+   * - M37, M42
+     - ``oph_leaf.sv``
+     - 113, 231
+     - 170, 468
+   * - M10 to M12, M41
+     - ``oph_reduce.sv``
+     - 73, 110, 135, 148
+     - 83, 153, 181, 195
+   * - M45
+     - ``oph_engine.sv``
+     - 300
+     - 405
+   * - M19 to M21, M39, M48
+     - ``oph_decide.sv``
+     - 94, 165, 167, 114, 109
+     - 95, 168, 170, 116, 111
+   * - M22, M49
+     - ``oph_rec.sv``
+     - 173, 134
+     - 175, 135
+   * - M23 to M25, M36, M47
+     - ``oph_load.sv``
+     - 96, 287, 404, 298, 271
+     - 98, 317, 434, 328, 279
+
+M17, M18, M38 and M46 kept their lines. Seven rows left the table.
+
+.. list-table:: Rows that left
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Reason
+   * - M09
+     - ``oph_leaf.sv`` 327
+     - Gone. The readback flag is an ECC flag now, and its set line reads
+       ``readback_ecc_r <= 1'b1;``.
+   * - M13, M14, M15, M35
+     - ``oph_engine.sv`` 280, 376, 385, 348
+     - Gone. The load command, the readback flags, the sums stage and the
+       leaf read bank were renamed when the engine gained its trees.
+   * - M32
+     - ``oph_csr.sv`` 546
+     - Gone from its file. ``swap_armed_r <= 1'b0;`` is now in
+       ``oph_csr_control.sv``.
+   * - M40
+     - ``oph_csr.sv`` 190
+     - Gone from its file. The threshold decode is now in the register
+       package, which is not drawn from.
+
+Of the 31 rows that stayed, 15 are control and 16 are data. The new rows were
+drawn from the lines changed since commit ``2a6a3c8``, the last before error
+correction, with:
+
+.. code-block:: shell
+
+   python3 dv/mutants/draw.py --add --changed-since 2a6a3c8 --per-class 20
+
+This found 302 control and 144 data candidates and added M50 to M58, 5
+control and 4 data rows, so the table holds 20 of each. A count of 20 per
+class is the smallest that gives the scrubber a row of each class.
+``oph_readback.sv`` and ``oph_collect.sv`` were split from ``oph_engine.sv``
+after this draw. Their lines were candidates in ``oph_engine.sv`` then, and
+later draws take them from their own files.
+
+.. list-table:: Rows drawn on error correction and the scrubber
+   :header-rows: 1
+
+   * - Row
+     - Unit, class
+     - Line
+     - Fault
+     - Test
+   * - M50
+     - csr, control
+     - ``oph_csr_bus.sv`` 90
+     - The write data handshake fires on valid or ready alone
+     - ``smoke``
+   * - M51
+     - leaf, control
+     - ``oph_leaf.sv`` 191
+     - The condition of a bank's injection write is inverted
+     - ``engine_scrub``
+   * - M52
+     - scrub, control
+     - ``oph_scrub.sv`` 70
+     - The last address of a node level is two past the level's end
+     - ``scrub_random``
+   * - M53
+     - lane, control
+     - ``oph_lane.sv`` 84
+     - An injection matches every lane but its target
+     - ``ecc_inject_limits``
+   * - M54
+     - ingest, control
+     - ``oph_ingest.sv`` 160
+     - The arm check requires a pending cancel
+     - ``swap_registers``
+   * - M55
+     - csr, data
+     - ``oph_csr_decision.sv`` 63
+     - The threshold write select subtracts the region and class offset
+     - ``smoke``
+   * - M56
+     - leaf, data
+     - ``oph_leaf.sv`` 162
+     - A load writes the leaf words of the other bank
+     - ``engine_banks``
+   * - M57
+     - reduce, data
+     - ``oph_reduce.sv`` 119
+     - The arms of the right lane's error flags are swapped, so the odd
+       lanes' flags are lost
+     - ``engine_ecc``
+   * - M58
+     - scrub, data
+     - ``oph_scrub.sv`` 164
+     - An injection is checked and issued against the other bank
+     - ``scrub_inject``
+
+The draw gave M57 ``engine_random``, which sets no error flag. Its test is
+``engine_ecc``, and the word ``flags`` now points engine lines to that test.
+M53 was drawn with ``engine_scrub`` and survived it, see the results.
+
 Results
 -------
 
 The first run used the 30 drawn rows on the RTL they were drawn from: 25 were
-killed and 5 survived. The table as it stands now was run at seed 1 after the
-model banks, with the miter route for M04 and M37, and ``make mutants``
-passes.
+killed and 5 survived. The table as it stands now was run at seed 1 on the RTL
+with error correction and the scrubber, and ``make mutants`` passes.
 
 .. list-table:: Results of the current table, seed 1
    :header-rows: 1
@@ -536,17 +761,18 @@ passes.
    * - Verdict
      - Rows
    * - killed
-     - 33: M02, M03, M09 to M11, M13 to M15, M17 to M25, M33 to M36, M38 to
-       M49
+     - 36: M02, M03, M10, M11, M17 to M25, M33, M34, M36, M38, M39, M41 to
+       M58
    * - equivalent
-     - 2: M12, M32
+     - 1: M12
    * - protocol equivalent
      - 2: M04, M37
    * - survived (waived)
      - 1: M01
 
-M47 is killed by the load testbench's cycle watchdog, because the load with the
-fault never ends. Every other kill is a checker error or a failed assertion.
+Every kill is a checker error or a failed assertion. M47, which the load
+testbench's cycle watchdog killed before, now fails an assertion of the loader
+first.
 
 .. list-table:: Survivors
    :header-rows: 1
@@ -560,15 +786,15 @@ fault never ends. Every other kill is a checker error or a failed assertion.
      - Waived. The extra writes go to the engine that is not due, or to a
        group that a real beat of the next event overwrites before that
        engine's next start. The level copies read the staging buffer only
-       after an event's eighth beat, so no score changes. Every CI test of the
-       top-level testbench passes with the fault at seed 1, the swap tests
-       included.
+       after an event's eighth beat, so no score changes. All 55 CI tests of
+       the top-level testbench pass with the fault at seed 1, the swap, ECC
+       and scrub tests included.
    * - M04
      - The readback data valid of a lane resets to 1
      - Protocol equivalent. The one spurious valid after reset only adds a
-       word to the read signature of the lane and may set its readback parity
+       word to the read signature of the lane and may set its readback ECC
        flag, and the read clear at the start of a readback resets both before
-       the engine samples them. Every CI test of the engine testbench passes
+       the engine samples them. All 20 CI tests of the engine testbench pass
        with the fault at seed 1, and the lane miter proves the lane equal to
        the product under its input protocol.
    * - M11
@@ -577,27 +803,30 @@ fault never ends. Every other kill is a checker error or a failed assertion.
    * - M12
      - Saturation to ``SCORE_MAX`` uses ``>=``
      - Equivalent, because a total equal to ``SCORE_MAX`` saturates to the
-       same value. eqy proves ``oph_reduce`` equal to the product with the
-       fault. The same setup fails on ``>`` to ``<``.
-   * - M32
-     - ``SWAP_STATUS.ARMED`` resets to 1
-     - Equivalent. The register follows the armed swap from the first cycle
-       after reset, and the earliest read samples it two cycles later. eqy
-       proves ``oph_csr`` equal to the product with the register, the read
-       data mux, the read step, the read handshake and the port enable left
-       unmatched. The same setup fails when the register is stuck at 1 after
-       reset.
+       same value. eqy proves the cone of the line in ``oph_reduce`` equal to
+       the product's.
    * - M37
      - The write strobe of the leaf signature resets to 1
      - Protocol equivalent. The strobe adds one word to the leaf write
        signature in the first cycle after reset, and every load clears that
        signature with ``i_load_clear`` before its first write, so the engine
        never reports the word. The leaf's own mismatch output shows it until
-       then, so eqy can't prove the leaf equal to the product. Every CI test
-       of the engine testbench passes with the fault at seed 1, and the leaf
+       then, so eqy can't prove the leaf equal to the product. All 20 CI tests
+       of the engine testbench pass with the fault at seed 1, and the leaf
        miter proves the leaf equal to the product under its input protocol.
+   * - M53
+     - An injection matches every lane but its target
+     - Killed by ``ecc_inject_limits``. ``engine_scrub`` at seed 1 completes
+       one injection, into a leaf word, which the faulty node match never
+       sees, so the row survived it. ``ecc_inject_limits`` injects into node words of named
+       lanes and checks the lane in ``CE_WHERE``. ``ecc_walk``,
+       ``scrub_repair``, ``engine_scrub17`` and ``engine_scrub32`` kill the
+       fault at seed 1 as well.
 
-The run takes about 11 minutes on four cores. The proofs of M12 and M32 take
-about 10 and 6 minutes and run side by side, and the miters of M04 and M37
-take under half a minute and about a minute. The tests take under a minute in
-all, the longest being ``swap_full_rate`` at up to 45 seconds.
+The run takes 7 minutes on four jobs, on a machine of eight cores that other
+work shares. The baseline takes 2 minutes, most of it ``swap_full_rate`` at
+about 110 seconds. The longest faults are M48 and M39 on ``swap_full_rate``,
+at two to five minutes each, and the miters of M04 and M37 at three to four
+minutes with their tests. The proof of M12 takes 7 seconds. The other faults
+take under a minute each. On a more heavily loaded machine the same run took
+11 minutes.

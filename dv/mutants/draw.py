@@ -20,8 +20,14 @@ FILES = [
     ("rtl/oph_lane.sv", "lane"),
     ("rtl/oph_leaf.sv", "leaf"),
     ("rtl/oph_reduce.sv", "reduce"),
+    ("rtl/oph_scrub.sv", "scrub"),
     ("rtl/oph_engine.sv", "engine"),
+    ("rtl/oph_readback.sv", "engine"),
+    ("rtl/oph_collect.sv", "engine"),
     ("rtl/oph_signature.sv", "engine"),
+    ("rtl/oph_distribute.sv", "engine"),
+    ("rtl/oph_lowest.sv", "engine"),
+    ("rtl/oph_any.sv", "engine"),
     ("rtl/oph_merge.sv", "merge"),
     ("rtl/oph_fifo.sv", "merge"),
     ("rtl/oph_decide.sv", "decide"),
@@ -29,7 +35,14 @@ FILES = [
     ("rtl/oph_load.sv", "load"),
     ("rtl/oph_crc32.sv", "load"),
     ("rtl/oph_csr.sv", "csr"),
+    ("rtl/oph_csr_bus.sv", "csr"),
+    ("rtl/oph_csr_control.sv", "csr"),
     ("rtl/oph_csr_counter.sv", "csr"),
+    ("rtl/oph_csr_counters.sv", "csr"),
+    ("rtl/oph_csr_decision.sv", "csr"),
+    ("rtl/oph_csr_log.sv", "csr"),
+    ("rtl/oph_csr_logs.sv", "csr"),
+    ("rtl/oph_csr_scrub.sv", "csr"),
 ]
 UNITS = []
 for _, unit_name in FILES:
@@ -44,6 +57,7 @@ UNIT_TESTS = {
     "lane": "engine_random",
     "leaf": "engine_random",
     "reduce": "engine_random",
+    "scrub": "scrub_random",
     "engine": "engine_random",
     "merge": "smoke",
     "decide": "smoke",
@@ -55,7 +69,9 @@ ENGINE_UNITS = {"fbuf", "lane", "leaf", "reduce", "engine"}
 KEYWORD_TESTS = [
     (ENGINE_UNITS, r"readback|signature|mismatch|drain|sequencing|clear_read|clear_write"
      r"|LAST_LEAF|LAST_BIAS|LAST_LEVEL|level_done", "engine_readback"),
-    (ENGINE_UNITS, r"parity|perr|error|report", "engine_parity"),
+    (ENGINE_UNITS, r"scrub|writeback|flush|release|claim|sweep|inject", "engine_scrub"),
+    (ENGINE_UNITS, r"ecc|syndrome|correct|_ue\b|_ce\b|\bue_|\bce_|flags|error|report",
+     "engine_ecc"),
     (ENGINE_UNITS, r"SCORE_MAX|SCORE_MIN", "engine_saturate"),
     (ENGINE_UNITS, r"bank", "engine_banks"),
     (ENGINE_UNITS, r"region|bias", "engine_regions"),
@@ -63,7 +79,16 @@ KEYWORD_TESTS = [
     ({"ingest"}, r"refuse|behind|difference|seq_write|cancel|arm_ok|arm_r", "swap_registers"),
     ({"ingest"}, r"swap|seq|armed|bank", "swap_races"),
     ({"decide"}, r"bank", "swap_full_rate"),
-    ({"csr"}, r"perr", "parity"),
+    ({"scrub"}, r"inject|INJECT", "scrub_inject"),
+    ({"scrub"}, r"claim|flush|release|quiet", "scrub_claim"),
+    ({"scrub"}, r"finding|found|report|count_ce|count_ue|correct|history|syndrome",
+     "scrub_findings"),
+    ({"scrub"}, r"interval|wait", "scrub_interval"),
+    ({"scrub"}, r"walk_busy", "scrub_walk"),
+    ({"csr"}, r"bank_ue", "ecc_ue_bookkeeping"),
+    ({"csr"}, r"inject|flip|where|bits_ok|lane_ok|address_ok|word_width", "ecc_inject_limits"),
+    ({"csr"}, r"scrub|sweeps", "scrub_repair"),
+    ({"csr"}, r"ecc|syndrome|\bue_|\bce_|_ue\b|_ce\b|correct", "ecc_walk"),
     ({"csr"}, r"start_ignored|load_error|load_code|load_done", "load_errors"),
     ({"csr"}, r"hold", "hold"),
     ({"csr"}, r"count|irq", "races"),
@@ -71,7 +96,9 @@ KEYWORD_TESTS = [
     ({"load"}, r"resp|RESP", "load_read_error"),
     ({"load"}, r"geometry", "load_bad_geometry"),
     ({"load"}, r"header|magic|version", "load_bad_magic"),
-    ({"load"}, r"readback_parity|LOAD_ERR_PARITY", "load_readback_parity"),
+    ({"load"}, r"readback_parity|LOAD_ERR_PARITY|readback_ecc|LOAD_ERR_ECC",
+     "load_readback_parity"),
+    ({"load"}, r"claim|release", "load_release_late"),
     ({"load"}, r"mismatch|LOAD_ERR_READBACK|code", "load_readback_mismatch"),
     ({"load"}, r"refuse|MISALIGNED", "load_misaligned"),
     ({"load"}, r"ignore", "load_start_busy"),
@@ -315,6 +342,12 @@ def branch_lines(lines, number):
 
 def changed_lines(path, revision):
     """Line numbers of path that were added or changed since a git revision."""
+    # A file that the revision does not hold is new in every line
+    present = subprocess.run(["git", "cat-file", "-e", f"{revision}:{path}"], cwd=ROOT,
+                             capture_output=True, check=False)
+    if present.returncode != 0:
+        with open(os.path.join(ROOT, path)) as handle:
+            return set(range(1, len(handle.read().split("\n")) + 1))
     result = subprocess.run(["git", "diff", "-U0", revision, "--", path], cwd=ROOT,
                             capture_output=True, text=True, check=True)
     numbers = set()

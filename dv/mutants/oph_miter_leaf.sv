@@ -8,44 +8,52 @@
 module oph_miter_leaf
   import oph_pkg::*;
 (
-  input logic                        i_clk,
-  input logic                        i_rst_n,
-  input logic                        i_read_next,
-  input bank_t                       i_read_bank,
-  input model_addr_t                 i_walk_addr,
-  input logic                        i_walk_error,
-  input memory_t                     i_walk_error_memory,
-  input region_t                     i_region,
-  input logic                        i_accumulate,
-  input logic                        i_first_next,
-  input logic                        i_result_load,
-  input bank_t                       i_load_bank,
-  input logic                        i_leaf_write,
-  input logic                        i_leaf_read,
-  input model_addr_t                 i_leaf_addr,
-  input leaf_word_t                  i_leaf_data,
-  input logic                        i_tag_write,
-  input slot_tag_t   [NUM_SLOTS-1:0] i_tag_data,
-  input logic                        i_tag_read,
-  input logic                        i_clear_write,
-  input logic                        i_clear_read
+  input logic                               i_clk,
+  input logic                               i_rst_n,
+  input logic                               i_read_next,
+  input bank_t                              i_read_bank,
+  input model_addr_t                        i_walk_addr,
+  input logic                               i_walk_ue,
+  input logic                               i_walk_ce,
+  input memory_t                            i_walk_memory,
+  input ecc_check_t                         i_walk_syndrome,
+  input region_t                            i_region,
+  input logic                               i_accumulate,
+  input logic                               i_first_next,
+  input logic                               i_result_load,
+  input bank_t                              i_load_bank,
+  input logic                               i_leaf_write,
+  input logic                               i_leaf_read,
+  input model_addr_t                        i_leaf_addr,
+  input logic signed        [   LEAF_W-1:0] i_leaf_data,
+  input logic                               i_tag_write,
+  input slot_tag_t          [NUM_SLOTS-1:0] i_tag_data,
+  input logic                               i_tag_read,
+  input logic                               i_clear_write,
+  input logic                               i_clear_read,
+  input scrub_command_t     [NUM_BANKS-1:0] i_scrub,
+  input inject_command_t                    i_inject,
+  input lane_scrub_result_t [NUM_BANKS-1:0] i_scrub_node,
+  input logic               [NUM_BANKS-1:0] i_node_writeback_busy
 );
 
   // Outputs of both copies
   lane_sums_t gold_sums;
-  logic gold_parity_error;
-  logic gold_slot_error;
-  memory_t gold_slot_error_memory;
-  model_addr_t gold_slot_error_address;
+  logic gold_uncorrectable;
+  logic gold_corrected;
+  slot_report_t gold_slot_report;
   logic gold_readback_mismatch;
-  logic gold_readback_parity_err;
+  logic gold_readback_ecc_err;
+  lane_scrub_result_t [NUM_BANKS-1:0] gold_scrub_result;
+  logic [NUM_BANKS-1:0] gold_writeback_busy;
   lane_sums_t gate_sums;
-  logic gate_parity_error;
-  logic gate_slot_error;
-  memory_t gate_slot_error_memory;
-  model_addr_t gate_slot_error_address;
+  logic gate_uncorrectable;
+  logic gate_corrected;
+  slot_report_t gate_slot_report;
   logic gate_readback_mismatch;
-  logic gate_readback_parity_err;
+  logic gate_readback_ecc_err;
+  lane_scrub_result_t [NUM_BANKS-1:0] gate_scrub_result;
+  logic [NUM_BANKS-1:0] gate_writeback_busy;
 
   // Clear tracking
   logic start;
@@ -60,17 +68,18 @@ module oph_miter_leaf
     .i_read_next          (i_read_next),
     .i_read_bank          (i_read_bank),
     .i_walk_addr          (i_walk_addr),
-    .i_walk_error         (i_walk_error),
-    .i_walk_error_memory  (i_walk_error_memory),
+    .i_walk_ue            (i_walk_ue),
+    .i_walk_ce            (i_walk_ce),
+    .i_walk_memory        (i_walk_memory),
+    .i_walk_syndrome      (i_walk_syndrome),
     .i_region             (i_region),
     .i_accumulate         (i_accumulate),
     .i_first_next         (i_first_next),
     .i_result_load        (i_result_load),
     .o_sums               (gold_sums),
-    .o_parity_error       (gold_parity_error),
-    .o_slot_error         (gold_slot_error),
-    .o_slot_error_memory  (gold_slot_error_memory),
-    .o_slot_error_address (gold_slot_error_address),
+    .o_uncorrectable      (gold_uncorrectable),
+    .o_corrected          (gold_corrected),
+    .o_slot_report        (gold_slot_report),
     .i_load_bank          (i_load_bank),
     .i_leaf_write         (i_leaf_write),
     .i_leaf_read          (i_leaf_read),
@@ -82,7 +91,13 @@ module oph_miter_leaf
     .i_clear_write        (i_clear_write),
     .i_clear_read         (i_clear_read),
     .o_readback_mismatch  (gold_readback_mismatch),
-    .o_readback_parity_err(gold_readback_parity_err)
+    .o_readback_ecc_err   (gold_readback_ecc_err),
+    .i_scrub              (i_scrub),
+    .i_inject             (i_inject),
+    .i_scrub_node         (i_scrub_node),
+    .i_node_writeback_busy(i_node_writeback_busy),
+    .o_scrub_result       (gold_scrub_result),
+    .o_writeback_busy     (gold_writeback_busy)
   );
 
   oph_leaf_gate u_gate (
@@ -91,17 +106,18 @@ module oph_miter_leaf
     .i_read_next          (i_read_next),
     .i_read_bank          (i_read_bank),
     .i_walk_addr          (i_walk_addr),
-    .i_walk_error         (i_walk_error),
-    .i_walk_error_memory  (i_walk_error_memory),
+    .i_walk_ue            (i_walk_ue),
+    .i_walk_ce            (i_walk_ce),
+    .i_walk_memory        (i_walk_memory),
+    .i_walk_syndrome      (i_walk_syndrome),
     .i_region             (i_region),
     .i_accumulate         (i_accumulate),
     .i_first_next         (i_first_next),
     .i_result_load        (i_result_load),
     .o_sums               (gate_sums),
-    .o_parity_error       (gate_parity_error),
-    .o_slot_error         (gate_slot_error),
-    .o_slot_error_memory  (gate_slot_error_memory),
-    .o_slot_error_address (gate_slot_error_address),
+    .o_uncorrectable      (gate_uncorrectable),
+    .o_corrected          (gate_corrected),
+    .o_slot_report        (gate_slot_report),
     .i_load_bank          (i_load_bank),
     .i_leaf_write         (i_leaf_write),
     .i_leaf_read          (i_leaf_read),
@@ -113,7 +129,13 @@ module oph_miter_leaf
     .i_clear_write        (i_clear_write),
     .i_clear_read         (i_clear_read),
     .o_readback_mismatch  (gate_readback_mismatch),
-    .o_readback_parity_err(gate_readback_parity_err)
+    .o_readback_ecc_err   (gate_readback_ecc_err),
+    .i_scrub              (i_scrub),
+    .i_inject             (i_inject),
+    .i_scrub_node         (i_scrub_node),
+    .i_node_writeback_busy(i_node_writeback_busy),
+    .o_scrub_result       (gate_scrub_result),
+    .o_writeback_busy     (gate_writeback_busy)
   );
 
   oph_miter_clears u_clears (
@@ -129,93 +151,128 @@ module oph_miter_leaf
   );
 
 `ifdef FORMAL
-  // Sums and slot reports in every cycle
+  // Sums, flags and slot reports in every cycle
   sums_p :
   assert property (@(posedge i_clk) gold_sums == gate_sums);
 
-  parity_error_p :
-  assert property (@(posedge i_clk) gold_parity_error == gate_parity_error);
+  uncorrectable_p :
+  assert property (@(posedge i_clk) gold_uncorrectable == gate_uncorrectable);
 
-  slot_error_p :
-  assert property (@(posedge i_clk) gold_slot_error == gate_slot_error);
+  corrected_p :
+  assert property (@(posedge i_clk) gold_corrected == gate_corrected);
 
-  slot_error_memory_p :
-  assert property (@(posedge i_clk) gold_slot_error_memory == gate_slot_error_memory);
+  slot_report_p :
+  assert property (@(posedge i_clk) gold_slot_report == gate_slot_report);
 
-  slot_error_address_p :
-  assert property (@(posedge i_clk) gold_slot_error_address == gate_slot_error_address);
+  // Scrub outputs in every cycle
+  scrub_result_p :
+  assert property (@(posedge i_clk) gold_scrub_result == gate_scrub_result);
+
+  writeback_busy_p :
+  assert property (@(posedge i_clk) gold_writeback_busy == gate_writeback_busy);
 
   // Readback outputs once both clears have reached them
   readback_mismatch_p :
   assert property (@(posedge i_clk) !compare || (gold_readback_mismatch == gate_readback_mismatch));
 
-  readback_parity_err_p :
-  assert property (@(posedge i_clk)
-      !compare || (gold_readback_parity_err == gate_readback_parity_err));
+  readback_ecc_err_p :
+  assert property (@(posedge i_clk) !compare || (gold_readback_ecc_err == gate_readback_ecc_err));
 
   // Reach a compared readback with both results set
   readback_compared_c :
   cover property (@(posedge i_clk)
-      !start && compare && gold_readback_mismatch && gold_readback_parity_err);
+      !start && compare && gold_readback_mismatch && gold_readback_ecc_err);
 
   // Slot tags
   `OPH_MITER_SAME(tag, u_tags.flat, 1'b1)
 
   // Load and readback pipeline
   `OPH_MITER_SAME(write_data, write_data_r, 1'b1)
+  `OPH_MITER_SAME(write_bank, write_bank_r, 1'b1)
   `OPH_MITER_SAME(readback_word, readback_word_r, 1'b1)
   `OPH_MITER_SAME(write, write_r, since_reset >= 2'd1)
   `OPH_MITER_SAME(readback, readback_r, since_reset >= 2'd1)
   `OPH_MITER_SAME(readback_data_valid, readback_data_valid_r, since_reset >= 2'd1)
   `OPH_MITER_SAME(readback_word_valid, readback_word_valid_r, since_reset >= 2'd2)
+  `OPH_MITER_SAME(inject_word, inject_word_r, 1'b1)
+  `OPH_MITER_SAME(inject2, inject2_r, 1'b1)
+  `OPH_MITER_SAME(scrub_word2, scrub_word2_r, 1'b1)
 
   // Signatures and results after their clears
   `OPH_MITER_SAME(write_signature, u_write_signature.signature_r, write_cleared)
   `OPH_MITER_SAME(read_signature, u_read_signature.signature_r, read_cleared)
   `OPH_MITER_SAME(tag_write_signature, u_tag_write_signature.signature_r, write_cleared)
   `OPH_MITER_SAME(tag_read_signature, u_tag_read_signature.signature_r, read_cleared)
-  `OPH_MITER_SAME(readback_parity, readback_parity_r, read_cleared)
+  `OPH_MITER_SAME(readback_ecc, readback_ecc_r, read_cleared)
   `OPH_MITER_SAME(mismatch, mismatch_r, compare)
 
   // Port and read stages
   `OPH_MITER_SAME(addr0, addr0_r, 1'b1)
   `OPH_MITER_SAME(bank0, bank0_r, 1'b1)
-  `OPH_MITER_SAME(error0, error0_r, 1'b1)
-  `OPH_MITER_SAME(error_memory0, error_memory0_r, 1'b1)
+  `OPH_MITER_SAME(walk_ue0, walk_ue0_r, 1'b1)
+  `OPH_MITER_SAME(walk_ce0, walk_ce0_r, 1'b1)
+  `OPH_MITER_SAME(walk_memory0, walk_memory0_r, 1'b1)
+  `OPH_MITER_SAME(walk_syndrome0, walk_syndrome0_r, 1'b1)
   `OPH_MITER_SAME(addr1, addr1_r, 1'b1)
   `OPH_MITER_SAME(bank1, bank1_r, 1'b1)
-  `OPH_MITER_SAME(error1, error1_r, 1'b1)
-  `OPH_MITER_SAME(error_memory1, error_memory1_r, 1'b1)
+  `OPH_MITER_SAME(walk_ue1, walk_ue1_r, 1'b1)
+  `OPH_MITER_SAME(walk_ce1, walk_ce1_r, 1'b1)
+  `OPH_MITER_SAME(walk_memory1, walk_memory1_r, 1'b1)
+  `OPH_MITER_SAME(walk_syndrome1, walk_syndrome1_r, 1'b1)
 
   // Gate and accumulate stages
-  `OPH_MITER_SAME(leaf2, leaf2_r, 1'b1)
+  `OPH_MITER_SAME(value2, value2_r, 1'b1)
+  `OPH_MITER_SAME(syndrome2, syndrome2_r, 1'b1)
   `OPH_MITER_SAME(tag2, tag2_r, 1'b1)
   `OPH_MITER_SAME(addr2, addr2_r, 1'b1)
-  `OPH_MITER_SAME(error2, error2_r, 1'b1)
-  `OPH_MITER_SAME(error_memory2, error_memory2_r, 1'b1)
+  `OPH_MITER_SAME(walk_ue2, walk_ue2_r, 1'b1)
+  `OPH_MITER_SAME(walk_ce2, walk_ce2_r, 1'b1)
+  `OPH_MITER_SAME(walk_memory2, walk_memory2_r, 1'b1)
+  `OPH_MITER_SAME(walk_syndrome2, walk_syndrome2_r, 1'b1)
   `OPH_MITER_SAME(addr3, addr3_r, 1'b1)
   `OPH_MITER_SAME(gated3, gated3_r, 1'b1)
   `OPH_MITER_SAME(class_hit3, class_hit3_r, 1'b1)
-  `OPH_MITER_SAME(error3, error3_r, 1'b1)
-  `OPH_MITER_SAME(error_memory3, error_memory3_r, 1'b1)
+  `OPH_MITER_SAME(ue3, ue3_r, 1'b1)
+  `OPH_MITER_SAME(ce3, ce3_r, 1'b1)
+  `OPH_MITER_SAME(memory3, memory3_r, 1'b1)
+  `OPH_MITER_SAME(syndrome3, syndrome3_r, 1'b1)
   `OPH_MITER_SAME(first3, first3_r, 1'b1)
   `OPH_MITER_SAME(low, low_r, 1'b1)
   `OPH_MITER_SAME(high, high_r, 1'b1)
   `OPH_MITER_SAME(carry, carry_r, 1'b1)
-  `OPH_MITER_SAME(parity, parity_r, 1'b1)
+  `OPH_MITER_SAME(uncorrectable, uncorrectable_r, 1'b1)
+  `OPH_MITER_SAME(corrected, corrected_r, 1'b1)
 
   // Report and result
-  `OPH_MITER_SAME(slot_error, slot_error_r, 1'b1)
-  `OPH_MITER_SAME(slot_error_memory, slot_error_memory_r, 1'b1)
-  `OPH_MITER_SAME(slot_error_address, slot_error_address_r, 1'b1)
+  `OPH_MITER_SAME(slot_report, slot_report_r, 1'b1)
   `OPH_MITER_SAME(result, result_r, 1'b1)
-  `OPH_MITER_SAME(result_parity, result_parity_r, 1'b1)
+  `OPH_MITER_SAME(result_uncorrectable, result_uncorrectable_r, 1'b1)
+  `OPH_MITER_SAME(result_corrected, result_corrected_r, 1'b1)
 
-  // Ports of each bank's RAM, which both copies read as the same cut RAM
+  // Ports, scrub reads and write-back queues of each bank, which both copies read as the
+  // same cut RAM
   for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_bank
     `OPH_MITER_SAME(ram_enable, gen_bank[b].ram_enable_r, 1'b1)
     `OPH_MITER_SAME(ram_write, gen_bank[b].ram_write_r, 1'b1)
     `OPH_MITER_SAME(ram_addr, gen_bank[b].ram_addr_r, 1'b1)
+    `OPH_MITER_SAME(sweep0, gen_bank[b].sweep0_r, 1'b1)
+    `OPH_MITER_SAME(inject0, gen_bank[b].inject0_r, 1'b1)
+    `OPH_MITER_SAME(address0, gen_bank[b].address0_r, 1'b1)
+    `OPH_MITER_SAME(sweep1, gen_bank[b].sweep1_r, 1'b1)
+    `OPH_MITER_SAME(inject1, gen_bank[b].inject1_r, 1'b1)
+    `OPH_MITER_SAME(address1, gen_bank[b].address1_r, 1'b1)
+    `OPH_MITER_SAME(sweep2, gen_bank[b].sweep2_r, 1'b1)
+    `OPH_MITER_SAME(address2, gen_bank[b].address2_r, 1'b1)
+    `OPH_MITER_SAME(scrub_syndrome2, gen_bank[b].scrub_syndrome2_r, 1'b1)
+    `OPH_MITER_SAME(scrub_status3, gen_bank[b].scrub_status3_r, 1'b1)
+    `OPH_MITER_SAME(scrub_syndrome3, gen_bank[b].scrub_syndrome3_r, 1'b1)
+    `OPH_MITER_SAME(count, gen_bank[b].count_r, 1'b1)
+    `OPH_MITER_SAME(write_pointer, gen_bank[b].write_pointer_r, 1'b1)
+    `OPH_MITER_SAME(read_pointer, gen_bank[b].read_pointer_r, 1'b1)
+
+    for (genvar i = 0; i < WRITEBACK_DEPTH; i++) begin : gen_entry
+      `OPH_MITER_SAME(entry, gen_bank[b].entry_r[i], 1'b1)
+    end
 
     read_data_m :
     assume property (@(posedge i_clk) u_gold.read_data[b] == u_gate.read_data[b]);

@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import glob
+import json
 import os
 import re
 import shutil
@@ -21,7 +22,8 @@ LEFT_OUT = {"build", ".git"}
 TEMPORARY = shutil.ignore_patterns(".*.tmp", ".*.swp", "*~")
 
 COMPILE_ERROR = re.compile(r"^\S+:\d+: error:")
-RUNTIME_FAILURE = re.compile(r"^(ERROR:|FATAL:|TEST FAILED)")
+# The unit benches start their own messages with the cycle in brackets
+RUNTIME_FAILURE = re.compile(r"^(\[\d+\] )?(ERROR[: ]|FATAL:|TEST FAILED)")
 
 print_lock = threading.Lock()
 
@@ -183,41 +185,268 @@ def file_list(root):
     return paths
 
 
+# Flip-flop cells of a flattened netlist before technology mapping
+FLIP_FLOPS = {"$dff", "$dffe", "$adff", "$adffe", "$sdff", "$sdffe", "$sdffce", "$dffsr",
+              "$dffsre", "$aldff", "$aldffe", "$ff"}
+SOURCE_RANGE = re.compile(r"^(.*):(\d+)\.\d+(?:-(\d+)\.\d+)?$")
+ASSIGNED_NAME = re.compile(r"^\s*(?:assign\s+)?([A-Za-z_][\w.]*)\s*(?:\[[^=]*\])?\s*<?=[^=]")
+
+
+def run_logged(command, cwd, log_path, deadline):
+    """Run a command into its log until the deadline; return the exit code, or None on time-out."""
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            return process.wait(timeout=max(1.0, deadline - time.monotonic()))
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
+def elaborate(work, name, root, module, lanes, deadline):
+    """Write the module of one design as a flat netlist in JSON; return it, or None on failure."""
+    parameters = f" -G NUM_LANES={lanes}" if lanes else ""
+    with open(os.path.join(work, f"{name}.ys"), "w") as handle:
+        handle.write(f"read_slang --no-implicit-memories -DSYNTHESIS {' '.join(file_list(root))} "
+                     f"--top {module}{parameters}\n"
+                     f"hierarchy -top {module}\nproc\nflatten\nwrite_json {name}.json\n")
+    code = run_logged(["yosys", "-q", "-l", f"{name}.log", f"{name}.ys"], work,
+                      os.path.join(work, f"{name}.out"), deadline)
+    if code != 0:
+        return None
+    with open(os.path.join(work, f"{name}.json")) as handle:
+        return handle.read()
+
+
+def changed_cells(netlist, path, line):
+    """Cells whose source range covers the changed line."""
+    name = os.path.basename(path)
+    cells = set()
+    for cell_name, cell in netlist["cells"].items():
+        for source in cell.get("attributes", {}).get("src", "").split("|"):
+            match = SOURCE_RANGE.match(source)
+            if (match and os.path.basename(match.group(1)) == name
+                    and int(match.group(2)) <= line <= int(match.group(3) or match.group(2))):
+                cells.add(cell_name)
+                break
+    return cells
+
+
+def assigned_bits(netlist, text):
+    """Bits of the signal that the changed line assigns, for a line that only connects nets."""
+    match = ASSIGNED_NAME.match(text)
+    if not match:
+        return set()
+
+    # A member of a packed struct is part of the struct's net
+    name = match.group(1)
+    if name not in netlist["netnames"]:
+        name = name.split(".")[0]
+    if name not in netlist["netnames"]:
+        return set()
+    return {bit for bit in netlist["netnames"][name]["bits"] if isinstance(bit, int)}
+
+
+def fanout_cone(netlist, start, start_bits=()):
+    """Cells and signal bits reached forward from the start cells and bits, through registers."""
+    readers = {}
+    for cell_name, cell in netlist["cells"].items():
+        directions = cell.get("port_directions", {})
+        for port, bits in cell["connections"].items():
+            if directions.get(port, "inout") != "output":
+                for bit in bits:
+                    readers.setdefault(bit, []).append(cell_name)
+    cells = set(start)
+    bits = set(start_bits)
+    pending = list(start)
+    for bit in start_bits:
+        for reader in readers.get(bit, ()):
+            if reader not in cells:
+                cells.add(reader)
+                pending.append(reader)
+    while pending:
+        cell = netlist["cells"][pending.pop()]
+        directions = cell.get("port_directions", {})
+        for port, port_bits in cell["connections"].items():
+            if directions.get(port, "inout") == "input":
+                continue
+            for bit in port_bits:
+                if isinstance(bit, int) and bit not in bits:
+                    bits.add(bit)
+                    for reader in readers.get(bit, ()):
+                        if reader not in cells:
+                            cells.add(reader)
+                            pending.append(reader)
+    return cells, bits
+
+
+def register_names(netlist):
+    """Name each flip-flop by the named signal that its output drives, the same in both designs."""
+    owners = {}
+    for net_name, net in sorted(netlist["netnames"].items()):
+        if not net.get("hide_name"):
+            for index, bit in enumerate(net["bits"]):
+                owners.setdefault(bit, (net_name, index))
+    names = {}
+    for cell_name, cell in netlist["cells"].items():
+        if cell["type"] not in FLIP_FLOPS:
+            continue
+        q = cell["connections"]["Q"]
+        owner = {owners.get(bit, (None, 0))[0] for bit in q}
+        if len(owner) == 1 and None not in owner:
+            net_name = owner.pop()
+            first = owners[q[0]][1]
+            whole = len(netlist["netnames"][net_name]["bits"]) == len(q)
+            names[cell_name] = net_name if whole else f"{net_name}[{first + len(q) - 1}:{first}]"
+        else:
+            names[cell_name] = cell_name
+    return names
+
+
+def live_logic(netlist):
+    """Cells and bits that an output port depends on, through registers too."""
+    drivers = {}
+    for cell_name, cell in netlist["cells"].items():
+        directions = cell.get("port_directions", {})
+        for port, bits in cell["connections"].items():
+            if directions.get(port, "inout") != "input":
+                for bit in bits:
+                    drivers.setdefault(bit, []).append(cell_name)
+    bits = {bit for entry in netlist["ports"].values() if entry["direction"] == "output"
+            for bit in entry["bits"]}
+    cells = set()
+    pending = list(bits)
+    while pending:
+        for cell_name in drivers.get(pending.pop(), ()):
+            if cell_name in cells:
+                continue
+            cells.add(cell_name)
+            cell = netlist["cells"][cell_name]
+            directions = cell.get("port_directions", {})
+            for port, port_bits in cell["connections"].items():
+                if directions.get(port, "inout") != "output":
+                    for bit in port_bits:
+                        if bit not in bits:
+                            bits.add(bit)
+                            pending.append(bit)
+    return cells, bits
+
+
+def cut_to_cone(designs, module, path, line, texts, unmatched):
+    """Keep the fan-out cone of the changed line in both designs and cut the rest away.
+
+    A register outside the cone in both designs never sees the change, so it holds the same
+    value in both, and its output becomes an input port shared by name. An output port outside
+    the cone is the same function in both designs and is left out, and so is the logic that
+    only it needed. Registers that drive a net left unmatched stay, because the proof must
+    follow their value. A line that only connects nets has no cell, and its cone starts at the
+    bits of the signal that it assigns. Return the count of changed cells and of registers kept,
+    or None when neither design has a cell or an assigned signal on the changed line.
+    """
+    netlists = {name: json.loads(text)["modules"][module] for name, text in designs.items()}
+    names = {name: register_names(netlist) for name, netlist in netlists.items()}
+    changed = {}
+    start_bits = {}
+    for name, netlist in netlists.items():
+        changed[name] = changed_cells(netlist, path, line)
+        start_bits[name] = assigned_bits(netlist, texts[name])
+    if not any(changed[name] or start_bits[name] for name in netlists):
+        return None
+    kept_registers = set()
+    kept_outputs = set()
+    for name, netlist in netlists.items():
+        cells, bits = fanout_cone(netlist, changed[name], start_bits[name])
+        kept_registers |= {names[name][cell] for cell in cells if cell in names[name]}
+        kept_outputs |= {port for port, entry in netlist["ports"].items()
+                         if entry["direction"] == "output" and bits & set(entry["bits"])}
+        for net_name in unmatched:
+            net_bits = set(netlist["netnames"].get(net_name, {}).get("bits", ()))
+            kept_registers |= {register for cell, register in names[name].items()
+                               if set(netlist["cells"][cell]["connections"]["Q"]) & net_bits}
+
+    # Cut the registers outside the cone into inputs and drop the outputs outside it
+    live = {}
+    kept_inputs = set()
+    for name, netlist in netlists.items():
+        for cell, register in names[name].items():
+            if register not in kept_registers:
+                q = netlist["cells"].pop(cell)["connections"]["Q"]
+                netlist["ports"][f"{register}.q"] = {"direction": "input", "bits": q}
+        for port in [port for port, entry in netlist["ports"].items()
+                     if entry["direction"] == "output" and port not in kept_outputs]:
+            del netlist["ports"][port]
+        live[name] = live_logic(netlist)
+        kept_inputs |= {port for port, entry in netlist["ports"].items()
+                        if entry["direction"] == "input" and live[name][1] & set(entry["bits"])}
+
+    # Remove what no kept output depends on, so that eqy matches only the cone's nets
+    for name, netlist in netlists.items():
+        cells, bits = live[name]
+        netlist["cells"] = {cell: entry for cell, entry in netlist["cells"].items()
+                            if cell in cells}
+        netlist["ports"] = {port: entry for port, entry in netlist["ports"].items()
+                            if entry["direction"] == "output" or port in kept_inputs}
+        netlist["netnames"] = {net: entry for net, entry in netlist["netnames"].items()
+                               if bits & set(entry["bits"])}
+        designs[name] = json.dumps({"modules": {module: netlist}})
+    return max(len(cells) for cells in changed.values()), len(kept_registers)
+
+
 def prove(copy, row, timeout):
-    """Prove the mutated module equal to the product's with eqy; return status and detail."""
+    """Prove the mutated module equal to the product's with eqy; return status and detail.
+
+    The proof covers the fan-out cone of the changed line, which is where the two designs can
+    differ, at NUM_LANES = 2 where the module has it. A row whose line leaves neither a cell nor
+    an assigned signal after elaboration is proved on the whole module.
+    """
+    deadline = time.monotonic() + timeout
     module = os.path.splitext(os.path.basename(row["file"]))[0]
     with open(os.path.join(copy, row["file"])) as handle:
-        lanes = "-G NUM_LANES=2 " if re.search(r"parameter\s+int\s+NUM_LANES", handle.read()) else ""
+        lanes = 2 if re.search(r"parameter\s+int\s+NUM_LANES", handle.read()) else None
     work = os.path.join(copy, "eqy")
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
-    sections = []
+
+    # Elaborate both designs and cut them down to the cone of the changed line
+    designs = {}
     for name, root in (("gold", ROOT), ("gate", copy)):
-        sections.append(f"[{name}]\n"
-                        f"read_slang -DSYNTHESIS {' '.join(file_list(root))} --top {module} {lanes}\n"
-                        f"prep -top {module}\nmemory_map\n")
+        designs[name] = elaborate(work, name, root, module, lanes, deadline)
+        if designs[name] is None:
+            if time.monotonic() >= deadline:
+                return "survived", f"eqy found no answer within {timeout} s"
+            return "survived", f"the {name} design did not elaborate, see {work}/{name}.log"
+    cut = cut_to_cone(designs, module, row["file"], row["line"],
+                      {"gold": row["old"], "gate": row["new"]}, row["unmatched"])
+    sections = []
+    for name in ("gold", "gate"):
+        netlist = f"{name}_cone.json" if cut else f"{name}.json"
+        if cut:
+            with open(os.path.join(work, netlist), "w") as handle:
+                handle.write(designs[name])
+        sections.append(f"[{name}]\nread_json {netlist}\nprep -top {module}\nmemory_map\n")
+    scope = (f"the cone of {cut[0]} changed cells and {cut[1]} registers of {module}" if cut
+             else f"the whole of {module}") + (f" at NUM_LANES={lanes}" if lanes else "")
+    say(f"prove     {row['id']} on {scope}")
+
     # Leave the named nets out of the matching, so that a register whose reset value the fault
     # changes is proved through the logic that reads it instead of being cut there
     if row["unmatched"]:
         sections.append("[match *]\n" + "".join(f"gold-nomatch {name}\ngate-nomatch {name}\n"
                                                   for name in row["unmatched"]))
+    # Prove with the SMT engine, because the SAT strategy's induction called a real fault
+    # equivalent in this setup: an output inverted after its pipeline register.
     sections.append("[partition *]\nmerge *\n")
-    sections.append("[strategy sat]\nuse sat\ndepth 2\n")
-    config = os.path.join(work, "mutant.eqy")
-    with open(config, "w") as handle:
+    sections.append("[strategy sby]\nuse sby\nengine smtbmc yices\ndepth 2\n")
+    with open(os.path.join(work, "mutant.eqy"), "w") as handle:
         handle.write("\n".join(sections))
     log_path = os.path.join(work, "eqy.log")
-    with open(log_path, "w") as log:
-        process = subprocess.Popen(["eqy", "-f", "mutant.eqy"], cwd=work, stdout=log,
-                                   stderr=subprocess.STDOUT, start_new_session=True)
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return "survived", f"eqy found no answer within {timeout} s"
+    code = run_logged(["eqy", "-f", "mutant.eqy"], work, log_path, deadline)
+    if code is None:
+        return "survived", f"eqy found no answer within {timeout} s"
     if code == 0:
-        return "equivalent", f"eqy proved {module} equal to the product, see {log_path}"
+        return "equivalent", f"eqy proved {module} equal to the product on {scope}, see {log_path}"
     return "survived", f"eqy exited {code}, see {log_path}"
 
 
