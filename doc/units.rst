@@ -1,13 +1,14 @@
 Ophiuroid-BDT unit interfaces
 =============================
 
-``oph_top`` joins ten units. The ingest frames events and hands each accepted
+``oph_top`` holds nine units. The ingest frames events and hands each accepted
 one to one of two identical engines in strict alternation. Each engine walks
-all trees of its model copy and sums the leaves per class. The merge rejoins
-the engines in event order, the decide unit forms the trigger, and the record
-unit queues a record of every decision. The loader writes both model copies
-from DRAM, and the register unit holds configuration, counters and the
-interrupt.
+all trees of its model copy, sums the leaves per class and, in the cycles that
+the walk leaves free, scrubs its copy for bit errors. The merge rejoins the
+engines in event order, the decide unit forms the trigger, and the record unit
+queues a record of every decision. The in-flight unit counts the events of
+each model bank. The loader writes both model copies from DRAM, and the
+register unit holds configuration, counters, error logs and the interrupt.
 
 ::
 
@@ -15,10 +16,84 @@ interrupt.
                           |      +-> oph_engine 1 -+      ^                     +-> oph_rec -> record stream
                           +---------- metadata ----------+
    DRAM read  -> oph_load -> load bus of both engines
-   AXI4-Lite  -> oph_csr  -> decision registers, counters, parity log, o_irq
+   AXI4-Lite  -> oph_csr  -> decision registers, counters, logs, scrub and injection, o_irq
 
 Every unit uses the types and constants of ``oph_pkg``. Ports below are named
 as in the RTL, and a pulse is high for one cycle.
+
+Package
+-------
+
+Every node and leaf word is stored with six check bits of the Hsiao SECDED
+code that the specification's Error correction and scrub section defines. The
+package holds the code and the types that carry its results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - What it gives
+   * - ``ECC_COLUMN``
+     - The check matrix, one 6-bit column per data bit 0 to 22. Leaf words use
+       columns 0 to 15.
+   * - ``ecc_encode(data)``
+     - Check bits of a 23-bit ``ecc_data_t``, with unused upper bits at 0
+   * - ``ecc_syndrome(data, check)``
+     - Stored check bits XOR ``ecc_encode(data)``
+   * - ``ecc_flip_mask(syndrome, width)``
+     - A mask of the data bit that the syndrome corrects, among the first
+       ``width`` columns
+   * - ``ecc_classify(syndrome, width)``
+     - ``ECC_CLEAN``, ``ECC_CORRECTED`` (a data column or one check bit) or
+       ``ECC_UNCORRECTABLE``
+   * - ``node_encode(data)``
+     - A ``node_word_t`` (29 bits) from a ``node_data_t`` (23 bits)
+   * - ``leaf_encode(value)``
+     - A ``leaf_word_t`` (22 bits) from a 16-bit leaf value, which the code
+       takes zero-extended
+   * - ``memory_words(memory)``
+     - Words of node level k (16 x 2^k) or of the leaf memory (2,048)
+
+``ecc_report_t`` is a walk report and ``scrub_report_t`` a scrub report, both
+in the layout of the logs. ``slot_report_t`` is one lane's report for one tree
+slot. ``scrub_command_t`` and ``inject_command_t`` are the scrubber's commands
+to the lanes, ``inject_request_t`` an injection request from the registers,
+``lane_scrub_result_t`` a lane's check of one scrub read and
+``scrub_finding_t`` the findings of one bank reduced over the lanes.
+
+The scrub constants are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Value
+     - Meaning
+   * - ``SCRUB_POSITIONS``
+     - 2,048
+     - Positions of a sweep, one per leaf word
+   * - ``SCRUB_INTERVAL_W``
+     - 16
+     - Width of the idle interval between two positions of a bank
+   * - ``SCRUB_SWEEPS_W``
+     - 16
+     - Width of each bank's count of completed sweeps
+   * - ``WRITEBACK_DEPTH``
+     - 2
+     - Write-back queue entries per lane and bank, for node words and for
+       leaf words
+   * - ``SCRUB_LANE_LATENCY``
+     - 4
+     - Cycles from a scrub or injection command at a lane's inputs to its
+       finding at the lane's outputs
+   * - ``SCRUB_RESULT_LATENCY``
+     - 8
+     - Cycles from a command leaving the scrubber to its finding at the
+       scrubber, ``DIST_STAGES + SCRUB_LANE_LATENCY + COLLECT_STAGES``
+   * - ``SCRUB_BUSY_LATENCY``
+     - 8
+     - The same for the write-back busy flag that shows the command's queue
+       entry or flush
 
 Timing along the main path
 --------------------------
@@ -35,19 +110,23 @@ When the eighth beat of an accepted event happens in cycle n:
      - ``oph_ingest`` raises ``o_start`` of the target engine and ``o_meta_valid``.
        The eighth beat's staging write is also in this cycle.
      - ``INGEST_STAGES`` = 1
-   * - n + 1 + 64
+   * - n + 1 + 65
      - The engine raises ``o_result_valid``.
-     - ``ENGINE_STAGES`` = 64
-   * - n + 66
+     - ``ENGINE_STAGES`` = 65
+   * - n + 67
      - ``oph_merge`` raises ``o_event_valid``.
      - ``MERGE_STAGES`` = 1
-   * - n + 72
+   * - n + 73
      - ``oph_decide`` raises ``o_decision_valid``, which is ``o_trig_valid``.
      - ``DECIDE_STAGES`` = 6
 
-``ENGINE_STAGES`` is ``ISSUE_STAGES + 15 + 7 x LEVEL_STAGES + LEAF_STAGES +
-REDUCE_STAGES``. A unit that needs another stage to meet timing changes its
-constant in ``oph_pkg``, and ``LATENCY`` (``L``) follows, up to the limit of 80.
+``ENGINE_STAGES`` is ``ISSUE_STAGES + DIST_STAGES + 15 + 7 x LEVEL_STAGES +
+LEAF_STAGES + REDUCE_STAGES``, that is 1 + 2 + 15 + 7 x 5 + 5 + 7. The 15
+cycles are the issue of slots 1 to 15. ``LATENCY`` (``L``) is the sum of the
+four constants in the table, 73 cycles, and ``oph_top`` stops elaboration when
+it passes ``LATENCY_LIMIT`` (80). ``COLLECT_STAGES`` (2) is not part of ``L``,
+because the sums do not pass through the collection trees. It sets when the
+error reports and scrub findings come back from the lanes.
 
 oph_ingest
 ----------
@@ -55,43 +134,45 @@ oph_ingest
 .. code-block:: systemverilog
 
    module oph_ingest (
-     input  logic                   i_clk,
-     input  logic                   i_rst_n,
-     input  logic                   i_feat_tvalid,
-     output logic                   o_feat_tready,
-     input  logic [AXIS_DATA_W-1:0] i_feat_tdata,
-     input  logic [FEAT_USER_W-1:0] i_feat_tuser,
-     input  logic                   i_feat_tlast,
-     input  logic [NUM_BANKS-1:0]   i_bank_valid,     // from oph_load
-     input  logic                   i_hold,           // CTRL.HOLD
-     input  logic                   i_load_request,   // from oph_load
-     input  logic                   i_load_busy,      // from oph_load
-     input  logic                   i_swap_seq_write, // from oph_csr
-     input  seq_t                   i_swap_seq_data,  // from oph_csr
-     input  logic                   i_swap_arm,       // from oph_csr
-     input  logic                   i_swap_cancel,    // from oph_csr
-     output logic                   o_closed,         // registered, to oph_load
-     output logic [NUM_ENGINES-1:0] o_stage_we,
-     output logic [BEAT_W-1:0]      o_stage_beat,
-     output logic [AXIS_DATA_W-1:0] o_stage_data,
+     input  logic                         i_clk,
+     input  logic                         i_rst_n,
+     input  logic                         i_feat_tvalid,
+     output logic                         o_feat_tready,
+     input  logic [AXIS_DATA_W-1:0]       i_feat_tdata,
+     input  logic [FEAT_USER_W-1:0]       i_feat_tuser,
+     input  logic                         i_feat_tlast,
+     input  logic [NUM_BANKS-1:0]         i_bank_valid,     // from oph_load
+     input  logic [NUM_BANKS-1:0]         i_bank_ue,        // BANK_UE, from oph_csr
+     input  logic                         i_hold,           // CTRL.HOLD
+     input  logic                         i_load_request,   // from oph_load
+     input  logic                         i_load_busy,      // from oph_load
+     input  logic                         i_swap_seq_write, // from oph_csr
+     input  seq_t                         i_swap_seq_data,  // from oph_csr
+     input  logic                         i_swap_arm,       // from oph_csr
+     input  logic                         i_swap_cancel,    // from oph_csr
+     output logic                         o_closed,         // registered, to oph_load
+     output logic [NUM_ENGINES-1:0]       o_stage_we,
+     output logic [BEAT_W-1:0]            o_stage_beat,
+     output logic [AXIS_DATA_W-1:0]       o_stage_data,
      output logic [FEATURES_PER_BEAT-1:0] o_stage_invalid,
-     output logic [NUM_ENGINES-1:0] o_start,
-     output region_t                o_start_region,
-     output seq_t                   o_start_seq,
-     output bank_t                  o_start_bank,
-     output logic                   o_meta_valid,
-     output event_meta_t            o_meta,
-     output bank_t                  o_active_bank,
-     output logic                   o_swap_armed,
-     output seq_t                   o_swap_seq,
-     output seq_t                   o_next_seq,
-     output logic                   o_swap_done,
-     output seq_t                   o_swap_done_seq,
-     output logic                   o_swap_refused,
-     output logic                   o_count_accepted,
-     output logic                   o_count_overrun,
-     output logic                   o_count_rejected,
-     output logic                   o_count_framing
+     output logic [NUM_ENGINES-1:0]       o_start,
+     output region_t                      o_start_region,
+     output seq_t                         o_start_seq,
+     output bank_t                        o_start_bank,
+     output logic                         o_meta_valid,
+     output event_meta_t                  o_meta,
+     output bank_t                        o_active_bank,
+     output logic                         o_swap_armed,
+     output logic                         o_swap_may_come,  // to oph_csr
+     output seq_t                         o_swap_seq,
+     output seq_t                         o_next_seq,
+     output logic                         o_swap_done,
+     output seq_t                         o_swap_done_seq,
+     output logic                         o_swap_refused,
+     output logic                         o_count_accepted,
+     output logic                         o_count_overrun,
+     output logic                         o_count_rejected,
+     output logic                         o_count_framing
    );
 
 A beat in cycle n is written to the target engine's staging buffer by
@@ -119,7 +200,8 @@ Swap requests. ``i_swap_seq_write``, ``i_swap_arm`` and ``i_swap_cancel``
 pulse in the cycle n in which the write's ``BVALID`` rises, at most one of
 them in a cycle. The ingest registers the pulses and checks each request in
 cycle n + 1 by the rules of the specification's Swap section, with
-``i_bank_valid`` and ``i_load_busy`` as they are in that cycle. An arm and a
+``i_bank_valid``, ``i_bank_ue`` and ``i_load_busy`` as they are in that cycle.
+An arm is refused when ``i_bank_ue`` of the other bank is 1. An arm and a
 cancel that pulse together are refused.
 
 .. list-table::
@@ -133,6 +215,10 @@ cancel that pulse together are refused.
    * - ``o_swap_armed``
      - The armed flag. It rises in n + 2 for an arm checked in n + 1, and
        falls in n + 2 for a cancel checked in n + 1 or in m + 1 after a swap.
+   * - ``o_swap_may_come``
+     - 1 in a cycle in which the swap is armed or an arm is being checked, and
+       SWAP_SEQ equals NEXT_SEQ, so that the next accepted event can swap. An
+       arm counts in its check cycle whether or not it is refused.
    * - ``o_swap_seq``
      - SWAP_SEQ. A write that is not refused shows already in cycle n + 1,
        the cycle of its check.
@@ -153,65 +239,176 @@ oph_engine
      parameter int NUM_LANES = NUM_LANES_FULL,
      parameter bit ENGINE_ID = 1'b0
    ) (
-     input  logic                   i_clk,
-     input  logic                   i_rst_n,
-     input  logic                   i_stage_we,
-     input  logic [BEAT_W-1:0]      i_stage_beat,
-     input  logic [AXIS_DATA_W-1:0] i_stage_data,
-     input  logic [FEATURES_PER_BEAT-1:0] i_stage_invalid,
-     input  logic                   i_start,
-     input  region_t                i_start_region,
-     input  seq_t                   i_start_seq,
-     input  bank_t                  i_start_bank,
-     output logic                   o_result_valid,
-     output engine_result_t         o_result,
-     output logic                   o_perr_valid,
-     output parity_report_t         o_perr,
-     input  bank_t                  i_load_bank,
-     input  logic                   i_load_clear,
-     input  logic                   i_load_we,
-     input  load_section_e          i_load_section,
-     input  logic [LEVEL_W-1:0]     i_load_level,
-     input  model_addr_t            i_load_addr,
-     input  logic [load_data_width(NUM_LANES)-1:0] i_load_data,
-     input  logic                   i_readback_start,
-     output logic                   o_readback_done,
-     output logic                   o_readback_mismatch,
-     output logic                   o_readback_parity_err
+     input  logic                                     i_clk,
+     input  logic                                     i_rst_n,
+     input  logic                                     i_stage_we,
+     input  logic [BEAT_W-1:0]                        i_stage_beat,
+     input  logic [AXIS_DATA_W-1:0]                   i_stage_data,
+     input  logic [FEATURES_PER_BEAT-1:0]             i_stage_invalid,
+     input  logic                                     i_start,
+     input  region_t                                  i_start_region,
+     input  seq_t                                     i_start_seq,
+     input  bank_t                                    i_start_bank,
+     output logic                                     o_result_valid,
+     output engine_result_t                           o_result,
+     output logic                                     o_ue_valid,
+     output ecc_report_t                              o_ue,
+     output logic                                     o_ce_valid,
+     output ecc_report_t                              o_ce,
+     input  bank_t                                    i_load_bank,
+     input  logic                                     i_load_clear,
+     input  logic                                     i_load_we,
+     input  load_section_e                            i_load_section,
+     input  logic [LEVEL_W-1:0]                       i_load_level,
+     input  model_addr_t                              i_load_addr,
+     input  logic [load_data_width(NUM_LANES)-1:0]    i_load_data,
+     input  logic                                     i_readback_start,
+     output logic                                     o_readback_done,
+     output logic                                     o_readback_mismatch,
+     output logic                                     o_readback_ecc_err,
+     input  logic                                     i_scrub_enable,
+     input  logic [SCRUB_INTERVAL_W-1:0]              i_scrub_interval,
+     input  logic [NUM_BANKS-1:0]                     i_bank_valid,
+     input  logic [NUM_BANKS-1:0]                     i_load_claim,
+     output logic [NUM_BANKS-1:0]                     o_scrub_released,
+     input  logic                                     i_inject_start,
+     input  inject_request_t                          i_inject_request,
+     input  logic                                     i_inject_cancel,
+     output logic                                     o_inject_done,
+     output logic                                     o_inject_refused,
+     output logic                                     o_inject_aborted,
+     output logic                                     o_scrub_report_valid,
+     output scrub_report_t                            o_scrub_report,
+     output logic [NUM_BANKS-1:0]                     o_scrub_count_ce,
+     output logic [NUM_BANKS-1:0]                     o_scrub_count_ue,
+     output model_addr_t [NUM_BANKS-1:0]              o_scrub_position,
+     output logic [NUM_BANKS-1:0][SCRUB_SWEEPS_W-1:0] o_scrub_sweeps
    );
 
 Events. ``i_start`` comes at least 16 cycles after the previous one, and the
 staging buffer of the event is complete in the cycle after ``i_start``.
 ``o_result_valid`` pulses exactly ``ENGINE_STAGES`` cycles after ``i_start``,
 with the eight saturated scores (bias added), the event's bank, region and
-sequence number and its parity error flag. The staging buffer is written
-again for the engine's next event no earlier than 8 cycles after ``i_start``.
+sequence number, and its UE and CE flags. A flag is 1 when any node or leaf
+read of the event, in any lane and slot, was uncorrectable or corrected. The
+staging buffer is written again for the engine's next event no earlier than 8
+cycles after ``i_start``.
 
 Banks. The engine holds two banks of the model. Every node-level RAM and the
 leaf RAM of each lane, the slot tag table and the bias table exist once per
 bank, each bank's RAMs as RAM instances of their own. The feature buffer, the
-control pipeline, the adder trees and the readback signatures serve both
-banks. An event is computed entirely with the bank that ``i_start_bank``
-names in its start cycle, so events of both banks can be in the engine at
-once. Each RAM is read by the walk when an event of its bank reads it, and by
-the loader when ``i_load_bank`` names its bank. Every RAM read takes two
-cycles, the read itself and a register after the bank select, so a node
-level takes five cycles (read, bank select, two feature select stages and
-the compare) and the leaf five (read, bank select, gate, accumulate and the
-result).
+control pipeline, the distribution and collection trees, the adder trees, the
+scrubber and the readback signatures serve both banks. An event is computed
+entirely with the bank that ``i_start_bank`` names in its start cycle, so
+events of both banks can be in the engine at once. A RAM's port takes one
+command a cycle, in this order: a walk read of an event of its bank, a load or
+readback command when ``i_load_bank`` names its bank, a scrub read, an
+injection read or write, and a queued write-back. The scrubber sends reads
+and writes only to RAMs that the walk leaves free in that cycle, and none to a
+bank under load.
 
-Parity reports. ``o_perr_valid`` pulses once for every tree slot of an event
-in which any lane saw a parity error on a node or leaf read. ``o_perr`` then
-names this engine, the event's bank, the lowest lane with an error in that
-slot, that lane's lowest memory with an error (node level 0 to 6, or 7 for
-the leaf RAM), the address read in that memory, and the event's sequence
-number.
+The feature buffer (``u_fbuf``) keeps a copy of the event's 64 features for
+each node level. The level copies are replicated once per group of 8 lanes,
+and each lane selects its features from its own group's copies.
+
+Timing. With ``i_start`` in cycle t, slot s enters the control pipeline in
+cycle t + 1 + s, and its walk commands reach the lanes ``DIST_STAGES``
+cycles after they enter the walk tree.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - What happens
+   * - t + 2 + 5k + s
+     - The level k read of slot s (k from 0 to 6) is at the lanes' inputs.
+   * - t + 37 + s
+     - The leaf read of slot s is at the lanes' inputs.
+   * - t + 42 + s
+     - Each lane's ``o_slot_report`` holds its report of slot s.
+   * - t + 45 + s
+     - ``o_ue_valid`` and ``o_ce_valid`` carry the reports of slot s.
+   * - t + 58
+     - The lanes' sums after slot 15 enter ``oph_reduce``.
+   * - t + 65
+     - ``o_result_valid``
+
+UE and CE reports. Each lane reports at most one error per slot, its first UE
+along the walk (level 0 to 6, then the leaf) or otherwise its first CE.
+``o_ue_valid`` pulses for a slot in which any lane reports a UE, and
+``o_ue`` then names the lowest such lane. ``o_ce_valid`` pulses for a slot in
+which any lane's report is a CE, and ``o_ce`` names the lowest such lane. Both can pulse for one slot, and then name different lanes. A report
+carries this engine, the event's bank and sequence number, the lane, the
+memory (node level 0 to 6, or 7 for the leaf RAM), the address read in that
+memory and the syndrome.
+
+Distribution and collection. Apart from the clock and reset, every net from an
+engine to all its lanes passes through two register stages (``DIST_STAGES``)
+at every lane count from 1 to 32. The walk, load, scrub and injection
+commands each have their own tree (``oph_distribute``). Each register of the
+last stage drives at most 4 lanes, each register above it drives at most 8
+registers, and each tree input has one load. Below 5 lanes one last-stage
+register serves all lanes and a single register sits above it, so the depth
+does not change. Each lane's own 23-bit node or leaf field and its tag-write
+strobe go through a pipeline of its own with the same two stages. Load,
+readback, scrub and injection commands therefore reach the lanes 2 cycles
+after they enter the engine or, for the scrubber's commands, their trees.
+
+Results come back through ``COLLECT_STAGES`` (2) registered stages, which
+combine at most 4 lanes in the first stage and at most 8 registers in the
+second. The lanes' sums and event error flags do not use these trees. They go
+to ``oph_reduce``, whose own trees take ``REDUCE_STAGES``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tree
+     - Instance
+     - Carries
+   * - Walk
+     - ``u_walk_tree``
+     - Read strobes and banks of the seven levels and the leaf, the issued
+       slot, the region, and the accumulate, first-slot and result strobes
+   * - Load
+     - ``u_load_tree``
+     - Load and readback commands with bank, level, address and slot tags
+   * - Lane write data
+     - ``u_write_tree``
+     - Each lane's node or leaf field and tag-write strobe, one pipeline per
+       lane
+   * - Scrub
+     - ``u_scrub_tree``
+     - The scrubber's sweep commands of both banks
+   * - Injection
+     - ``u_inject_tree``
+     - The scrubber's injection command
+   * - Flags (``oph_any``)
+     - ``u_collect.u_flags_tree``
+     - OR of write-back busy, scrub CE and scrub UE of each bank, readback
+       mismatch and readback ECC error
+   * - UE, CE (``oph_lowest``)
+     - ``u_collect.u_ue_tree``, ``u_collect.u_ce_tree``
+     - Lowest lane with a UE report and with a CE report
+   * - Scrub finding (``oph_lowest``)
+     - ``u_collect.gen_finding[b].u_finding_tree``
+     - Lowest lane with a scrub finding in bank b, with its first word's
+       syndrome
+
+The engine holds two sub-modules besides its lanes, the feature buffer, the
+reduce unit and the scrubber. ``oph_readback`` (``u_readback``) sequences the
+readback of a load (node levels by address, the tags, the leaves and the bias
+beats), keeps the two bias signatures and registers the readback result.
+``oph_collect`` (``u_collect``) holds the reduction trees of the table above
+and the UE and CE report registers.
 
 Load bus. Writes go to the bank that ``i_load_bank`` names, at most one per
-cycle, and come only while no event of that bank is in flight and no
-readback runs. Events of the other bank can start and run meanwhile.
-``i_load_bank`` is stable from ``i_load_clear`` to ``o_readback_done``, and
-no event of that bank starts in that time. ``i_load_data`` carries:
+cycle. They come only while no event of that bank is in flight, no readback
+runs, and ``i_load_claim`` and ``o_scrub_released`` of that bank are both 1.
+Events of the other bank can start and run meanwhile, and the other bank is
+scrubbed. ``i_load_bank`` is stable from ``i_load_clear`` to
+``o_readback_done``, and no event of that bank starts in that time. The load
+bus carries data only, and every lane computes the check bits of its word
+at its write-data register. ``i_load_data`` carries:
 
 .. list-table::
    :header-rows: 1
@@ -227,22 +424,303 @@ no event of that bank starts in that time. ``i_load_data`` carries:
      - bits 127:0, the image beat
    * - ``SECTION_NODE``
      - node address at ``i_load_level``
-     - lane ``l`` at bits ``24l+23:24l``, a ``node_word_t`` with parity set
+     - lane ``l`` at bits ``24l+22:24l``, a ``node_data_t``
    * - ``SECTION_LEAF``
      - leaf address
-     - lane ``l`` at bits ``24l+16:24l``, a ``leaf_word_t`` with parity set
+     - lane ``l`` at bits ``24l+15:24l``, the leaf value
+
+Bit ``24l+23`` of every lane field is unused, and so are the bits of a leaf
+field above its value.
 
 ``i_load_clear`` pulses once at the start of a load, before any write. A
 pulse of ``i_readback_start`` after the last write makes the engine read back
-every node word, leaf word, slot tag and bias of the bank that
-``i_load_bank`` names, in the order they were written, and pulse
-``o_readback_done`` within 2,100 cycles. The readback has ports of its own on
-that bank's RAMs, so it runs at full rate beside events of the other bank.
-``o_readback_mismatch`` is then 1 when a signature of what was read back
+every node word, leaf word, slot tag and bias beat of the bank that
+``i_load_bank`` names, each kind in the order it was written, and pulse
+``o_readback_done`` 2,063 cycles after ``i_readback_start``, whatever the
+lane count. The leaf words set this time: one cycle for the tags, 2,048 leaf
+reads, and a drain through the trees and the lanes' signatures. Each bank has
+RAMs of its own, so the readback runs at full rate beside events of the other
+bank. ``o_readback_mismatch`` is then 1 when a signature of what was read back
 differs from that of what was written in any lane or table, and
-``o_readback_parity_err`` is 1 when a word read back had a parity error. A
-readback parity error goes only to ``o_readback_parity_err``, never to an
-event's flag or to ``o_perr``.
+``o_readback_ecc_err`` is 1 when a word read back had a nonzero syndrome. Both
+hold until the next readback ends. A readback ECC error goes only to
+``o_readback_ecc_err``, never to an event's flags or to the reports.
+
+Scrub and injection. The engine passes ``i_scrub_enable``,
+``i_scrub_interval``, ``i_bank_valid``, ``i_load_claim`` and the injection
+inputs to its scrubber (``u_scrub``, see ``oph_scrub``), and drives
+``o_scrub_released``, the injection results and the scrub report, counts,
+positions and sweeps from it. The scrubber also sees which RAMs the walk
+commands entering the walk tree will read, and the collected findings and
+write-back busy flags.
+
+oph_lane
+--------
+
+.. code-block:: systemverilog
+
+   module oph_lane #(
+     parameter lane_index_t LANE_INDEX = '0
+   ) (
+     input  logic                               i_clk,
+     input  logic                               i_rst_n,
+     input  logic [DEPTH-1:0]                   i_read_next,
+     input  bank_t [DEPTH-1:0]                  i_read_bank,
+     input  slot_t                              i_issue_slot,
+     output feature_index_t [DEPTH-1:0]         o_index,
+     input  feature_t [DEPTH-1:0]               i_feature,
+     output model_addr_t                        o_leaf_addr,
+     output logic                               o_walk_ue,
+     output logic                               o_walk_ce,
+     output memory_t                            o_walk_memory,
+     output ecc_check_t                         o_walk_syndrome,
+     input  bank_t                              i_load_bank,
+     input  logic                               i_node_write,
+     input  logic                               i_node_read,
+     input  logic [LEVEL_W-1:0]                 i_node_level,
+     input  logic [NODE_ADDR_W-1:0]             i_node_addr,
+     input  node_data_t                         i_node_data,
+     input  logic                               i_clear_write,
+     input  logic                               i_clear_read,
+     output logic                               o_readback_mismatch,
+     output logic                               o_readback_ecc_err,
+     input  scrub_command_t [NUM_BANKS-1:0]     i_scrub,
+     input  inject_command_t                    i_inject,
+     output lane_scrub_result_t [NUM_BANKS-1:0] o_scrub_node,
+     output logic [NUM_BANKS-1:0]               o_writeback_busy
+   );
+
+The lane holds the seven node levels of both banks, each level and bank in a
+RAM of its own with its own port register. It walks one slot a cycle. The
+level 0 address is ``i_issue_slot``, and the address at level k + 1 is the
+level k address with the path bit appended (0 for left). The walk uses the
+corrected word. Along the walk the lane keeps its first UE, or otherwise its
+first CE, with the memory and syndrome, and hands it to ``oph_leaf`` on
+``o_walk_ue``, ``o_walk_ce``, ``o_walk_memory`` and ``o_walk_syndrome``
+beside ``o_leaf_addr``.
+
+When ``i_read_next[k]`` is high in cycle t:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Level k
+   * - t + 1
+     - The port register of the RAM of bank ``i_read_bank[k]`` holds the read.
+   * - t + 2
+     - RAM data. The walk's bank is selected, the syndrome formed and the
+       feature index corrected.
+   * - t + 3
+     - ``o_index[k]`` holds the corrected feature index. Threshold and
+       default-left are corrected, and the word is classified.
+   * - t + 5
+     - ``i_feature[k]`` is compared with the threshold. The path bit forms
+       the level k + 1 address, which is that level's read in this cycle
+       (``o_leaf_addr`` after level 6).
+
+Load and readback. A write with ``i_node_write`` in cycle t sets the port
+register and the bank's write-data register, with the check bits from
+``node_encode``, in cycle t + 1. A read with ``i_node_read`` goes to the
+readback signature. ``i_clear_write`` and ``i_clear_read`` clear the write and
+read signatures, and ``o_readback_mismatch`` compares them.
+``o_readback_ecc_err`` is set by a word read back with a nonzero syndrome
+and cleared by ``i_clear_read``.
+
+Sweep reads. A sweep read in ``i_scrub[b]`` in cycle t puts the word's status
+and syndrome on ``o_scrub_node[b]`` in cycle t + 4 (``SCRUB_LANE_LATENCY``),
+with the leaf fields clean. A corrected word, with new check bits, goes into
+the bank's write-back queue of ``WRITEBACK_DEPTH`` (2) node words, unless the
+queue is full, and ``o_writeback_busy[b]`` shows it from t + 4. The queue head
+is written in a cycle in which no other command takes its RAM and no load or
+injection writes that bank, because each bank has one write-data register
+for all its levels. ``i_scrub[b].flush`` empties the queue.
+
+Injection. ``i_inject`` names the lane, bank, memory, address and flip mask.
+The lane acts on it for a node memory and its own ``LANE_INDEX``. One
+injection register per lane takes the flip mask with the read command and
+XORs in the word when it arrives from the RAM. The write command, at least
+``SCRUB_LANE_LATENCY`` cycles later, writes that word without new check bits.
+
+The lane passes ``o_scrub_node`` and its node ``o_writeback_busy`` to
+``oph_leaf``, which adds its own part.
+
+oph_leaf
+--------
+
+.. code-block:: systemverilog
+
+   module oph_leaf #(
+     parameter lane_index_t LANE_INDEX = '0
+   ) (
+     input  logic                               i_clk,
+     input  logic                               i_rst_n,
+     input  logic                               i_read_next,
+     input  bank_t                              i_read_bank,
+     input  model_addr_t                        i_walk_addr,
+     input  logic                               i_walk_ue,
+     input  logic                               i_walk_ce,
+     input  memory_t                            i_walk_memory,
+     input  ecc_check_t                         i_walk_syndrome,
+     input  region_t                            i_region,
+     input  logic                               i_accumulate,
+     input  logic                               i_first_next,
+     input  logic                               i_result_load,
+     output lane_sums_t                         o_sums,
+     output logic                               o_uncorrectable,
+     output logic                               o_corrected,
+     output slot_report_t                       o_slot_report,
+     input  bank_t                              i_load_bank,
+     input  logic                               i_leaf_write,
+     input  logic                               i_leaf_read,
+     input  model_addr_t                        i_leaf_addr,
+     input  logic signed [LEAF_W-1:0]           i_leaf_data,
+     input  logic                               i_tag_write,
+     input  slot_tag_t [NUM_SLOTS-1:0]          i_tag_data,
+     input  logic                               i_tag_read,
+     input  logic                               i_clear_write,
+     input  logic                               i_clear_read,
+     output logic                               o_readback_mismatch,
+     output logic                               o_readback_ecc_err,
+     input  scrub_command_t [NUM_BANKS-1:0]     i_scrub,
+     input  inject_command_t                    i_inject,
+     input  lane_scrub_result_t [NUM_BANKS-1:0] i_scrub_node,
+     input  logic [NUM_BANKS-1:0]               i_node_writeback_busy,
+     output lane_scrub_result_t [NUM_BANKS-1:0] o_scrub_result,
+     output logic [NUM_BANKS-1:0]               o_writeback_busy
+   );
+
+The leaf unit holds the leaf RAM and slot tag table of each bank and the
+lane's eight class sums. The lane's walk report arrives beside
+``i_walk_addr``. When ``i_read_next`` is high in cycle t:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Leaf
+   * - t + 1
+     - The port register of the RAM of bank ``i_read_bank`` holds the read.
+   * - t + 2
+     - RAM data. The walk's bank is selected and the syndrome formed. The
+       slot's tag is looked up.
+   * - t + 3
+     - The corrected leaf value is gated by the tag's enable and by its model
+       equal to ``i_region``. The walk report and the leaf's own status merge.
+   * - t + 4
+     - The value is added to its class with ``i_accumulate``. The first slot
+       of an event, flagged by ``i_first_next`` in t + 3, restarts every class.
+   * - t + 5
+     - ``o_slot_report`` holds the slot's report.
+
+``i_result_load`` in t + 5 of the last slot loads ``o_sums``,
+``o_uncorrectable`` and ``o_corrected``, which hold from t + 6 until the next
+event's result. The report address is the address within the reported memory,
+which for node level k is the leaf address shifted right by 7 - k.
+
+Load and readback. A write with ``i_leaf_write`` in cycle t sets the port
+register and the bank's write-data register, with the check bits from
+``leaf_encode``, in cycle t + 1. ``i_tag_write`` writes the whole tag table
+of ``i_load_bank``. The readback signatures cover the leaf words and the tag
+table, and ``o_readback_ecc_err`` works as in the lane.
+
+Scrub and injection. A sweep read in ``i_scrub[b]`` in cycle t puts the leaf
+word's status and syndrome on ``o_scrub_result[b]`` in cycle t + 4, ORed with
+the lane's node part from ``i_scrub_node[b]``, so that ``o_scrub_result`` is
+the lane's whole scrub result for the engine. The leaf write-back queue and
+the injection register work as in the lane, for leaf words and the leaf memory
+(7). ``o_writeback_busy[b]`` is 1 while either the lane's node queue
+(``i_node_writeback_busy[b]``) or the leaf queue of bank b holds a word.
+
+oph_scrub
+---------
+
+.. code-block:: systemverilog
+
+   module oph_scrub #(
+     parameter int NUM_LANES = NUM_LANES_FULL,
+     parameter int ENGINE_ID = 0,
+     parameter int POSITIONS = SCRUB_POSITIONS,
+     parameter int NODE_POSITIONS = NODE_WORDS_TOTAL,
+     parameter int RESULT_LATENCY = SCRUB_RESULT_LATENCY,
+     parameter int BUSY_LATENCY = SCRUB_BUSY_LATENCY
+   ) (
+     input  logic                                     i_clk,
+     input  logic                                     i_rst_n,
+     input  logic                                     i_enable,
+     input  logic [SCRUB_INTERVAL_W-1:0]              i_interval,
+     input  logic [NUM_BANKS-1:0]                     i_bank_valid,
+     input  logic [NUM_BANKS-1:0]                     i_load_claim,
+     output logic [NUM_BANKS-1:0]                     o_released,
+     input  memory_mask_t [NUM_BANKS-1:0]             i_walk_busy,
+     output scrub_command_t [NUM_BANKS-1:0]           o_command,
+     output inject_command_t                          o_inject,
+     input  scrub_finding_t [NUM_BANKS-1:0]           i_finding,
+     input  logic [NUM_BANKS-1:0]                     i_writeback_busy,
+     input  logic                                     i_inject_start,
+     input  inject_request_t                          i_inject_request,
+     input  logic                                     i_inject_cancel,
+     output logic                                     o_inject_done,
+     output logic                                     o_inject_refused,
+     output logic                                     o_inject_aborted,
+     output logic                                     o_report_valid,
+     output scrub_report_t                            o_report,
+     output logic [NUM_BANKS-1:0]                     o_count_ce,
+     output logic [NUM_BANKS-1:0]                     o_count_ue,
+     output model_addr_t [NUM_BANKS-1:0]              o_position,
+     output logic [NUM_BANKS-1:0][SCRUB_SWEEPS_W-1:0] o_sweeps
+   );
+
+Each engine has one scrubber, which sweeps both banks of its model copy, hands
+a bank over to a load and carries out error injection. ``o_command`` and
+``o_inject`` leave in the cycle they are issued and enter the engine's scrub
+and injection trees beside the walk commands of that cycle.
+``i_walk_busy[b]`` has a bit for each memory of bank b that those walk
+commands read, so a scrub command never meets a walk read at a RAM.
+
+Sweep. Each bank has a position, ``o_position[b]``, from 0 to 2,047. Position
+i issues a leaf read of leaf address i and, below ``NODE_POSITIONS`` (2,032),
+a node read of node word i counted level by level. The two reads go out
+together or in different cycles, each in a cycle in which ``i_walk_busy``
+leaves its memory free. A bank issues reads only while ``i_enable`` and
+``i_bank_valid[b]`` are 1, ``i_load_claim[b]`` and ``i_writeback_busy[b]``
+are 0, no injection into the bank is pending, and the bank's idle interval has
+passed. Once both reads of a position are issued the bank waits
+``i_interval`` cycles, and after position 2,047 it returns to 0 and
+``o_sweeps[b]`` counts up.
+
+Findings. ``i_finding[b]`` comes back ``RESULT_LATENCY`` (8) cycles after its
+read command left, and a history of the reads issued names the word of each
+finding. ``o_count_ce[b]`` and ``o_count_ue[b]`` pulse in the next cycle for a
+read of bank b with a CE or UE in any lane. ``o_report_valid`` pulses in the
+same cycle with ``o_report``, the finding of the lowest bank that has one. It
+names the lowest lane with a finding and that lane's node word before its
+leaf word, with the memory, address, syndrome and whether that word was
+uncorrectable.
+
+Hand-over to a load. From the cycle in which ``i_load_claim[b]`` rises the
+bank issues no sweep read or injection command, its position returns to 0,
+and the findings of its reads still in flight are dropped. Once the bank's
+last command is 8 cycles old (the larger of ``RESULT_LATENCY`` and
+``BUSY_LATENCY``), the scrubber sends a flush, which empties the bank's
+write-back queues in every lane. ``BUSY_LATENCY + 1`` cycles after the flush
+it raises ``o_released[b]``, which stays high while the claim does and falls
+with it. The release comes 9 cycles after the claim rises when the bank has
+had no command for 8 cycles, and at most 16 cycles after it when a command
+left in the cycle before the claim.
+
+Injection. ``i_inject_start`` with ``i_inject_request`` is taken while no
+injection is pending, when the bank is valid and not claimed, the lane is
+below ``NUM_LANES`` and the address exists in the memory. Otherwise
+``o_inject_refused`` pulses in the next cycle. A start while an injection is
+pending is ignored, with no pulse. The scrubber then issues the
+read when the target memory is free of the walk, the bank has no write-back
+queued and its last command is at least 8 cycles old. It issues the
+write when the memory is free again and at least ``SCRUB_LANE_LATENCY`` cycles
+after the read, and pulses ``o_inject_done`` in the next cycle.
+``i_inject_cancel``, a claim of the bank or the bank becoming invalid ends a
+pending injection, with ``o_inject_aborted`` in the next cycle, and no write is
+issued in the cycle of the abort.
 
 oph_merge
 ---------
@@ -250,21 +728,22 @@ oph_merge
 .. code-block:: systemverilog
 
    module oph_merge (
-     input  logic           i_clk,
-     input  logic           i_rst_n,
-     input  logic           i_meta_valid,
-     input  event_meta_t    i_meta,
+     input  logic                   i_clk,
+     input  logic                   i_rst_n,
+     input  logic                   i_meta_valid,
+     input  event_meta_t            i_meta,
      input  logic [NUM_ENGINES-1:0] i_result_valid,
-     input  engine_result_t i_result [NUM_ENGINES],
-     output logic           o_event_valid,
-     output merged_event_t  o_event,
-     output logic           o_idle
+     input  engine_result_t         i_result [NUM_ENGINES],
+     output logic                   o_event_valid,
+     output merged_event_t          o_event,
+     output logic                   o_idle
    );
 
-The metadata queue (``META_QUEUE_DEPTH`` entries) lives here. ``o_idle`` is 1
-when the queue is empty and no result is in the merge stage. The merged event
-takes its bank, like its region and sequence number, from the queue, and an
-assertion checks that the engine result carries the same bank.
+The metadata queue (``META_QUEUE_DEPTH`` entries, ``u_meta_queue``) lives
+here. ``o_idle`` is 1 when the queue is empty and no result is in the merge
+stage. The merged event takes its bank, like its region and sequence number,
+from the queue, and an assertion checks that the engine result carries the
+same bank. The UE and CE flags and the scores come from the engine result.
 
 oph_decide
 ----------
@@ -272,23 +751,24 @@ oph_decide
 .. code-block:: systemverilog
 
    module oph_decide (
-     input  logic          i_clk,
-     input  logic          i_rst_n,
-     input  logic          i_event_valid,
-     input  merged_event_t i_event,
-     input  logic   [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] i_class_en,
+     input  logic                                                     i_clk,
+     input  logic                                                     i_rst_n,
+     input  logic                                                     i_event_valid,
+     input  merged_event_t                                            i_event,
+     input  logic [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0]   i_class_en,
      input  score_t [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] i_thresh,
-     input  code_t  [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] i_code,
-     output logic          o_decision_valid,
-     output decision_t     o_decision,
-     output logic          o_idle
+     input  code_t [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0]  i_code,
+     output logic                                                     o_decision_valid,
+     output decision_t                                                o_decision,
+     output logic                                                     o_idle
    );
 
 ``o_decision_valid`` and ``o_decision`` are registers and drive the trigger
 port directly. ``o_idle`` is 1 when no event is in the decide pipeline. In the
 cycle of ``i_event_valid`` the unit samples the enables, thresholds and codes
 of the event's bank and region together, and ``o_decision.bank`` carries the
-bank on to the record.
+bank on to the record. ``o_decision.uncorrectable`` drives
+``o_trig_parity_err``.
 
 oph_rec
 -------
@@ -308,7 +788,8 @@ oph_rec
      output logic                   o_count_dropped
    );
 
-Beat 0 of a record carries the decision's bank in bit 87.
+Beat 0 of a record carries the decision's bank in bit 87, its UE flag in bit
+93 and its CE flag in bit 94.
 
 oph_inflight
 ------------
@@ -322,7 +803,7 @@ oph_inflight
      input  bank_t                i_accept_bank,  // o_meta.bank
      input  logic                 i_retire,       // o_decision_valid of oph_decide
      input  bank_t                i_retire_bank,  // o_decision.bank
-     output logic [NUM_BANKS-1:0] o_bank_busy    // to oph_load and oph_csr
+     output logic [NUM_BANKS-1:0] o_bank_busy     // to oph_load and oph_csr
    );
 
 The unit counts the events of each bank in flight, in ``INFLIGHT_W`` bits.
@@ -331,10 +812,10 @@ A count rises with the metadata push and falls with the trigger.
 including its trigger cycle, which is the span in which the specification
 calls an event in flight. Because the count shows a push only from the next
 cycle, ``o_bank_busy`` adds the push of the current cycle to a registered
-nonzero flag. With one push per event slot and ``L - 1`` cycles from push to
-trigger, at most 9 events of a bank are in flight, far below the limit of 31.
-Assertions flag a push that would wrap a count and a trigger that finds it at
-0.
+nonzero flag. With one push per event slot of 8 cycles and ``L - 1`` (72)
+cycles from push to trigger, at most 10 events of a bank are in flight, far
+below the limit of 31. Assertions flag a push that would wrap a count and a
+trigger that finds it at 0.
 
 oph_load
 --------
@@ -344,49 +825,51 @@ oph_load
    module oph_load #(
      parameter int NUM_LANES = NUM_LANES_FULL
    ) (
-     input  logic                  i_clk,
-     input  logic                  i_rst_n,
-     input  logic                  i_start,
-     input  logic                  i_start_shadow,   // with i_start
-     input  logic [AXI_ADDR_W-1:0] i_start_addr,
-     output logic                  o_load_request,   // direct loads only
-     input  logic                  i_ingest_closed,
-     input  logic                  i_pipe_idle,
-     input  bank_t                 i_active_bank,    // from oph_ingest
-     input  logic                  i_swap_armed,     // from oph_ingest
-     input  logic [NUM_BANKS-1:0]  i_bank_busy,      // from oph_inflight
-     output logic [NUM_BANKS-1:0]  o_bank_valid,
-     output bank_t                 o_load_bank,
-     output logic                  o_busy,
-     output logic                  o_done,
-     output logic                  o_error,
-     output load_error_e           o_error_code,
-     output logic [31:0]           o_crc,
-     output logic [31:0]           o_cycles,
-     output logic                  o_start_ignored,
-     output logic                  o_dram_arvalid,
-     input  logic                  i_dram_arready,
-     output logic [AXI_ID_W-1:0]   o_dram_arid,
-     output logic [AXI_ADDR_W-1:0] o_dram_araddr,
-     output logic [7:0]            o_dram_arlen,
-     output logic [2:0]            o_dram_arsize,
-     output logic [1:0]            o_dram_arburst,
-     input  logic                  i_dram_rvalid,
-     output logic                  o_dram_rready,
-     input  logic [AXI_ID_W-1:0]   i_dram_rid,
-     input  logic [AXI_DATA_W-1:0] i_dram_rdata,
-     input  logic [1:0]            i_dram_rresp,
-     input  logic                  i_dram_rlast,
-     output logic                  o_load_clear,
-     output logic                  o_load_we,
-     output load_section_e         o_load_section,
-     output logic [LEVEL_W-1:0]    o_load_level,
-     output model_addr_t           o_load_addr,
+     input  logic                                  i_clk,
+     input  logic                                  i_rst_n,
+     input  logic                                  i_start,
+     input  logic                                  i_start_shadow,   // with i_start
+     input  logic [AXI_ADDR_W-1:0]                 i_start_addr,
+     output logic                                  o_load_request,   // direct loads only
+     input  logic                                  i_ingest_closed,
+     input  logic                                  i_pipe_idle,
+     input  bank_t                                 i_active_bank,    // from oph_ingest
+     input  logic                                  i_swap_armed,     // from oph_ingest
+     input  logic [NUM_BANKS-1:0]                  i_bank_busy,      // from oph_inflight
+     output logic [NUM_BANKS-1:0]                  o_bank_valid,
+     output bank_t                                 o_load_bank,
+     output logic                                  o_busy,
+     output logic                                  o_done,
+     output logic                                  o_error,
+     output load_error_e                           o_error_code,
+     output logic [31:0]                           o_crc,
+     output logic [31:0]                           o_cycles,
+     output logic                                  o_start_ignored,
+     output logic                                  o_dram_arvalid,
+     input  logic                                  i_dram_arready,
+     output logic [AXI_ID_W-1:0]                   o_dram_arid,
+     output logic [AXI_ADDR_W-1:0]                 o_dram_araddr,
+     output logic [7:0]                            o_dram_arlen,
+     output logic [2:0]                            o_dram_arsize,
+     output logic [1:0]                            o_dram_arburst,
+     input  logic                                  i_dram_rvalid,
+     output logic                                  o_dram_rready,
+     input  logic [AXI_ID_W-1:0]                   i_dram_rid,
+     input  logic [AXI_DATA_W-1:0]                 i_dram_rdata,
+     input  logic [1:0]                            i_dram_rresp,
+     input  logic                                  i_dram_rlast,
+     output logic                                  o_load_clear,
+     output logic                                  o_load_we,
+     output load_section_e                         o_load_section,
+     output logic [LEVEL_W-1:0]                    o_load_level,
+     output model_addr_t                           o_load_addr,
      output logic [load_data_width(NUM_LANES)-1:0] o_load_data,
-     output logic                  o_readback_start,
-     input  logic [NUM_ENGINES-1:0] i_readback_done,
-     input  logic [NUM_ENGINES-1:0] i_readback_mismatch,
-     input  logic [NUM_ENGINES-1:0] i_readback_parity_err
+     output logic                                  o_readback_start,
+     input  logic [NUM_ENGINES-1:0]                i_readback_done,
+     input  logic [NUM_ENGINES-1:0]                i_readback_mismatch,
+     input  logic [NUM_ENGINES-1:0]                i_readback_ecc_err,
+     output logic [NUM_BANKS-1:0]                  o_load_claim,      // to both engines and oph_csr
+     input  logic [NUM_BANKS-1:0]                  i_scrub_released   // AND of both engines
    );
 
 ``i_start`` pulses in the cycle the start write takes effect, with
@@ -396,19 +879,33 @@ a background load. ``o_load_bank`` holds it from the next cycle until the next
 start, so it is stable from ``o_load_clear`` to the readback result.
 ``o_busy`` is high from the start cycle until the load ends.
 
+``o_load_claim`` has the bit of the target bank set from the cycle after an
+accepted start up to the cycle before ``o_done`` or ``o_error``. A misaligned
+start claims nothing. The loader sends nothing to the engines, not even the
+clear, before ``i_scrub_released`` of its bank is 1. It takes the release only
+after it has seen it at 0 during the current load, so a release left from an
+earlier load of the same bank is not used.
+
 A direct load raises ``o_load_request`` from the start cycle until the load
 ends, which closes the ingest. It waits for ``i_ingest_closed`` and then for
-``i_pipe_idle``, drops ``o_bank_valid`` of its bank and pulses
-``o_load_clear``. A background load leaves ``o_load_request`` low. It drops
-``o_bank_valid`` of its bank from the cycle after the start, waits until
-``i_bank_busy`` of that bank is 0 and pulses ``o_load_clear`` in the next
-cycle. Both kinds then fetch, write and read back the image in the same way,
-and a load without error raises ``o_bank_valid`` of its bank in the cycle of
-``o_done``.
+``i_pipe_idle`` together with the release, drops ``o_bank_valid`` of its bank
+and pulses ``o_load_clear``. A background load leaves ``o_load_request`` low.
+It drops ``o_bank_valid`` of its bank from the cycle after the start, waits
+until ``i_bank_busy`` of that bank is 0 and the bank is released, and pulses
+``o_load_clear`` in the next cycle. Both kinds then fetch, write and read back
+the image in the same way, and a load without error raises ``o_bank_valid`` of
+its bank in the cycle of ``o_done``.
+
+The loader sends data only. ``o_load_data`` carries lane l's 23 node data
+bits at ``[24l +: 23]`` and its 16-bit leaf value at ``[24l +: 16]``, with the
+bits above them at 0, and the lanes compute the check bits.
 
 ``o_done`` or ``o_error`` pulses once when a load ends, together with the
 final ``o_error_code``, ``o_crc`` and ``o_cycles``, which hold until the next
-load ends. A misaligned start pulses ``o_error`` in the next cycle and also
+load ends. After a readback it follows the engines' ``o_readback_done`` by one
+cycle, 2,064 cycles after ``o_readback_start``. ``i_readback_ecc_err`` of
+either engine ends the load with ``LOAD_ERR_ECC``, which takes precedence over
+a mismatch (``LOAD_ERR_READBACK``). A misaligned start pulses ``o_error`` in the next cycle and also
 moves ``o_load_bank`` to the bank it named, which ``LOAD_STATUS.BANK`` then
 shows. ``o_start_ignored`` pulses in the cycle after a start that comes while
 a load is busy or ``i_swap_armed`` is 1. Both engines take the same load bus,
@@ -422,65 +919,124 @@ oph_csr
    module oph_csr #(
      parameter int NUM_LANES = NUM_LANES_FULL
    ) (
-     input  logic                  i_clk,
-     input  logic                  i_rst_n,
-     input  logic                  i_csr_awvalid,
-     output logic                  o_csr_awready,
-     input  logic [CSR_ADDR_W-1:0] i_csr_awaddr,
-     input  logic                  i_csr_wvalid,
-     output logic                  o_csr_wready,
-     input  logic [CSR_DATA_W-1:0] i_csr_wdata,
-     input  logic [3:0]            i_csr_wstrb,
-     output logic                  o_csr_bvalid,
-     input  logic                  i_csr_bready,
-     output logic [1:0]            o_csr_bresp,
-     input  logic                  i_csr_arvalid,
-     output logic                  o_csr_arready,
-     input  logic [CSR_ADDR_W-1:0] i_csr_araddr,
-     output logic                  o_csr_rvalid,
-     input  logic                  i_csr_rready,
-     output logic [CSR_DATA_W-1:0] o_csr_rdata,
-     output logic [1:0]            o_csr_rresp,
-     output logic                  o_hold,
-     output logic                  o_load_start,
-     output logic                  o_load_shadow,     // with o_load_start
-     output logic [AXI_ADDR_W-1:0] o_load_addr,
-     output logic                  o_swap_seq_write,  // to oph_ingest
-     output seq_t                  o_swap_seq_data,   // with o_swap_seq_write
-     output logic                  o_swap_arm,        // to oph_ingest
-     output logic                  o_swap_cancel,     // to oph_ingest
-     input  logic [NUM_BANKS-1:0]  i_bank_valid,      // from oph_load
-     input  bank_t                 i_active_bank,     // from oph_ingest
-     input  logic [NUM_BANKS-1:0]  i_bank_busy,       // from oph_inflight
-     input  bank_t                 i_load_bank,       // from oph_load
-     input  logic                  i_swap_armed,      // from oph_ingest
-     input  seq_t                  i_swap_seq,        // from oph_ingest
-     input  seq_t                  i_next_seq,        // from oph_ingest
-     input  logic                  i_swap_done,       // from oph_ingest
-     input  seq_t                  i_swap_done_seq,   // with i_swap_done
-     input  logic                  i_swap_refused,    // from oph_ingest
-     input  logic                  i_load_busy,
-     input  logic                  i_ingest_closed,
-     input  logic                  i_load_done,
-     input  logic                  i_load_error,
-     input  load_error_e           i_load_error_code,
-     input  logic [31:0]           i_load_crc,
-     input  logic [31:0]           i_load_cycles,
-     input  logic                  i_load_start_ignored,
-     input  logic                  i_count_accepted,
-     input  logic                  i_count_overrun,
-     input  logic                  i_count_rejected,
-     input  logic                  i_count_framing,
-     input  logic                  i_count_rec_sent,
-     input  logic                  i_count_rec_dropped,
-     input  logic                  i_count_parity,
-     input  logic [NUM_ENGINES-1:0] i_perr_valid,
-     input  parity_report_t        i_perr [NUM_ENGINES],
-     output logic                  o_irq,
-     output logic   [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] o_class_en,
+     input  logic                                                     i_clk,
+     input  logic                                                     i_rst_n,
+     input  logic                                                     i_csr_awvalid,
+     output logic                                                     o_csr_awready,
+     input  logic [CSR_ADDR_W-1:0]                                    i_csr_awaddr,
+     input  logic                                                     i_csr_wvalid,
+     output logic                                                     o_csr_wready,
+     input  logic [CSR_DATA_W-1:0]                                    i_csr_wdata,
+     input  logic [3:0]                                               i_csr_wstrb,
+     output logic                                                     o_csr_bvalid,
+     input  logic                                                     i_csr_bready,
+     output logic [1:0]                                               o_csr_bresp,
+     input  logic                                                     i_csr_arvalid,
+     output logic                                                     o_csr_arready,
+     input  logic [CSR_ADDR_W-1:0]                                    i_csr_araddr,
+     output logic                                                     o_csr_rvalid,
+     input  logic                                                     i_csr_rready,
+     output logic [CSR_DATA_W-1:0]                                    o_csr_rdata,
+     output logic [1:0]                                               o_csr_rresp,
+     output logic                                                     o_hold,
+     output logic                                                     o_load_start,
+     output logic                                                     o_load_shadow,
+     output logic [AXI_ADDR_W-1:0]                                    o_load_addr,
+     output logic                                                     o_swap_seq_write,
+     output seq_t                                                     o_swap_seq_data,
+     output logic                                                     o_swap_arm,
+     output logic                                                     o_swap_cancel,
+     input  logic [NUM_BANKS-1:0]                                     i_bank_valid,
+     input  bank_t                                                    i_active_bank,
+     input  logic [NUM_BANKS-1:0]                                     i_bank_busy,
+     input  bank_t                                                    i_load_bank,
+     input  logic [NUM_BANKS-1:0]                                     i_load_claim,
+     input  logic                                                     i_swap_armed,
+     input  seq_t                                                     i_swap_seq,
+     input  seq_t                                                     i_next_seq,
+     input  logic                                                     i_swap_may_come,
+     input  logic                                                     i_swap_done,
+     input  seq_t                                                     i_swap_done_seq,
+     input  logic                                                     i_swap_refused,
+     input  logic                                                     i_load_busy,
+     input  logic                                                     i_ingest_closed,
+     input  logic                                                     i_load_done,
+     input  logic                                                     i_load_error,
+     input  load_error_e                                              i_load_error_code,
+     input  logic [31:0]                                              i_load_crc,
+     input  logic [31:0]                                              i_load_cycles,
+     input  logic                                                     i_load_start_ignored,
+     input  logic                                                     i_count_accepted,
+     input  logic                                                     i_count_overrun,
+     input  logic                                                     i_count_rejected,
+     input  logic                                                     i_count_framing,
+     input  logic                                                     i_count_rec_sent,
+     input  logic                                                     i_count_rec_dropped,
+     input  logic                                                     i_count_uncorrectable,
+     input  logic                                                     i_count_corrected,
+     input  logic [NUM_ENGINES-1:0]                                   i_ue_valid,
+     input  ecc_report_t                                              i_ue [NUM_ENGINES],
+     input  logic [NUM_ENGINES-1:0]                                   i_ce_valid,
+     input  ecc_report_t                                              i_ce [NUM_ENGINES],
+     input  logic [NUM_ENGINES-1:0]                                   i_scrub_report_valid,
+     input  scrub_report_t                                            i_scrub_report [NUM_ENGINES],
+     input  engine_banks_t                                            i_scrub_count_ce,
+     input  engine_banks_t                                            i_scrub_count_ue,
+     input  scrub_positions_t                                         i_scrub_position,
+     input  scrub_sweeps_t                                            i_scrub_sweeps,
+     output logic                                                     o_scrub_enable,
+     output logic [SCRUB_INTERVAL_W-1:0]                              o_scrub_interval,
+     output logic [NUM_ENGINES-1:0]                                   o_inject_start,
+     output inject_request_t                                          o_inject_request,
+     output logic                                                     o_inject_cancel,
+     input  logic [NUM_ENGINES-1:0]                                   i_inject_done,
+     input  logic [NUM_ENGINES-1:0]                                   i_inject_refused,
+     input  logic [NUM_ENGINES-1:0]                                   i_inject_aborted,
+     output logic [NUM_BANKS-1:0]                                     o_bank_ue,
+     output logic                                                     o_irq,
+     output logic [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0]   o_class_en,
      output score_t [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] o_thresh,
-     output code_t  [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] o_code
+     output code_t [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0]  o_code
    );
+
+``oph_csr`` only wires the bus slave and five register groups together and
+ORs the groups' read data, because each group reads 0 outside its own
+registers. The register offsets, field positions, address decode and the
+types ``engine_banks_t``, ``scrub_positions_t`` and ``scrub_sweeps_t`` are in
+the package ``oph_csr_pkg``.
+
+``oph_csr_bus`` (``u_bus``) is the AXI4-Lite slave. It buffers one write
+address and one write data, and commits the write when both are full,
+``BVALID`` is low and the decision group does not hold it. Every group sees
+the committed write in the commit cycle, and ``BVALID`` rises in the next. A
+read takes the address, lets every group register its value, and raises
+``RVALID`` three cycles after the address handshake. Unmapped addresses answer
+``SLVERR``.
+
+``oph_csr_control`` (``u_control``) holds the identification, control,
+status, load and swap registers. It drives ``o_hold``, the load start and the
+swap requests, and handles ``LOAD_CTRL`` and ``SWAP_CTRL`` writes with both
+bits set.
+
+``oph_csr_decision`` (``u_decision``) holds the enables, codes and thresholds
+of both banks, and holds a write to a bank with events in flight as described
+below.
+
+``oph_csr_counters`` (``u_counters``) holds the ten event counters, each an
+``oph_csr_counter`` (``gen_counter[i].u_counter``) in the order of the
+register map, and clears them by ``COUNT_CLEAR``. A clear keeps an increment
+of the same cycle. The scrub counters add up to one count per engine and bank
+in a cycle.
+
+``oph_csr_logs`` (``u_logs``) holds the UE, CE and scrub logs, each an
+``oph_csr_log`` that keeps its first report and flags an overflow, taking
+engine 0 first. It also holds ``BANK_UE`` (``o_bank_ue``) and the interrupt
+status, enable and ``o_irq``.
+
+``oph_csr_scrub`` (``u_scrub``) holds the scrub control, position and sweep
+registers and the injection registers. It checks a ``GO``, sends
+``o_inject_start`` to the named engine and ``o_inject_cancel`` to both, and
+keeps the injection state from the engines' results.
 
 ``o_hold``, ``o_load_start`` and the decision registers change in the cycle in
 which the write's ``BVALID`` rises. ``o_load_shadow`` is 1 with
@@ -489,19 +1045,20 @@ which the write's ``BVALID`` rises. ``o_load_shadow`` is 1 with
 and ``SWAP_CTRL`` writes, and the ingest checks them in the next cycle.
 ``o_swap_seq_data`` carries the written bytes over the current
 ``i_swap_seq``, and a ``SWAP_SEQ`` write without any byte strobe raises no
-pulse. A commit needs ``BVALID`` low, so two rises of ``BVALID`` are
-at least two cycles apart and these pulses never come in consecutive cycles.
-``i_count_parity`` pulses for a decision with its parity flag set.
+pulse. ``o_inject_start`` and ``o_inject_cancel`` pulse in the cycle of their
+write's ``BVALID`` too. A commit needs ``BVALID`` low, so two rises of
+``BVALID`` are at least two cycles apart and these pulses never come in
+consecutive cycles. ``i_count_uncorrectable`` and ``i_count_corrected`` pulse
+for a decision with its UE or CE flag set.
 
 A write to a decision register of bank b commits only in a cycle in which
-``i_bank_busy[b]`` is 0, or b equals ``i_active_bank`` and no swap can be
-accepted in that cycle. Until then it waits in the address and data buffers,
+``i_bank_busy[b]`` is 0, or b equals ``i_active_bank`` and
+``i_swap_may_come`` is 0. Until then it waits in the address and data buffers,
 no other write is taken and reads go on. A commit takes effect in the next
 cycle, and a swap accepted in the commit cycle would make b inactive in it.
-A swap can be accepted in a cycle when ``i_swap_armed`` is 1 or an arm is
-being checked, and ``i_swap_seq`` equals ``i_next_seq``, so a write to the active bank waits in that window until the swap has
-happened and the bank's events have left, or until they have left without a
-swap.
+``i_swap_may_come`` covers every cycle in which a swap can be accepted, so a
+write to the active bank waits in that window until the swap has happened and
+the bank's events have left, or until they have left without a swap.
 
 The register block handles a write with both bits set itself. A
 ``LOAD_CTRL`` write with ``START`` and ``SHADOW`` raises no ``o_load_start``
@@ -520,33 +1077,80 @@ copy. ``BANK_VALID``, ``LOAD_BUSY``, ``NEXT_SEQ``, ``SWAP_SEQ`` and
 ``LOAD_STATUS.BANK`` (``i_load_bank``, the target of the last load started)
 are read as the inputs stand.
 
+``o_bank_ue[b]`` is set one cycle after a walk UE report of bank b or a scrub
+UE count of bank b, and is 0 in every cycle after one in which
+``i_load_claim[b]`` is 1. A scrub UE report of a bank whose ``o_bank_ue`` is
+already set is counted, but neither logged nor raises the ``ECC_UE`` cause.
+
 RAM wrappers
 ------------
 
 ``oph_ram_sp`` (one port) and ``oph_ram_1r1w`` (one read and one write port)
-hold every RAM. Reads take one cycle. An array of more than
-``FLOP_LIMIT_BITS`` bits is tiled from the ASAP7 macros named in the
-architecture, and a smaller one is built from flops. Both wrappers give the
-testbench ``backdoor_read(address)`` and ``backdoor_flip(address, bit)``
-outside synthesis, whatever the mapping.
+hold every RAM. Reads take one cycle. An array of up to ``FLOP_LIMIT_BITS``
+bits is built from flops (``oph_ram_flops``), and a larger one is tiled from
+ASAP7 macros. ``oph_ram_sp`` takes the first of ``fakeram7_256x32`` and
+``fakeram7_2048x39`` that holds a word and the whole array in at most four
+rows. ``oph_ram_1r1w`` places up to four ``fakeregfile_128x64`` side by side.
 
-Instance names
---------------
-
-The testbench reaches the model RAMs by these paths, for engine ``e``, bank
-``b``, lane ``l`` and node level ``k``:
+The model RAMs use ``MODEL_RAM_FLOP_LIMIT`` (1,024 bits). Node words are 29
+bits (``node_word_t``) and leaf words 22 bits (``leaf_word_t``).
 
 .. list-table::
    :header-rows: 1
 
-   * - RAM
+   * - Memory
+     - Words
+     - Each bank's RAM
+   * - Node levels 0 and 1
+     - 16 and 32
+     - Flops
+   * - Node levels 2, 3 and 4
+     - 64, 128 and 256
+     - One ``fakeram7_256x32`` each
+   * - Node level 5
+     - 512
+     - Two ``fakeram7_256x32``
+   * - Node level 6
+     - 1,024
+     - Four ``fakeram7_256x32``
+   * - Leaf
+     - 2,048
+     - One ``fakeram7_2048x39``
+
+A lane therefore holds 10 macros per bank and 20 in all. The record FIFO
+(128 words of 128 bits) uses two ``fakeregfile_128x64``.
+
+Both wrappers give the testbench ``backdoor_read(address)``,
+``backdoor_write(address, data)`` and ``backdoor_flip(address, bit)`` outside
+synthesis, whatever the mapping.
+
+Instance names
+--------------
+
+These paths lead from ``oph_top`` to the instances that the testbench
+reaches, the model RAMs and the counters, and to each engine's scrubber. They
+are given for engine ``e``, bank ``b``, lane ``l``, node level ``k`` and
+counter ``i``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
      - Path below ``oph_top``
    * - Node level ``k``
      - ``gen_engine[e].u_engine.gen_lane[l].u_lane.gen_level[k].gen_bank[b].u_ram``
    * - Leaf
      - ``gen_engine[e].u_engine.gen_lane[l].u_leaf.gen_bank[b].u_ram``
+   * - Scrubber
+     - ``gen_engine[e].u_engine.u_scrub``
    * - Record FIFO
      - ``u_rec.u_ram``
+   * - Counter ``i``
+     - ``u_csr.u_counters.gen_counter[i].u_counter``, with the count in
+       ``count_r``
 
-A node RAM word is a ``node_word_t`` and a leaf RAM word a ``leaf_word_t``, at
-the addresses of the image.
+Below ``oph_engine`` the lane paths start at ``gen_lane[l]``. A node RAM word
+is a ``node_word_t`` and a leaf RAM word a ``leaf_word_t``, at the addresses
+of the image, so bits 0 to 22 of a node word and 0 to 15 of a leaf word are
+data and the bits above them check bits. Counter ``i`` is the register at
+``0x080 + 4i``.
