@@ -5,12 +5,13 @@ The block is placed and routed on ASAP7 at 575 MHz with two lanes per engine
 (``NUM_LANES`` = 2). Both engines with both model banks, the ingest, merge,
 decide, loader, record FIFO and register block are laid out whole, from the
 same RTL and constraints as the full-size synthesis. Only the lane count is
-reduced. At 32 lanes the design holds about 1.5 million cells and 1,410
+reduced. At 32 lanes the design holds about 2.1 million cells and 1,282
 macros (see the document Synthesis), which is beyond the layout run's reach.
 The feature buffers keep their full size at any lane count, so the two-lane
-build still contains 225,189 cells after synthesis, 90 of them macros. Every
+build still contains 262,287 cells after synthesis, 82 of them macros. Every
 unit of the full design appears in it, and only the adder tree of
-``oph_reduce`` is narrower than at 32 lanes.
+``oph_reduce`` and the distribution trees to the lanes are narrower than at
+32 lanes.
 
 The layout runs the stock OpenROAD flow scripts on the platform ``asap7``.
 The settings are in ``syn/config.mk`` and use the flow's own variables only.
@@ -33,7 +34,8 @@ and runs the flow from floorplan to the final GDS in ``build/pnr``, taking the
 synthesized netlist as the flow's synthesis result. The flow never
 synthesizes the design again.
 
-The run takes about 10 minutes on four cores and needs about 3.6 GB of memory.
+The run takes about 17 minutes on four cores and needs about 4.2 GB of memory.
+On a machine that is heavily shared with other jobs it can take 45 minutes.
 You can give ``PNR_CORES=n`` to use another number of cores. Run one layout at
 a time, because a second run clears the same folder.
 
@@ -106,19 +108,33 @@ Layout settings
      - Value
      - Reason
    * - Core utilization at floorplan
-     - 40%, square core, 2 um margin
+     - 40%, square core
      - leaves room for the clock tree, the hold buffers and routing of the
        feature selects
+   * - Margin between die and core
+     - 10 um
+     - leaves a routing channel between the pins on the die edge and macros
+       that are placed against the core edge
    * - Halo around each macro
-     - 2 um
-     - matches the halo of the platform's macro power grid
+     - 4 um
+     - a soft blockage for cells beside the dense pin rows of the macros
    * - Placement density
      - 0.55
-     - spreads the cells, which take about 24% of the rows beside the macros
+     - spreads the cells, which take about 27% of the rows beside the
+       macros
    * - Hold repair margin
      - 20 ps
-     - extraction after routing gives about 5 ps less hold slack than the
+     - extraction after routing gives a little less hold slack than the
        estimate that repair works from
+
+The margin and the halo were 2 um each in version 1.1. With those values the
+macros of this version were placed so that the two register files of the
+record FIFO sat against the bottom edge of the core, among 330 of the 608 pins
+of that edge. The router then left 50 violations (spacing, end-of-line and
+short violations on metal 3 to 6 and the vias between them), all on pins of
+the two register files. With the settings above the macro placer found
+another arrangement, which routed without a violation. The two changes were
+made together, so the share of each in the result is not known.
 
 Results
 -------
@@ -131,44 +147,60 @@ a machine shared with other jobs.
 
    * - Figure
      - Value
+     - Version 1.1
    * - Cells after synthesis
-     - 225,189 (225,099 standard cells, 69,196 of them registers, and 90
+     - 262,287 (262,205 standard cells, 78,589 of them registers, and 82
        macros)
+     - 225,189
    * - Standard cells after layout, without taps and fillers
+     - 300,433
      - 263,638
    * - Macros
+     - 82
      - 90
    * - Die
+     - 505.80 um x 505.80 um
      - 464.83 um x 464.83 um
    * - Core area
+     - 235,802.5 um²
      - 212,220.5 um²
    * - Area of standard cells
+     - 44,791.7 um²
      - 38,954.3 um²
    * - Area of macros
+     - 52,938.3 um²
      - 49,208.2 um²
    * - Utilization of the core, cells and macros
+     - 41.4%
      - 41.5%
    * - Worst setup slack, slow corner (WC)
+     - +39.81 ps
      - +108.28 ps
    * - Worst hold slack, slow corner (WC)
+     - +41.11 ps
      - +37.78 ps
    * - Worst setup slack, fast corner (BC)
+     - +560.49 ps
      - +572.63 ps
    * - Worst hold slack, fast corner (BC)
+     - +10.76 ps
      - +12.92 ps
    * - Router DRC violations
      - 0
+     - 0
    * - Routed nets
+     - 305,949 of 305,949
      - 271,019 of 271,019
    * - Run time, four cores
-     - 9 min 29 s in all, of which 549 s in the flow (about 20 s is
-       synthesis)
+     - 17 min 2 s in all, of which 947 s in the flow and 52 s in synthesis
+     - 9 min 29 s
    * - Peak memory
-     - 3.6 GB, in detailed routing
+     - 4.2 GB, in detailed routing
+     - 3.6 GB
 
-The macros are the 88 model RAMs of four lanes and two banks (eight
-``fakeram7_2048x39``, 56 ``fakeram7_256x32`` and 24 ``fakeram7_64x25``) and
-the two ``fakeregfile_128x64`` of the record FIFO.
+The macros are the 80 model RAMs of four lanes and two banks (eight
+``fakeram7_2048x39`` and 72 ``fakeram7_256x32``) and the two
+``fakeregfile_128x64`` of the record FIFO.
 
 Worst paths
 -----------
@@ -180,33 +212,31 @@ Worst paths
      - Slack
      - Path
    * - Setup, WC
-     - +108.28 ps
-     - input ``i_feat_tvalid`` to the coordinate register of ``u_ingest``
+     - +39.81 ps
+     - input ``i_csr_wvalid`` to the write data register
+       ``u_csr.u_bus.w_data_r[24]``
    * - Hold, WC
-     - +37.78 ps
-     - first to second bank select register of level 5 in lane 1 of
-       engine 0
+     - +41.11 ps
+     - first to second adder level of class 3 in ``u_reduce`` of engine 0
    * - Setup, BC
-     - +572.63 ps
-     - record FIFO macro to ``o_rec_tdata``
+     - +560.49 ps
+     - record FIFO macro to ``o_rec_tdata[47]``
    * - Hold, BC
-     - +12.92 ps
-     - leaf address register of bank 0, lane 0, engine 0 to its leaf RAM
+     - +10.76 ps
+     - leaf write data register of lane 0, engine 0
+       (``u_leaf.write_data_r[43]``) to its bank 1 leaf RAM
 
 Notes
 -----
 
-* The architecture estimates about 110,000 cells and 44 macros for two
-  lanes, for a single model bank. With two banks synthesis gives 225,189
-  cells, the model RAMs double to 88 macros, and the record FIFO adds two.
-* The layout closed with the settings above, which are those of the
-  single-bank layout. The larger die comes from the same 40% utilization.
-* The clock reaches the registers and macros about 340 ps to 460 ps after
+* With two banks and the check bits of SECDED, the model RAMs of two lanes
+  take 80 macros (20 per lane) and the record FIFO adds two.
+* The clock reaches the registers of the worst paths 355 ps to 385 ps after
   ``i_clk`` at the slow corner, while the minimum input delay is 34.8 ps.
-  Hold repair therefore places delay buffers behind most inputs (15,323 hold
-  buffers in all, 10,889 after the clock tree and 4,434 after global
-  routing), and these buffers lie on the latest setup path, which starts at
-  an input.
+  Hold repair therefore places delay buffers behind most inputs (11,620 hold
+  buffers in all, 6,971 after the clock tree and 4,649 after global
+  routing). These buffers lie on the latest setup path, which starts at
+  ``i_csr_wvalid`` and passes 30 of them.
 * ``make pnr`` does not prove the routed netlist equal to the RTL, and it runs
   no DRC on the GDS beyond the router's own checks. The document Netlist
   checks gives the proof and the gate-level test of the routed netlist.

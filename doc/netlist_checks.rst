@@ -25,7 +25,7 @@ You start both checks from the project root:
 Without further arguments both take the synthesized 2-lane netlist,
 ``build/gates/synth/oph_top.v``. If it is missing or older than the RTL,
 constraints or synthesis script, the target ``gates-synth`` builds it first
-(about 40 seconds on four threads). This is the same synthesis run as
+(about 80 seconds on four threads). This is the same synthesis run as
 ``make synth``, at two lanes, and it also keeps the intermediate stages of
 synthesis in ``build/gates/synth/stages`` for the equivalence checker. Keeping
 the stages does not change the netlist.
@@ -59,9 +59,16 @@ the synthesized and the routed netlist do not overwrite each other.
    * - ``EQUIV_WALL_S``
      - 3000
      - time budget of the proof in seconds
+   * - ``GATES_TESTS``
+     - ``smoke swap_direct_load swap_registers swap_races swap_write_hold
+       ecc_walk``
+     - top-level tests to run on the netlist, one after the other
    * - ``GATES_TEST``
-     - ``smoke``
-     - top-level test to run on the netlist
+     - empty
+     - one test to run in place of the list
+   * - ``GATES_TIMEOUT_S``
+     - 1800
+     - time limit of each simulation in seconds
    * - ``GATES_SEED``
      - 1
      - seed of the test and its inputs
@@ -70,8 +77,8 @@ Equivalence check
 -----------------
 
 ``make equiv`` writes the RTL at ``NUM_LANES`` = 2 as a flat reference, with
-the four macro types (``fakeram7_2048x39``, ``fakeram7_256x32``,
-``fakeram7_64x25`` and ``fakeregfile_128x64``) kept as black boxes. The
+the three macro types (``fakeram7_2048x39``, ``fakeram7_256x32`` and
+``fakeregfile_128x64``) kept as black boxes. The
 equivalence checker then compares the netlist against it with ``i_clk`` as the
 only clock. Each macro instance is compared at its pins, so the check proves
 the logic around the RAMs and not the RAM models.
@@ -97,20 +104,23 @@ The inputs are copied into the subfolder ``in`` of the job folder, because
 the checker reads no input from its own working folder and no path through a
 symbolic link. Each copied stage gets the black-box declarations of the
 reference appended. Synthesis packs its stages with gzip once they grow large,
-as they do with two model banks, so the target unpacks a packed stage before
-appending to it. The checker reports whether the stages served in the
-``hints`` entry of ``report.json``.
+as they do with two model banks. Such a stage holds the netlist in a short
+form, and the header of the packed file gives the length of the expanded
+text. The target therefore unpacks a packed stage, appends the declarations,
+packs it again as one member and raises that length by theirs
+(``tools/equiv_stages.py``). The checker reports whether the stages served
+in the ``hints`` entry of ``report.json``.
 
 Gate-level test
 ---------------
 
-``make gates`` generates the inputs of the test with the top-level generator
-and runs the top-level testbench with the netlist in place of the RTL. The
-netlist is simulated with the standard-cell models of the ASAP7 platform of
-the layout flow (the RVT cell models and the empty models of the tap, fill
-and decap cells), without timing, and with the project's own macro models.
-The run has four states and no random start, so every register and macro
-word starts unknown.
+``make gates`` runs each test of ``GATES_TESTS`` in turn. For each test it
+generates the inputs with the top-level generator and runs the top-level
+testbench with the netlist in place of the RTL. The netlist is simulated with
+the standard-cell models of the ASAP7 platform of the layout flow (the RVT
+cell models and the empty models of the tap, fill and decap cells), without
+timing, and with the project's own macro models. The run has four states and
+no random start, so every register and macro word starts unknown.
 
 A wrapper in ``dv/gates`` takes the place of ``oph_top``. It holds the
 netlist, whose top is renamed ``oph_gates_netlist`` for the run, and the
@@ -124,16 +134,37 @@ cycle after the first reset edge to the end of the test:
 It also reports how many of them are unknown before the first clock edge,
 which shows that the netlist really starts from X.
 
-Some top-level tests flip bits of the model RAMs through the hierarchy of the
-RTL, one RAM per bank (``gen_bank[b].u_ram`` under each level and leaf). A
-flat netlist has no such hierarchy, so the wrapper gives those paths a target
-that stops the run with an error. The ``smoke`` test and most swap tests use
-no backdoor access. The ``parity`` test does, and it stops at its first flip
-on a netlist.
+The tests of the list reach the design through its ports alone. ``ecc_walk``
+plants its errors through the ``ECC_INJECT`` registers. It injects a
+correctable error into two words of every memory (the seven node levels and
+the leaf) of both banks, 32 words in all. For each word it checks the CE log,
+the interrupt cause and the ``CORRECTED`` counter against the events that
+read it, then injects the same bits again to restore the word. It then
+injects an error into the inactive bank, which no event reads, and
+uncorrectable errors into a node word and a leaf word of bank 1 in both
+engines, and checks the UE log, ``UNCORRECTABLE`` and
+``SCRUB_STATUS.BANK_UE``. It needs no backdoor.
 
-The target passes when the simulator exits with 0 and the log
-``build/gates/sim/NAME/TEST_SEED/sim.log`` holds ``TEST PASSED`` and
-``X CHECK PASSED``.
+Other top-level tests reach into the RTL hierarchy, and these cannot run on
+a flat netlist:
+
+* Tests that flip stored bits call ``backdoor_flip`` of the RAM wrapper of
+  one level or leaf of one bank (``gen_bank[b].u_ram``), and the scrub tests
+  read stored words through its ``backdoor_read``. In the netlist the RAM
+  wrapper is gone. The words of node levels 0 and 1 are single flip-flops,
+  and those of the other levels and the leaf lie in macro instances, a level
+  split over up to four macros by address. The wrapper in ``dv/gates`` gives
+  both calls a target that stops the run with an error.
+* Tests of the counter limits force a counter register
+  (``u_csr.u_counters.gen_counter[i].u_counter.count_r``) and watch the
+  increment pulses and walk reports at the ports of ``u_csr``. The wrapper
+  gives these names signals that stay low and a counter that nothing reads,
+  so such a test fails on the netlist.
+
+A test passes when the simulator exits with 0 within ``GATES_TIMEOUT_S`` and
+its log ``build/gates/sim/NAME/TEST_SEED/sim.log`` holds ``TEST PASSED`` and
+``X CHECK PASSED``. The target passes when every test of the list passes, and
+at the end names the tests that failed.
 
 Results
 -------
@@ -141,7 +172,7 @@ Results
 The routed netlist is the one that ``make pnr`` leaves in
 ``build/pnr/results/asap7/oph_top/base/6_final.v``. Its synthesized netlist is
 byte for byte the one that ``make gates-synth`` writes. Times are wall-clock
-times on a shared machine with eight cores.
+times on a machine with eight cores that was shared with other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -153,54 +184,82 @@ times on a shared machine with eight cores.
      - Time
    * - Synthesis
      - ``make gates-synth``
-     - synthesized, 225,099 standard cells and 90 macros
+     - synthesized, 262,205 standard cells and 82 macros
      - netlist written, self-check of synthesis proved
-     - 40 s
+     - 80 s
    * - Equivalence
      - ``make equiv``
      - synthesized
-     - equivalent, 90 macros compared at their pins, synthesis stages used
+     - equivalent, 82 macros compared at their pins, synthesis stages used
        as hints
-     - 1 min 26 s
+     - about 4 min 20 s, of which 2 min 54 s in the checker
    * - Equivalence
      - ``make equiv NETLIST=build/pnr/results/asap7/oph_top/base/6_final.v``
-     - routed, 263,638 standard cells and 90 macros
-     - equivalent, 90 macros compared at their pins, no hints
-     - 46 s
+     - routed, 300,433 standard cells and 82 macros
+     - equivalent, 82 macros compared at their pins, no hints
+     - about 3 min 50 s, of which 2 min 17 s in the checker
    * - Gate-level test
      - ``make gates``
      - synthesized
-     - ``smoke`` seed 1 passed (300 events, 300 triggers, 300 records), all
-       11 control outputs unknown before the first edge and known in each of
-       the 10,354 cycles after it
-     - 10 s
+     - all six tests passed at seed 1, all 11 control outputs unknown before
+       the first edge and known in each cycle after it
+     - about 4 min
    * - Gate-level test
      - ``make gates NETLIST=build/pnr/results/asap7/oph_top/base/6_final.v``
      - routed
-     - ``smoke`` seed 1 passed with the same figures
-     - 12 s
-   * - Gate-level test
-     - ``make gates GATES_TEST=swap_direct_load`` (likewise
-       ``swap_registers``, ``swap_races`` and ``swap_write_hold``), each with
-       and without ``NETLIST=`` the routed netlist
-     - synthesized and routed
-     - all four passed at seed 1 on both netlists, every control output
-       known after reset (16,190 to 27,850 cycles), and
-       ``swap_direct_load`` swapped to bank 1 and back to bank 0
-     - 14 s to 21 s each
+     - all six tests passed at seed 1 with the same figures
+     - about 6 min
 
-The time of the proof varies with the load of the machine. The checker itself
-took 1 min 20 s on the synthesized netlist with the stages as hints, and 49 s
-in an earlier run in which the stages were unreadable and left out. On the
-routed netlist it took 45 s. No difference and no unknown control output was
-found.
+The tests gave the same figures on both netlists:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cycles after reset, every control output known
+     - Triggers and records
+     - Also seen
+   * - ``smoke``
+     - 10,537
+     - 300
+     -
+   * - ``swap_direct_load``
+     - 27,805
+     - 814
+     - swap to bank 1 and back to bank 0
+   * - ``swap_registers``
+     - 16,393
+     - 65
+     -
+   * - ``swap_races``
+     - 18,812
+     - 61
+     -
+   * - ``swap_write_hold``
+     - 28,044
+     - 1,700
+     -
+   * - ``ecc_walk``
+     - 27,510
+     - 340
+     - 74 injections ended ``DONE``, 32 corrected words read by their
+       events, one swap to bank 1
+
+In version 1.1 the checker took 1 min 20 s on the synthesized netlist with
+the stages as hints and 45 s on the routed netlist, for 90 macros. The time
+of the proof varies with the load of the machine. In an earlier run of this
+version on a heavily loaded machine, the checker read the stages but left
+them out after they passed their share of the time, and still proved the
+synthesized netlist equal in 16 min. No difference and no unknown control
+output was found.
 
 Open items
 ----------
 
-* ``make gates`` runs one test at one seed. The tests that use the RAM
-  backdoor (``parity``, ``swap_parity``, ``swap_load_errors`` and
-  ``swap_bg_load``) cannot run on a flat netlist.
+* ``make gates`` runs six tests at one seed. The tests that flip or read
+  stored bits through the RAM backdoor (among them ``parity``,
+  ``swap_parity``, ``swap_load_errors``, ``swap_bg_load`` and the scrub
+  tests) and the tests of the counter limits cannot run on a flat netlist.
 * The gate-level test runs without timing. Setup and hold are left to the
   timing of the layout run.
 * The full-size design (``NUM_LANES`` = 32) is neither proved nor simulated

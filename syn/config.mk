@@ -11,12 +11,10 @@ export SDC_FILE = $(dir $(DESIGN_CONFIG))oph_top.sdc
 
 # Model RAM and record FIFO macros
 export ADDITIONAL_LEFS = \
-	$(PLATFORM_DIR)/lef/fakeram7_64x25.lef \
 	$(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
 	$(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
 	$(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = \
-	$(PLATFORM_DIR)/lib/NLDM/fakeram7_64x25.lib \
 	$(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
 	$(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
 	$(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
@@ -32,12 +30,16 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
+# The margin leaves a channel between the pins on the die edge and macros set against the core
+# edge. With 2 um, the router left violations at the pins of the record FIFO register files,
+# which sat on the bottom edge of the core among 330 pins.
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN = 2
+export CORE_MARGIN = 10
 
 # Macro placement
-export MACRO_PLACE_HALO = 2 2
+# The halo soft-blocks 4 um round each macro, which thins the cells beside the macro pin rows.
+export MACRO_PLACE_HALO = 4 4
 
 # Placement
 export PLACE_DENSITY = 0.55

@@ -9,4 +9,9 @@ module oph_gates_backdoor;
            bit_index);
   endtask
 
+  function automatic logic [63:0] backdoor_read(input int address);
+    $fatal(1, "gates: backdoor_read(%0d) at %m, which the netlist cannot serve", address);
+    return 'x;
+  endfunction
+
 endmodule

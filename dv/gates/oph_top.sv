@@ -136,21 +136,25 @@ module oph_top
   end
 
   // Give the register block probes of the testbench a target
-  // The counter pulses and parity reports stay low and the counters take no deposit, so a test
+  // The counter pulses and walk reports stay low and the counters take no deposit, so a test
   // that needs them fails on the netlist.
   if (1) begin : u_csr
-    localparam int COUNTERS = 7;
+    localparam int COUNTERS = 10;
     logic i_count_accepted = 1'b0;
     logic i_count_overrun = 1'b0;
     logic i_count_rejected = 1'b0;
     logic i_count_framing = 1'b0;
     logic i_count_rec_sent = 1'b0;
     logic i_count_rec_dropped = 1'b0;
-    logic i_count_parity = 1'b0;
-    logic [NUM_ENGINES-1:0] i_perr_valid = '0;
-    for (genvar i = 0; i < COUNTERS; i++) begin : gen_counter
-      if (1) begin : u_counter
-        logic [31:0] count_r;
+    logic i_count_uncorrectable = 1'b0;
+    logic i_count_corrected = 1'b0;
+    logic [NUM_ENGINES-1:0] i_ue_valid = '0;
+    logic [NUM_ENGINES-1:0] i_ce_valid = '0;
+    if (1) begin : u_counters
+      for (genvar i = 0; i < COUNTERS; i++) begin : gen_counter
+        if (1) begin : u_counter
+          logic [31:0] count_r;
+        end
       end
     end
   end
