@@ -6,13 +6,14 @@ import concurrent.futures
 import glob
 import os
 import re
+import signal
 import subprocess
 import sys
 import threading
 import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from run_tests import FAIL_MARKER, PASS_MARKER, read_registry, run_step  # noqa: E402
+from run_tests import FAIL_MARKER, PASS_MARKER, read_registry  # noqa: E402
 
 RTL_FILE = re.compile(r"^rtl/[^/]+\.sv$")
 COVER_DIR = "dv/cover"
@@ -77,6 +78,28 @@ def write_times(path, times):
 # -------------------------------------------------------------------------
 # Models and runs
 
+def run_step(command, log_path, timeout):
+    """Run one command into its log. The command gets a process group of its own, so that a
+    time-out also stops the compiler jobs that a model build has started."""
+    with open(log_path, "w") as log:
+        log.write("$ " + " ".join(command) + "\n")
+        log.flush()
+        try:
+            process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
+                                       start_new_session=True)
+        except OSError as error:
+            log.write(f"\n{error}\n")
+            return str(error)
+        try:
+            returncode = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            log.write(f"\ntime-out after {timeout} s\n")
+            return "time-out"
+    return None if returncode == 0 else f"exit code {returncode}"
+
+
 def model_dir(build, bench, lanes):
     return os.path.join(build, "model", f"{bench}_{lanes}")
 
@@ -94,6 +117,18 @@ def write_config(build):
     return path
 
 
+def cover_lists(bench):
+    """Add the bench's own list of bind modules, dv/cover/BENCH.f, when its file list does not
+    name it, so that a unit bench counts the cover points of the units it holds."""
+    cover_list = os.path.join(COVER_DIR, f"{bench}.f")
+    if not os.path.isfile(cover_list):
+        return []
+    with open(os.path.join("dv", bench, "tb.f")) as file_list:
+        if any(line.split() == ["-f", cover_list] for line in file_list):
+            return []
+    return ["-f", cover_list]
+
+
 def build_model(bench, lanes, build, timeout, c_flags, build_jobs, config):
     out_dir = model_dir(build, bench, lanes)
     os.makedirs(out_dir, exist_ok=True)
@@ -106,7 +141,7 @@ def build_model(bench, lanes, build, timeout, c_flags, build_jobs, config):
     c_files = [os.path.abspath(path) for path in sorted(glob.glob(os.path.join(bench_dir, "*.c")))]
     command = ["verilator", "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
                "--timescale", "1ps/1ps", "-Wno-fatal", "-Wno-TIMESCALEMOD", "-Wno-lint", "-Wno-style",
-               config, "-f", os.path.join(bench_dir, "tb.f"), *c_files,
+               config, "-f", os.path.join(bench_dir, "tb.f"), *cover_lists(bench), *c_files,
                "--top-module", f"oph_tb_{bench}", f"-GNUM_LANES={lanes}",
                "-CFLAGS", c_flags, "--build-jobs", str(build_jobs),
                "-Mdir", out_dir, "-o", "Vtb"]

@@ -10,7 +10,7 @@ ELAB_DIR := $(BUILD)/elab
 SYNTH_DIR := $(BUILD)/synth
 
 TB_LINT_WAIVERS := dv/lint.vlt
-TB_BENCHES := top engine load formal
+TB_BENCHES := top engine load formal scrub ecc
 
 .PHONY: $(addprefix lint-,$(SHIPPED_LANES)) $(addprefix elab-,$(SHIPPED_LANES)) \
 	$(addprefix lint-tb-,$(TB_BENCHES))
@@ -66,6 +66,8 @@ synth:
 	gatesyn --run-record $(SYNTH_DIR)/run.json tools/synth.tcl 2>&1 | tee $(SYNTH_DIR)/synth.log; \
 	status=$${PIPESTATUS[0]}; \
 	python3 tools/run_record.py $(SYNTH_DIR)/run.json $$status "synth NUM_LANES=$(SYNTH_LANES)"
+	@echo "synth: largest driven nets into $(SYNTH_DIR)/fanout.rpt"
+	python3 syn/fanout.py $(SYNTH_DIR)/$(TOP).v --top 12 > $(SYNTH_DIR)/fanout.rpt
 	@grep -E "^(cells|registers|area|worst slack|total negative slack)" $(SYNTH_DIR)/summary.rpt
 	@grep -h "FLOW-040" $(SYNTH_DIR)/synth.log
 	@grep -E "fake(ram|regfile)" $(SYNTH_DIR)/cells.rpt
@@ -111,7 +113,7 @@ $(GATES_NETLIST): $(RTL_FILES) $(SDC) tools/synth.tcl tools/synth_stages.tcl
 # The stages of synthesis name the macros as library cells, which the boxes file shadows, so
 # each stage gets the boxes appended. Without them the checker leaves the stages out. Large
 # stages come packed with gzip, and the checker reads one gzip member and nothing behind it,
-# so a packed stage is unpacked before the boxes go on.
+# so equiv_stages.py packs such a stage again with the boxes inside.
 equiv: $(if $(filter $(GATES_NETLIST),$(NETLIST)),$(GATES_NETLIST))
 	@echo "equiv: eqcheck, $(NETLIST) against the RTL at NUM_LANES=$(GATES_LANES)"
 	@test -f $(NETLIST) || { echo "FAIL  equiv: no netlist $(NETLIST)"; exit 1; }
@@ -130,10 +132,7 @@ equiv: $(if $(filter $(GATES_NETLIST),$(NETLIST)),$(GATES_NETLIST))
 	@echo "equiv: copying the netlist, hints and libraries"
 	cp $(NETLIST) $(EQUIV_DIR)/in/net.v
 	$(if $(EQUIV_HINTS),cp -r $(EQUIV_HINTS) $(EQUIV_DIR)/in/hints)
-	$(if $(EQUIV_HINTS),for stage in $(EQUIV_DIR)/in/hints/*.v; do \
-		if gzip -t $$stage 2> /dev/null; then gunzip -c $$stage > $$stage.plain && mv $$stage.plain $$stage; fi; \
-		cat $(EQUIV_DIR)/in/ref.v.boxes >> $$stage; \
-	done)
+	$(if $(EQUIV_HINTS),python3 tools/equiv_stages.py $(EQUIV_DIR)/in/hints $(EQUIV_DIR)/in/ref.v.boxes)
 	@for lib in $(EQUIV_LIBS); do \
 		name=$$(basename $$lib .gz); \
 		case $$lib in *.gz) gunzip -c $$lib > $(EQUIV_DIR)/in/lib/$$name ;; *) cp $$lib $(EQUIV_DIR)/in/lib/$$name ;; esac; \
@@ -156,21 +155,22 @@ equiv: $(if $(filter $(GATES_NETLIST),$(NETLIST)),$(GATES_NETLIST))
 	esac; \
 	exit $$status
 
-# Run one top-level test on a netlist from X, with the cell models of the platform
+# Run top-level tests on a netlist from X, with the cell models of the platform
+# The tests use the register map alone and no RAM backdoor, which a flat netlist cannot serve.
 GATES_SIM_DIR := $(GATES_DIR)/sim/$(NETLIST_NAME)
-GATES_TEST ?= smoke
+GATES_TESTS ?= smoke swap_direct_load swap_registers swap_races swap_write_hold ecc_walk
+GATES_TEST ?=
+GATES_RUN_TESTS := $(or $(GATES_TEST),$(GATES_TESTS))
 GATES_SEED ?= 1
-GATES_RUN := $(GATES_SIM_DIR)/$(GATES_TEST)_$(GATES_SEED)
+GATES_TIMEOUT_S ?= 1800
 CELL_MODEL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS := $(sort $(wildcard $(CELL_MODEL_DIR)/*RVT*.v)) $(CELL_MODEL_DIR)/empty.v
 
 gates: $(if $(filter $(GATES_NETLIST),$(NETLIST)),$(GATES_NETLIST))
-	@echo "gates: Poppy, test $(GATES_TEST) seed $(GATES_SEED) on $(NETLIST), NUM_LANES=$(GATES_LANES), four states"
+	@echo "gates: Poppy, tests $(GATES_RUN_TESTS) at seed $(GATES_SEED) on $(NETLIST), NUM_LANES=$(GATES_LANES), four states"
 	@test -f $(NETLIST) || { echo "FAIL  gates: no netlist $(NETLIST)"; exit 1; }
 	@test -f $(CELL_MODEL_DIR)/empty.v || { echo "FAIL  gates: no cell models in $(CELL_MODEL_DIR)"; exit 1; }
-	@rm -rf $(GATES_RUN)
-	@mkdir -p $(GATES_RUN)
-	python3 dv/top/gen.py --test $(GATES_TEST) --seed $(GATES_SEED) --lanes $(GATES_LANES) --out $(GATES_RUN)
+	@mkdir -p $(GATES_SIM_DIR)
 
 	@echo "gates: renaming the netlist top to oph_gates_netlist"
 	sed -E 's/^module $(TOP)\b/module oph_gates_netlist/' $(NETLIST) > $(GATES_SIM_DIR)/netlist.v
@@ -182,21 +182,41 @@ gates: $(if $(filter $(GATES_NETLIST),$(NETLIST)),$(GATES_NETLIST))
 	@test $$(grep -c '^-f $(RTL_LIST)$$' dv/top/tb.f) -eq 1 \
 		|| { echo "FAIL  gates: dv/top/tb.f does not name $(RTL_LIST) once"; exit 1; }
 
-	@echo "gates: simulating, log in $(GATES_RUN)/sim.log"
-	{ time poppy sim -nospecify -f dv/gates/tb.f -f $(GATES_SIM_DIR)/top.f $(CELL_MODELS) \
-		$(GATES_SIM_DIR)/netlist.v $(sort $(wildcard dv/top/*.c)) \
-		--top oph_tb_top --seed $(GATES_SEED) -G NUM_LANES=$(GATES_LANES) \
-		+TEST=$(GATES_TEST) +SEED=$(GATES_SEED) +DIR=$(GATES_RUN); } 2>&1 | tee $(GATES_RUN)/sim.log; \
-	status=$${PIPESTATUS[0]}; \
-	if [ $$status -eq 0 ] && grep -q "^TEST PASSED" $(GATES_RUN)/sim.log \
-		&& ! grep -q "TEST FAILED" $(GATES_RUN)/sim.log \
-		&& grep -q "^X CHECK PASSED" $(GATES_RUN)/sim.log; then \
-		echo "PASS  gates: $(GATES_TEST) on $(NETLIST), control outputs known after reset"; \
-	else \
-		grep -E "^(TEST|X CHECK) " $(GATES_RUN)/sim.log; \
-		echo "FAIL  gates: $(GATES_TEST) on $(NETLIST) (exit $$status), see $(GATES_RUN)/sim.log"; \
+	@failed=""; \
+	for test in $(GATES_RUN_TESTS); do \
+		run=$(GATES_SIM_DIR)/$${test}_$(GATES_SEED); \
+		rm -rf $$run; \
+		mkdir -p $$run; \
+		echo "gates: $$test, generating the inputs into $$run"; \
+		if ! python3 dv/top/gen.py --test $$test --seed $(GATES_SEED) --lanes $(GATES_LANES) \
+			--out $$run > $$run/gen.log 2>&1; then \
+			tail -5 $$run/gen.log; \
+			echo "FAIL  gates: $$test inputs, see $$run/gen.log"; \
+			failed="$$failed $$test"; \
+			continue; \
+		fi; \
+		echo "gates: $$test, simulating for at most $(GATES_TIMEOUT_S) s, log in $$run/sim.log"; \
+		{ time timeout $(GATES_TIMEOUT_S) poppy sim -nospecify -f dv/gates/tb.f -f $(GATES_SIM_DIR)/top.f \
+			$(CELL_MODELS) $(GATES_SIM_DIR)/netlist.v $(sort $(wildcard dv/top/*.c)) \
+			--top oph_tb_top --seed $(GATES_SEED) -G NUM_LANES=$(GATES_LANES) \
+			+TEST=$$test +SEED=$(GATES_SEED) +DIR=$$run; } 2>&1 | tee $$run/sim.log; \
+		status=$${PIPESTATUS[0]}; \
+		if [ $$status -eq 0 ] && grep -q "^TEST PASSED" $$run/sim.log \
+			&& ! grep -q "TEST FAILED" $$run/sim.log \
+			&& grep -q "^X CHECK PASSED" $$run/sim.log; then \
+			echo "PASS  gates: $$test on $(NETLIST), control outputs known after reset"; \
+		else \
+			grep -E "^(TEST|X CHECK) " $$run/sim.log; \
+			if [ $$status -eq 124 ]; then echo "gates: $$test timed out"; fi; \
+			echo "FAIL  gates: $$test on $(NETLIST) (exit $$status), see $$run/sim.log"; \
+			failed="$$failed $$test"; \
+		fi; \
+	done; \
+	if [ -n "$$failed" ]; then \
+		echo "FAIL  gates: failed on $(NETLIST):$$failed"; \
 		exit 1; \
-	fi
+	fi; \
+	echo "PASS  gates: $(GATES_RUN_TESTS) on $(NETLIST)"
 
 # Lay out the reduced build with laypnr under OpenROAD-flow-scripts
 # The flow copies in the gatesyn netlist as its own synthesis result (SYNTH_NETLIST_FILES). The
@@ -284,10 +304,12 @@ COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_WAIVERS := dv/coverage_waivers.txt
 COVERAGE_JOBS ?= $(shell nproc)
 COVERAGE_LANES ?= top:2
+COVERAGE_TIMEOUT ?= 3600
 
 .PHONY: coverage
 
 coverage:
 	@echo "coverage: Verilator models of the CI tests, $(COVERAGE_JOBS) jobs, results in $(COVERAGE_DIR)"
 	python3 tools/coverage.py --list $(TEST_LIST) --seed $(SEED) --build $(COVERAGE_DIR) \
-		--waivers $(COVERAGE_WAIVERS) --jobs $(COVERAGE_JOBS) $(addprefix --lanes ,$(COVERAGE_LANES))
+		--waivers $(COVERAGE_WAIVERS) --jobs $(COVERAGE_JOBS) --timeout $(COVERAGE_TIMEOUT) \
+		$(addprefix --lanes ,$(COVERAGE_LANES))

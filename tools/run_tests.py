@@ -2,6 +2,7 @@
 """Run the simulation tests of dv/tests.list in the Poppy simulator."""
 
 import argparse
+import concurrent.futures
 import glob
 import os
 import subprocess
@@ -105,6 +106,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--timeout", type=int, default=1200, help="seconds for each step of a test")
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("TEST_JOBS", "4")),
+                        help="tests run at a time")
     args = parser.parse_args()
 
     tests = read_registry(args.list)
@@ -117,18 +120,27 @@ def main():
         if not selected:
             sys.exit(f"FAIL  no test in {args.list} is marked for CI")
 
+    # Run the longest benches first, so that they overlap the many short tests
+    selected.sort(key=lambda test: -int(test["lanes"]))
     failures = []
-    for test in selected:
+    lock = threading.Lock()
+
+    def run_one(test):
         label = f"{test['bench']}/{test['name']} lanes={test['lanes']} seed={args.seed}"
-        print(f"RUN   {label}", flush=True)
+        with lock:
+            print(f"RUN   {label}", flush=True)
         start = time.monotonic()
         failure = run_test(test, args.seed, args.build, args.timeout, echo=bool(args.test))
         seconds = time.monotonic() - start
-        if failure:
-            failures.append(label)
-            print(f"FAIL  {label} ({seconds:.0f} s): {failure}", flush=True)
-        else:
-            print(f"PASS  {label} ({seconds:.0f} s)", flush=True)
+        with lock:
+            if failure:
+                failures.append(label)
+                print(f"FAIL  {label} ({seconds:.0f} s): {failure}", flush=True)
+            else:
+                print(f"PASS  {label} ({seconds:.0f} s)", flush=True)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        list(pool.map(run_one, selected))
 
     print(f"{len(selected) - len(failures)} of {len(selected)} tests passed")
     for label in failures:
