@@ -6,8 +6,11 @@ simulation is least likely to break: the order of events through the metadata
 queue and the record FIFO, that no event or record is lost or duplicated, that
 every event keeps its model bank from acceptance to trigger, that the loader
 writes or reads back a bank only while no event of that bank is in flight,
-that a swap happens exactly at the event numbered ``SWAP_SEQ``, and that each
-handshake makes progress within a fixed number of cycles. Every proved property
+that a swap happens exactly at the event numbered ``SWAP_SEQ``, that the
+scrubber never takes a model memory from the walk or touches a bank under load,
+that a lane writes back only the corrected words of its own sweep reads, and
+that each handshake makes progress within a fixed number of cycles. Every
+proved property
 is written twice. The proof reads a one-expression form, with helper registers
 in the wrapper where the property needs history, and the simulator runs the
 same property as concurrent SVA under random stimulus that keeps to the same
@@ -17,7 +20,10 @@ Each unit is proved at its shipped size, because its sizes come from
 ``oph_pkg``. ``oph_load`` and ``oph_csr`` take the reduced lane count (2),
 which changes only the loader's image geometry and the lane count that
 ``oph_csr`` reports. ``oph_fifo`` has its own parameters and is proved at
-depths 3 and 4.
+depths 3 and 4. The scrubber is proved at its shipped size and, in two more
+tasks, with a sweep of 24 positions and other result and busy latencies. The
+write-back proof holds one lane and its leaf at full size, with every model RAM
+cut so that each read returns a free word.
 
 Running the proofs
 ------------------
@@ -32,10 +38,12 @@ The target comes from ``dv/formal/formal.mk``. It runs each unit's ``.sby``
 file with all its tasks, writes each task to ``build/formal/<unit>_<task>/``,
 and then runs the tests ``formal_<unit>`` through ``make test``. It fails if
 any task fails, ends with an error, is left undecided or runs out of time (600
-or 900 seconds per task), or if any simulation test fails. A whole run takes
-about two minutes on one core. The longest tasks are the merge proof (about 35
-seconds), the loader's cover task (about 25 seconds) and the bank proof (about
-15 seconds).
+or 900 seconds per task), or if any simulation test fails. Without the
+scrubber and write-back proofs a whole run takes about two minutes on one core.
+The scrubber's four tasks add about 15 seconds and the write-back proof's four
+about 90 seconds. The longest single tasks are the write-back proofs of the
+node memories of bank 0 and bank 1 (about 35 and 30 seconds), the merge proof
+(about 35 seconds) and the loader's cover task (about 25 seconds).
 
 You can run one unit's proof with ``make formal-<unit>`` (for example ``make
 formal-merge``) and one simulation run with ``make test TEST=formal_merge``.
@@ -98,6 +106,68 @@ inactive bank up to 20 events ahead and, after most swaps, starts a background
 load of the old bank within 40 cycles, while the old bank's events are still
 in flight.
 
+Scrubber and lane write-back
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scrub requirements are proved in two parts that meet at the lane's inputs.
+``oph_formal_scrub`` holds ``oph_scrub`` at 2 lanes and proves the scrubber's
+side: which commands it issues, when, to which bank, and that it moves on. Its
+tasks are ``prove_full`` at the shipped size, ``prove_busy`` with 24 positions
+(20 with a node word), a result latency of 3 and a busy latency of 5,
+``prove_result`` with latencies of 6 and 2, and ``cover_busy``. Its simulation
+run ``formal_scrub`` is a test of the scrubber's own testbench (``dv/scrub``),
+in which a lane model answers every read, for 150,000 cycles of random walk
+load, claims, injections and cancels.
+
+``oph_formal_writeback`` proves the lane's side. It holds ``oph_lane`` and
+``oph_leaf`` as lane 0, connected as in the engine. The ``.sby`` file carries a
+black-box ``oph_ram_sp`` that ``cutpoint`` turns into free outputs, so that
+every read of each of the 16 model RAMs (7 node levels and the leaf, in two
+banks) returns any word. The wrapper decodes the command of every RAM from the
+inputs, follows each sweep read to the word that its RAM returns two cycles
+later, and decodes that word with a decoder of its own, written from the check
+bit table of the interface specification. A word with a CE enters a reference
+queue of ``WRITEBACK_DEPTH`` (2) entries per bank, one for node words and one
+for leaf words, unless that queue is full, and a flush empties it. An entry
+leaves the reference queue in the cycle of its write at the RAM port. The
+properties compare every RAM port with the commands and with the head of the
+reference queue. The strengthening assertions tie the count, pointers and
+entries of the units' queues, and their sweep pipelines, to the reference.
+The tasks ``prove_node0``, ``prove_node1`` and ``prove_leaf`` each keep the
+assertions of one bank's node memories or of the leaf memories (``chformal``
+removes the others), and ``cover`` reaches the cover statements.
+
+The simulation run ``formal_writeback`` uses the real RAM wrappers and macro
+models. It fills both banks with loads, reads every memory once, and then runs
+walk reads in phases of 0, 30, 70 and 100 percent, claims of a bank with a
+flush and loads of that bank, injections of one bit (a CE) or two bits (a UE)
+into lane 0 (5 percent go to lane 1), sweep reads aimed mostly at the injected
+words, and a flush now and then. It requires at least 20,000 walk reads, 200
+node and 200 leaf write-backs, 20 CEs that find their queue full, 10 flushes
+with write-backs queued, 50 cycles in which a walk read holds a queued
+write-back, and 50 UEs found by a sweep read.
+
+Together the two proofs give the scrub requirements. The walk is never refused
+or delayed by the scrubber, because the scrubber never sends a command to a RAM
+that the walk uses in that cycle (``read_walk_p``, ``inject_target_p``), and a
+lane gives a RAM to the walk whenever the walk asks (``node_walk_p``,
+``leaf_walk_p``). No scrub or injection write reaches a bank that is invalid or
+under load, because the scrubber sends no read or injection to such a bank,
+flushes a claimed bank only after its last command has come back, and releases
+it only after the flush has reached the lanes (``read_bank_p``, ``flush_p``,
+``released_p``), a lane writes back nothing of a flushed bank until a new
+sweep read finds a CE (``node_flush_p``, ``leaf_flush_p``), and the loader
+writes nothing before the release (``release_p`` of ``oph_load``). A
+write-back goes only to the address that a sweep read found with a CE, carries
+the corrected word, and follows the order of the reads (``node_writeback_p``,
+``leaf_writeback_p``). The scrubber moves on within its interval plus one cycle
+while its memories are free (``progress_p``), and a lane writes its queue head
+in the first free cycle of the memory (``node_progress_p``,
+``leaf_progress_p``). In simulation the engine's own assertions check the step
+between the two proofs: its walk busy mask matches the walk commands that enter
+the distribution tree with the scrubber's commands, and no scrub or injection
+command reaches a bank under load.
+
 Environment
 -----------
 
@@ -147,12 +217,29 @@ of the unit interfaces document.
        only between ``o_readback_start`` and that end. The stream, ``CTRL.HOLD``,
        the swap requests and the load starts of either kind, at any address,
        are otherwise free.
+   * - ``oph_scrub``
+     - ``SCRUB_CTRL.INTERVAL`` is at most 2, to keep the proof short. The walk's
+       busy mask, the findings, the write-back flags, the bank validity, the
+       claims, the enable, the injection requests and the cancels are free.
+   * - ``oph_formal_writeback``
+     - No RAM gets two commands in one cycle: the walk never meets a load, and
+       a sweep read or an injection never meets the walk or a load. An
+       injection is alone in its bank, with no sweep read and no load of that
+       bank. No injection reads and writes at once, and no load writes and
+       reads at once. Loads, sweep reads and injections name words inside
+       their memory. The walk, the features, the load data, the sweep
+       addresses, the flushes and the RAM contents are otherwise free.
 
 Several of these assumptions are proved elsewhere. The ingest's ``SWAP_SEQ``
 rule follows from ``command_p`` of ``oph_csr``, which sends at most one request
 per write response and never two in consecutive cycles. The loader's
 assumptions on the idle pipeline and the quiet bank are proved as
-``idle_kept_p`` and ``quiet_kept_p`` in ``oph_formal_banks``. The merge's
+``idle_kept_p`` and ``quiet_kept_p`` in ``oph_formal_banks``. The write-back
+proof's rules for sweep reads and injections are the scrubber's
+``read_walk_p``, ``read_inject_p``, ``read_bank_p`` and ``inject_target_p``,
+and a load meets neither the walk nor the scrubber because it owns a bank with
+``BANK_VALID`` at 0 that the scrubber has released (``owner_p`` of
+``oph_formal_banks`` and ``release_p`` of ``oph_load``). The merge's
 assumptions on the timing and bank of engine results are checked in simulation
 by the assertions of
 ``oph_top`` and by the merge's own assertion that a result carries the bank of
@@ -165,6 +252,12 @@ All proofs are full proofs by k-induction (``mode prove``), and none is
 bounded. The depth column gives the induction length, which is also the depth
 of the base case. Every property below was proved, and every cover statement
 was reached, with the RTL as committed.
+
+The scrubber and write-back proofs close at an induction length of 4. In the
+write-back proof that takes the strengthening assertions on the queues and
+sweep pipelines. Without those on the pipelines the induction fails at 4,
+because the window can begin with a read in a lane's pipeline that the wrapper
+does not follow.
 
 ``oph_formal_banks`` needs an induction length of 10. The spacing of starts
 then follows from the ingest's beat counting inside the window, which holds a
@@ -473,6 +566,102 @@ earlier beats it does not see.
        target bank of a background load stays free of events once seen free.
      - 10
      - proved
+   * - ``oph_scrub``
+     - ``read_bank_p``
+     - No sweep read goes to a bank that is claimed or not valid.
+     - 4
+     - proved, all three tasks
+   * - ``oph_scrub``
+     - ``read_walk_p``
+     - No sweep read goes to a RAM that the walk uses in the same cycle.
+     - 4
+     - proved, all three tasks
+   * - ``oph_scrub``
+     - ``read_inject_p``
+     - No sweep read goes to the bank of a pending injection.
+     - 4
+     - proved, all three tasks
+   * - ``oph_scrub``
+     - ``flush_p``
+     - A claimed bank gets one flush, without a sweep read in its cycle, and
+       only once its last command is as old as the longer of the result and
+       busy latencies.
+     - 4
+     - proved, all three tasks
+   * - ``oph_scrub``
+     - ``released_p``, ``release_bound_p``
+     - A bank is released only while it is claimed, after its flush and at
+       least the busy latency after it. A claim is released at the latest the
+       longer latency plus the busy latency after it starts (16 cycles at the
+       shipped size).
+     - 4
+     - proved, all three tasks
+   * - ``oph_scrub``
+     - ``progress_p``
+     - A bank that is enabled, valid, unclaimed, free of write-backs and of a
+       pending injection, and whose RAMs the walk leaves free, moves its
+       position within the interval loaded at its last step plus one cycle.
+     - 4
+     - proved, all three tasks
+   * - ``oph_scrub``
+     - ``inject_target_p``
+     - An injection command carries the accepted request and goes only to a
+       RAM that the walk leaves free, in a valid bank that no load has claimed.
+     - 4
+     - proved, all three tasks
+   * - ``oph_scrub``
+     - ``inject_read_p``, ``inject_write_p``
+     - The injection read comes once the bank's sweep reads have returned and
+       its lanes hold no write-back. The write comes at least
+       ``SCRUB_LANE_LATENCY`` (4) cycles after the read, and never in or after
+       the cycle of a cancel or an abort.
+     - 4
+     - proved, all three tasks
+   * - ``oph_scrub``
+     - ``inject_status_p``
+     - Done, refused and aborted pulse exactly one cycle after the write, the
+       refusal and the abort, one at a time.
+     - 4
+     - proved, all three tasks
+   * - ``oph_formal_writeback``
+     - ``node_walk_p``, ``leaf_walk_p``
+     - A walk read of any of the 16 RAMs gets that RAM's port in the next
+       cycle, as a read at the walk's address.
+     - 4
+     - proved
+   * - ``oph_formal_writeback``
+     - ``node_command_p``, ``leaf_command_p``
+     - A load, a sweep read and an injection read or write also get the port
+       in the next cycle, with their own direction and address.
+     - 4
+     - proved
+   * - ``oph_formal_writeback``
+     - ``node_idle_p``, ``leaf_idle_p``
+     - A port is enabled only for a command or a write.
+     - 4
+     - proved
+   * - ``oph_formal_writeback``
+     - ``node_writeback_p``, ``leaf_writeback_p``
+     - Every write that no command asked for goes to the RAM, level and
+       address of the oldest entry of the reference queue and carries its word,
+       which is the word that the RAM returned for a sweep read with a CE,
+       corrected and with new check bits. Entries leave in the order of their
+       reads.
+     - 4
+     - proved
+   * - ``oph_formal_writeback``
+     - ``node_flush_p``, ``leaf_flush_p``
+     - After a flush of a bank no write-back reaches a RAM of that bank until a
+       later sweep read of that bank finds a CE.
+     - 4
+     - proved
+   * - ``oph_formal_writeback``
+     - ``node_progress_p``, ``leaf_progress_p``
+     - The oldest pending write-back is written in the cycle after the first
+       cycle in which its RAM has no command, no flush comes and no load or
+       injection writes the bank.
+     - 4
+     - proved
 
 The bank ownership proof covers every order of loads, swaps, arms, cancels and
 events that the assumptions allow, among them a background load of the old
@@ -490,6 +679,16 @@ step 73 and a bank going idle again at step 74 (depth 90). A load that ends in
 error after fetching is reached at step 40 (depth 48). The others are reached
 within 20 steps, among them a swap at step 19 and the ``oph_formal_banks``
 writes of a direct and a background load at steps 11 and 10.
+
+The scrubber's cover task runs at the reduced sweep of ``prove_busy`` to depth
+40. It reaches an injection aborted after its read at step 4, a bank held for
+the whole interval at step 5, an injection written and a release of each bank
+at step 8, and a completed sweep of each bank at step 26. The write-back cover
+task searches to depth 16. It reaches a walk read that holds a queued leaf
+write-back at step 6, and at step 7 a node write-back in each bank, a leaf
+write-back with a full queue behind it, a CE that finds the node queue and one
+that finds the leaf queue full, and a flush that drops a full node queue and a
+leaf entry.
 
 Limits
 ------
@@ -520,3 +719,20 @@ These points are not covered by the proofs:
   requires at least 20 successful loads, 10 swaps, 5 background loads that
   waited for events of their bank, 3 direct loads that drained events, and
   300 readback cycles with events of the other bank in flight.
+* The scrubber's proof keeps ``SCRUB_CTRL.INTERVAL`` at 2 or below, so
+  ``progress_p`` is proved for those intervals only. The scrubber's own
+  assertion ``progress_a`` checks the same bound at any interval in
+  simulation. The scrubber's testbench runs intervals of 0, 2 and 3 in its
+  ``interval`` test, and its random tests change the interval between 0 and 3
+  while they run.
+* The write-back proof cuts the RAMs, so it shows what each lane reads and
+  writes at the RAM ports, not what a RAM stores. The engine and top-level
+  tests compare the stored words of both banks with the reference model after
+  the scrub.
+* The write-back proof holds lane 0. The other lanes differ only in the lane
+  number that an injection must match.
+* Between the two proofs lie the distribution tree, which delays the walk and
+  scrub commands alike, and the reduction of the lanes' findings and flags.
+  The engine's assertions check them in simulation, and the scrubber proof
+  takes their latencies as parameters, so each of its tasks covers one choice
+  of latencies.

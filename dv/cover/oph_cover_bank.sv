@@ -8,6 +8,8 @@ module oph_cover_bank
   input logic                    i_swap_done,
   input logic                    i_arm,
   input logic                    i_arm_ok,
+  input logic                    i_other_valid,
+  input logic                    i_other_ue,
   input logic                    i_seq_write,
   input logic                    i_armed,
   input logic                    i_accept,
@@ -27,6 +29,10 @@ module oph_cover_bank
 
   c_arm_refused :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_arm && !i_arm_ok);
+
+  // An arm to a valid bank marked with an uncorrectable error
+  c_arm_bank_ue :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_arm && i_other_valid && i_other_ue);
 
   c_seq_write_refused :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_seq_write && i_armed);
@@ -51,6 +57,8 @@ bind oph_ingest oph_cover_bank u_cover_bank (
   .i_swap_done   (o_swap_done),
   .i_arm         (arm_r),
   .i_arm_ok      (arm_ok),
+  .i_other_valid (i_bank_valid[other_bank]),
+  .i_other_ue    (i_bank_ue[other_bank]),
   .i_seq_write   (seq_write_r),
   .i_armed       (armed_r),
   .i_accept      (accept),

@@ -1,9 +1,9 @@
-// Event outcome and counter clear cover points
+// Register block cover points
 
 module oph_cover_csr
   import oph_pkg::*;
 #(
-  parameter int NUM_COUNTERS = 7
+  parameter int NUM_COUNTERS = 10
 ) (
   input logic                    i_clk,
   input logic                    i_rst_n,
@@ -15,8 +15,18 @@ module oph_cover_csr
   input logic [NUM_COUNTERS-1:0] i_count_clear,
   input logic [     NUM_IRQ-1:0] i_irq_set,
   input logic [     NUM_IRQ-1:0] i_irq_clear,
-  input logic [ NUM_ENGINES-1:0] i_perr_valid,
-  input logic                    i_perr_clear,
+  input logic [ NUM_ENGINES-1:0] i_ue_valid,
+  input logic                    i_ue_clear,
+  input logic [ NUM_ENGINES-1:0] i_ce_valid,
+  input logic [ NUM_ENGINES-1:0] i_scrub_report_valid,
+  input logic [ NUM_ENGINES-1:0] i_scrub_logged,
+  input logic [   NUM_BANKS-1:0] i_bank_ue,
+  input logic [   NUM_BANKS-1:0] i_load_claim,
+  input logic                    i_inject_go,
+  input logic                    i_inject_pending,
+  input logic                    i_inject_ok,
+  input logic [ NUM_ENGINES-1:0] i_inject_done,
+  input logic [ NUM_ENGINES-1:0] i_inject_aborted,
   input logic                    i_write_ready,
   input logic                    i_write_held,
   input logic                    i_swap_may_come
@@ -67,12 +77,42 @@ module oph_cover_csr
   c_irq_set_clear :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) |(i_irq_set & i_irq_clear));
 
-  // Parity log races
-  c_perr_both :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) &i_perr_valid);
+  // Uncorrectable log races
+  c_ue_both :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) &i_ue_valid);
 
-  c_perr_clear :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) |i_perr_valid && i_perr_clear);
+  c_ue_clear :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |i_ue_valid && i_ue_clear);
+
+  // Corrected and scrub logs
+  c_ce_report :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |i_ce_valid);
+
+  c_scrub_report :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |i_scrub_logged);
+
+  // A scrub UE of a bank already marked is counted only
+  c_scrub_ue_repeat :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    |(i_scrub_report_valid & ~i_scrub_logged));
+
+  // A load claims a bank marked with an uncorrectable error
+  c_bank_ue_claim :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |(i_bank_ue & i_load_claim));
+
+  // Injection requests and their ends
+  c_inject_refused :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_inject_go && !i_inject_pending && !i_inject_ok);
+
+  c_inject_go_pending :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_inject_go && i_inject_pending);
+
+  c_inject_done :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |i_inject_done);
+
+  c_inject_aborted :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |i_inject_aborted);
 
   // Decision register writes held by their bank's events
   c_write_held :
@@ -85,21 +125,31 @@ module oph_cover_csr
 endmodule
 
 bind oph_csr oph_cover_csr #(
-  .NUM_COUNTERS(NUM_COUNTERS)
+  .NUM_COUNTERS(oph_csr_pkg::NUM_COUNTERS)
 ) u_cover (
-  .i_clk              (i_clk),
-  .i_rst_n            (i_rst_n),
-  .i_count_accepted   (i_count_accepted),
-  .i_count_overrun    (i_count_overrun),
-  .i_count_rejected   (i_count_rejected),
-  .i_count_framing    (i_count_framing),
-  .i_count_rec_dropped(i_count_rec_dropped),
-  .i_count_clear      (count_clear),
-  .i_irq_set          (irq_set),
-  .i_irq_clear        (irq_clear),
-  .i_perr_valid       (i_perr_valid),
-  .i_perr_clear       (perr_clear),
-  .i_write_ready      (aw_full_r && w_full_r && !bvalid_r),
-  .i_write_held       (write_held),
-  .i_swap_may_come    (swap_may_come)
+  .i_clk               (i_clk),
+  .i_rst_n             (i_rst_n),
+  .i_count_accepted    (i_count_accepted),
+  .i_count_overrun     (i_count_overrun),
+  .i_count_rejected    (i_count_rejected),
+  .i_count_framing     (i_count_framing),
+  .i_count_rec_dropped (i_count_rec_dropped),
+  .i_count_clear       (u_counters.count_clear),
+  .i_irq_set           (u_logs.irq_set),
+  .i_irq_clear         (u_logs.irq_clear),
+  .i_ue_valid          (i_ue_valid),
+  .i_ue_clear          (u_logs.ue_clear),
+  .i_ce_valid          (i_ce_valid),
+  .i_scrub_report_valid(i_scrub_report_valid),
+  .i_scrub_logged      (u_logs.scrub_valid),
+  .i_bank_ue           (o_bank_ue),
+  .i_load_claim        (i_load_claim),
+  .i_inject_go         (u_scrub.go),
+  .i_inject_pending    (u_scrub.pending),
+  .i_inject_ok         (u_scrub.request_ok),
+  .i_inject_done       (i_inject_done),
+  .i_inject_aborted    (i_inject_aborted),
+  .i_write_ready       (u_bus.aw_full_r && u_bus.w_full_r && !u_bus.bvalid_r),
+  .i_write_held        (write_held),
+  .i_swap_may_come     (i_swap_may_come)
 );

@@ -7,7 +7,8 @@ module oph_cover_decide
   input logic i_rst_n,
   input logic i_decision_valid,
   input logic i_pass,
-  input logic i_parity_error
+  input logic i_uncorrectable,
+  input logic i_corrected
 );
 
   c_trigger_pass :
@@ -16,8 +17,15 @@ module oph_cover_decide
   c_trigger_fail :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_decision_valid && !i_pass);
 
-  c_parity_flagged :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_decision_valid && i_parity_error);
+  c_uncorrectable_flagged :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_decision_valid && i_uncorrectable);
+
+  c_corrected_flagged :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_decision_valid && i_corrected);
+
+  c_both_flagged :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_decision_valid && i_corrected && i_uncorrectable);
 
 endmodule
 
@@ -26,5 +34,6 @@ bind oph_decide oph_cover_decide u_cover (
   .i_rst_n         (i_rst_n),
   .i_decision_valid(o_decision_valid),
   .i_pass          (o_decision.pass),
-  .i_parity_error  (o_decision.parity_error)
+  .i_uncorrectable (o_decision.uncorrectable),
+  .i_corrected     (o_decision.corrected)
 );

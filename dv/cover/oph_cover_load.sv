@@ -14,7 +14,11 @@ module oph_cover_load
   input logic                        i_start_ignored,
   input logic                        i_wait_bank,
   input logic        [NUM_BANKS-1:0] i_bank_busy,
-  input bank_t                       i_load_bank
+  input bank_t                       i_load_bank,
+  input logic                        i_wait_drain,
+  input logic        [NUM_BANKS-1:0] i_claim,
+  input logic        [NUM_BANKS-1:0] i_released,
+  input logic                        i_release_armed
 );
 
   logic error_r;
@@ -58,9 +62,9 @@ module oph_cover_load
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     error_rise && i_error_code == LOAD_ERR_READBACK);
 
-  c_error_parity :
+  c_error_ecc :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    error_rise && i_error_code == LOAD_ERR_PARITY);
+    error_rise && i_error_code == LOAD_ERR_ECC);
 
   c_error_misaligned :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -76,6 +80,20 @@ module oph_cover_load
   // Background load waiting for the events of its bank to leave
   c_background_wait :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_wait_bank && i_bank_busy[i_load_bank]);
+
+  // Loads ready to write but held by the scrubber
+  c_direct_release_wait :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wait_drain && i_pipe_idle && !i_released[i_load_bank]);
+
+  c_background_release_wait :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wait_bank && !i_bank_busy[i_load_bank] && !i_released[i_load_bank]);
+
+  // Release still high from the previous claim of the bank
+  c_release_stale :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_claim[i_load_bank] && i_released[i_load_bank] && !i_release_armed);
 
   // Reset in the middle of a load
   c_reset_in_load :
@@ -95,5 +113,9 @@ bind oph_load oph_cover_load u_cover (
   .i_start_ignored(o_start_ignored),
   .i_wait_bank    (state_r == STATE_WAIT_BANK),
   .i_bank_busy    (i_bank_busy),
-  .i_load_bank    (o_load_bank)
+  .i_load_bank    (o_load_bank),
+  .i_wait_drain   (state_r == STATE_WAIT_IDLE),
+  .i_claim        (o_load_claim),
+  .i_released     (i_scrub_released),
+  .i_release_armed(release_armed_r)
 );

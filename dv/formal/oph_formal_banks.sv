@@ -26,7 +26,8 @@ module oph_formal_banks
   input  logic                   i_dram_rlast,
   input  logic [NUM_ENGINES-1:0] i_readback_done,
   input  logic [NUM_ENGINES-1:0] i_readback_mismatch,
-  input  logic [NUM_ENGINES-1:0] i_readback_parity_err,
+  input  logic [NUM_ENGINES-1:0] i_readback_ecc_err,
+  input  logic [  NUM_BANKS-1:0] i_release_go,
   output logic                   o_feat_tready,
   output seq_t                   o_next_seq,
   output logic                   o_burst_open,
@@ -66,6 +67,7 @@ module oph_formal_banks
   event_meta_t meta;
   bank_t active_bank;
   logic swap_armed;
+  logic swap_may_come;
   seq_t swap_seq;
   logic swap_done;
   seq_t swap_done_seq;
@@ -100,6 +102,8 @@ module oph_formal_banks
   model_addr_t load_addr;
   logic [load_data_width(NUM_LANES)-1:0] load_data;
   logic readback_start;
+  logic [NUM_BANKS-1:0] load_claim;
+  logic [NUM_BANKS-1:0] released_r;
 
   // Events in flight
   logic [NUM_BANKS-1:0] bank_busy;
@@ -115,6 +119,7 @@ module oph_formal_banks
     .i_feat_tuser    (i_feat_tuser),
     .i_feat_tlast    (i_feat_tlast),
     .i_bank_valid    (bank_valid),
+    .i_bank_ue       ('0),
     .i_hold          (i_hold),
     .i_load_request  (load_request),
     .i_load_busy     (load_busy),
@@ -135,6 +140,7 @@ module oph_formal_banks
     .o_meta          (meta),
     .o_active_bank   (active_bank),
     .o_swap_armed    (swap_armed),
+    .o_swap_may_come (swap_may_come),
     .o_swap_seq      (swap_seq),
     .o_next_seq      (o_next_seq),
     .o_swap_done     (swap_done),
@@ -201,8 +207,32 @@ module oph_formal_banks
     .o_readback_start     (readback_start),
     .i_readback_done      (i_readback_done),
     .i_readback_mismatch  (i_readback_mismatch),
-    .i_readback_parity_err(i_readback_parity_err)
+    .i_readback_ecc_err   (i_readback_ecc_err),
+    .o_load_claim         (load_claim),
+    .i_scrub_released     (released_r)
   );
+
+  // Release a claimed bank as the scrubber does, after i_release_go, and hold the
+  // release while the claim that it answers lasts. A release that is late to fall
+  // after its claim, as through a pipeline, may stay high while i_release_go does.
+  logic [NUM_BANKS-1:0] fresh_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      released_r <= '0;
+      fresh_r <= '0;
+    end else begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (released_r[bank]) begin
+          released_r[bank] <= (load_claim[bank] && fresh_r[bank]) || i_release_go[bank];
+        end else begin
+          released_r[bank] <= load_claim[bank] && i_release_go[bank];
+        end
+        fresh_r[bank] <= load_claim[bank] && (released_r[bank] ? fresh_r[bank] :
+                                              i_release_go[bank]);
+      end
+    end
+  end
 
   // Carry every started event and its bank to its trigger
   // The engines, merge and decide keep an event's bank and take exactly
@@ -391,6 +421,16 @@ module oph_formal_banks
   owner_flight_p :
   assert property (@(posedge i_clk) !i_rst_n || !owning || !busy_expected[load_bank]);
 
+  // The loader claims the bank and owns it only once the scrubber has released it
+  owner_release_p :
+  assert property (@(posedge i_clk) !i_rst_n || !owning ||
+                   (load_claim == (NUM_BANKS'(1) << load_bank) && released_r[load_bank] &&
+                    fresh_r[load_bank]));
+
+  claim_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   load_claim == (u_load.busy_r ? NUM_BANKS'(1) << load_bank : '0));
+
   // A load keeps its kind and bank, and no swap is armed while it runs
   load_kind_p :
   assert property (@(posedge i_clk) !i_rst_n ||
@@ -411,6 +451,14 @@ module oph_formal_banks
   assert property (@(posedge i_clk) !i_rst_n || !bank_quiet_r || !bank_busy[load_bank]);
 
   // Strengthen the induction
+  release_match_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   ((fresh_r & ~released_r) == '0 &&
+                    (!(u_load.busy_r && u_load.release_armed_r && released_r[load_bank]) ||
+                     fresh_r[load_bank]) &&
+                    (!loading || (released_r[load_bank] && fresh_r[load_bank] &&
+                                  u_load.release_armed_r))));
+
   busy_match_p :
   assert property (@(posedge i_clk) !i_rst_n || bank_busy == busy_expected);
 
@@ -498,6 +546,16 @@ module oph_formal_banks
   owner_flight_p :
   assert property (owning |-> !busy_expected[load_bank])
   else $error("oph_formal_banks: bank %0d owned by the loader with an event started", load_bank);
+
+  // The loader claims the bank and owns it only once the scrubber has released it
+  owner_release_p :
+  assert property (owning |-> load_claim == (NUM_BANKS'(1) << load_bank) &&
+                   released_r[load_bank] && fresh_r[load_bank])
+  else $error("oph_formal_banks: bank %0d owned by the loader before its release", load_bank);
+
+  claim_p :
+  assert property (load_claim == (u_load.busy_r ? NUM_BANKS'(1) << load_bank : '0))
+  else $error("oph_formal_banks: claim %b with loader busy %0b", load_claim, u_load.busy_r);
 
   // A load keeps its kind and bank, and no swap is armed while it runs
   load_kind_p :

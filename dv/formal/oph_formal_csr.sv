@@ -2,67 +2,138 @@
 
 module oph_formal_csr
   import oph_pkg::*;
-(
-  input  logic                             i_clk,
-  input  logic                             i_rst_n,
-  input  logic                             i_csr_awvalid,
-  input  logic           [ CSR_ADDR_W-1:0] i_csr_awaddr,
-  input  logic                             i_csr_wvalid,
-  input  logic           [ CSR_DATA_W-1:0] i_csr_wdata,
-  input  logic           [            3:0] i_csr_wstrb,
-  input  logic                             i_csr_bready,
-  input  logic                             i_csr_arvalid,
-  input  logic           [ CSR_ADDR_W-1:0] i_csr_araddr,
-  input  logic                             i_csr_rready,
-  input  logic           [  NUM_BANKS-1:0] i_bank_valid,
-  input  bank_t                            i_active_bank,
-  input  logic           [  NUM_BANKS-1:0] i_bank_busy,
-  input  bank_t                            i_load_bank,
-  input  logic                             i_swap_armed,
-  input  seq_t                             i_swap_seq,
-  input  seq_t                             i_next_seq,
-  input  logic                             i_swap_done,
-  input  seq_t                             i_swap_done_seq,
-  input  logic                             i_swap_refused,
-  input  logic                             i_load_busy,
-  input  logic                             i_ingest_closed,
-  input  logic                             i_load_done,
-  input  logic                             i_load_error,
-  input  load_error_e                      i_load_error_code,
-  input  logic           [           31:0] i_load_crc,
-  input  logic           [           31:0] i_load_cycles,
-  input  logic                             i_load_start_ignored,
-  input  logic                             i_count_accepted,
-  input  logic                             i_count_overrun,
-  input  logic                             i_count_rejected,
-  input  logic                             i_count_framing,
-  input  logic                             i_count_rec_sent,
-  input  logic                             i_count_rec_dropped,
-  input  logic                             i_count_parity,
-  input  logic           [NUM_ENGINES-1:0] i_perr_valid,
-  input  parity_report_t                   i_perr              [NUM_ENGINES],
-  output logic                             o_csr_awready,
-  output logic                             o_csr_wready,
-  output logic                             o_csr_bvalid,
-  output logic                             o_csr_arready,
-  output logic                             o_csr_rvalid
+#(
+  type engine_banks_t = logic [NUM_ENGINES-1:0][NUM_BANKS-1:0],
+  type positions_t = model_addr_t[NUM_ENGINES-1:0][NUM_BANKS-1:0],
+  type sweeps_t = logic [NUM_ENGINES-1:0][NUM_BANKS-1:0][SCRUB_SWEEPS_W-1:0]
+) (
+  input  logic                            i_clk,
+  input  logic                            i_rst_n,
+  input  logic                            i_csr_awvalid,
+  input  logic          [ CSR_ADDR_W-1:0] i_csr_awaddr,
+  input  logic                            i_csr_wvalid,
+  input  logic          [ CSR_DATA_W-1:0] i_csr_wdata,
+  input  logic          [            3:0] i_csr_wstrb,
+  input  logic                            i_csr_bready,
+  input  logic                            i_csr_arvalid,
+  input  logic          [ CSR_ADDR_W-1:0] i_csr_araddr,
+  input  logic                            i_csr_rready,
+  input  logic          [  NUM_BANKS-1:0] i_bank_valid,
+  input  bank_t                           i_active_bank,
+  input  logic          [  NUM_BANKS-1:0] i_bank_busy,
+  input  bank_t                           i_load_bank,
+  input  logic          [  NUM_BANKS-1:0] i_load_claim,
+  input  logic                            i_swap_armed,
+  input  seq_t                            i_swap_seq,
+  input  seq_t                            i_next_seq,
+  input  logic                            i_swap_may_come,
+  input  logic                            i_swap_done,
+  input  seq_t                            i_swap_done_seq,
+  input  logic                            i_swap_refused,
+  input  logic                            i_load_busy,
+  input  logic                            i_ingest_closed,
+  input  logic                            i_load_done,
+  input  logic                            i_load_error,
+  input  load_error_e                     i_load_error_code,
+  input  logic          [           31:0] i_load_crc,
+  input  logic          [           31:0] i_load_cycles,
+  input  logic                            i_load_start_ignored,
+  input  logic                            i_count_accepted,
+  input  logic                            i_count_overrun,
+  input  logic                            i_count_rejected,
+  input  logic                            i_count_framing,
+  input  logic                            i_count_rec_sent,
+  input  logic                            i_count_rec_dropped,
+  input  logic                            i_count_uncorrectable,
+  input  logic                            i_count_corrected,
+  input  logic          [NUM_ENGINES-1:0] i_ue_valid,
+  input  ecc_report_t                     i_ue                 [NUM_ENGINES],
+  input  logic          [NUM_ENGINES-1:0] i_ce_valid,
+  input  ecc_report_t                     i_ce                 [NUM_ENGINES],
+  input  logic          [NUM_ENGINES-1:0] i_scrub_report_valid,
+  input  scrub_report_t                   i_scrub_report       [NUM_ENGINES],
+  input  engine_banks_t                   i_scrub_count_ce,
+  input  engine_banks_t                   i_scrub_count_ue,
+  input  positions_t                      i_scrub_position,
+  input  sweeps_t                         i_scrub_sweeps,
+  input  logic          [NUM_ENGINES-1:0] i_inject_done,
+  input  logic          [NUM_ENGINES-1:0] i_inject_refused,
+  input  logic          [NUM_ENGINES-1:0] i_inject_aborted,
+  output logic                            o_csr_awready,
+  output logic                            o_csr_wready,
+  output logic                            o_csr_bvalid,
+  output logic                            o_csr_arready,
+  output logic                            o_csr_rvalid,
+  output logic                            o_inject_pending
 );
 
   localparam int READ_STEPS = 3;
+  localparam int LANES = NUM_LANES_REDUCED;
+
+  typedef logic [CSR_ADDR_W-1:0] address_t;
+  typedef logic [CSR_DATA_W-1:0] word_t;
 
   // Offsets and fields of the register map
-  localparam logic [CSR_ADDR_W-1:0] OFFSET_LOAD_CTRL = 12'h028;
-  localparam logic [CSR_ADDR_W-1:0] OFFSET_SWAP_CTRL = 12'h074;
-  localparam logic [CSR_ADDR_W-1:0] OFFSET_SWAP_SEQ = 12'h070;
+  localparam address_t OFFSET_ID = 12'h000;
+  localparam address_t OFFSET_VERSION = 12'h004;
+  localparam address_t OFFSET_LOAD_CTRL = 12'h028;
+  localparam address_t OFFSET_IRQ_STATUS = 12'h040;
+  localparam address_t OFFSET_IRQ_ENABLE = 12'h044;
+  localparam address_t OFFSET_UE_STATUS = 12'h050;
+  localparam address_t OFFSET_UE_WHERE = 12'h054;
+  localparam address_t OFFSET_UE_SEQ = 12'h058;
+  localparam address_t OFFSET_COUNT_CLEAR = 12'h060;
+  localparam address_t OFFSET_SWAP_SEQ = 12'h070;
+  localparam address_t OFFSET_SWAP_CTRL = 12'h074;
+  localparam address_t OFFSET_ECC = 12'h700;
+  localparam address_t OFFSET_SCRUB_CTRL = OFFSET_ECC + 12'h00;
+  localparam address_t OFFSET_SCRUB_STATUS = OFFSET_ECC + 12'h04;
+  localparam address_t OFFSET_SCRUB_POSITION = OFFSET_ECC + 12'h08;
+  localparam address_t OFFSET_SCRUB_SWEEPS = OFFSET_ECC + 12'h10;
+  localparam address_t OFFSET_INJECT_WHERE = OFFSET_ECC + 12'h20;
+  localparam address_t OFFSET_INJECT_BITS = OFFSET_ECC + 12'h24;
+  localparam address_t OFFSET_INJECT_CTRL = OFFSET_ECC + 12'h28;
+  localparam address_t OFFSET_INJECT_STATUS = OFFSET_ECC + 12'h2C;
+  localparam address_t OFFSET_CE_STATUS = OFFSET_ECC + 12'h40;
+  localparam address_t OFFSET_CE_WHERE = OFFSET_ECC + 12'h44;
+  localparam address_t OFFSET_CE_SEQ = OFFSET_ECC + 12'h48;
+  localparam address_t OFFSET_SCRUB_LOG_STATUS = OFFSET_ECC + 12'h50;
+  localparam address_t OFFSET_SCRUB_LOG_WHERE = OFFSET_ECC + 12'h54;
   localparam int BANK_BIT = 10;
   localparam int LOAD_CTRL_START = 0;
   localparam int LOAD_CTRL_SHADOW = 1;
   localparam int SWAP_CTRL_ARM = 0;
   localparam int SWAP_CTRL_CANCEL = 1;
+  localparam word_t ID_VALUE = 32'h4F50_4842;
+  localparam word_t VERSION_VALUE = 32'h0001_0002;
+
+  // Writable bits of the scrub control and injection registers
+  localparam word_t SCRUB_CTRL_MASK = 32'hFFFF_0001;
+  localparam word_t WHERE_MASK = 32'h7FF7_1F03;
+  localparam word_t BITS_MASK = 32'h0001_1F1F;
+
+  // Injection states
+  localparam logic [2:0] STATE_IDLE = 3'd0;
+  localparam logic [2:0] STATE_PENDING = 3'd1;
+  localparam logic [2:0] STATE_DONE = 3'd2;
+  localparam logic [2:0] STATE_REFUSED = 3'd3;
+  localparam logic [2:0] STATE_ABORTED = 3'd4;
+
+  // Words of the stored model, and the memory depths
+  localparam int NODE_WORD_BITS = 29;
+  localparam int LEAF_WORD_BITS = 22;
+  localparam int LEAF_MEMORY = 7;
+  localparam int LEAF_DEPTH = 2048;
 
   // Cycles from a write's BVALID to START_IGNORED and to SWAP_STATUS.REFUSED
   localparam int IGNORED_DELAY = 2;
   localparam int REFUSED_DELAY = 3;
+
+  // Counter table
+  localparam int COUNTERS = 10;
+  localparam int STEP_W = 3;
+  // ACCEPTED and REC_SENT wrap, the others saturate
+  localparam logic [COUNTERS-1:0] COUNTER_WRAPS = 10'b00_0001_0001;
 
   typedef logic [NUM_REGIONS-1:0][NUM_CLASSES-1:0] class_en_t;
   typedef score_t [NUM_REGIONS-1:0][NUM_CLASSES-1:0] thresh_t;
@@ -79,80 +150,134 @@ module oph_formal_csr
   seq_t swap_seq_data;
   logic swap_arm;
   logic swap_cancel;
+  logic scrub_enable;
+  logic [SCRUB_INTERVAL_W-1:0] scrub_interval;
+  logic [NUM_ENGINES-1:0] inject_start;
+  inject_request_t inject_request;
+  logic inject_cancel;
+  logic [NUM_BANKS-1:0] bank_ue;
   class_en_t [NUM_BANKS-1:0] class_en;
   thresh_t [NUM_BANKS-1:0] thresh;
   code_set_t [NUM_BANKS-1:0] code;
   logic irq;
 
   oph_csr #(
-    .NUM_LANES(NUM_LANES_REDUCED)
+    .NUM_LANES(LANES)
   ) u_csr (
-    .i_clk               (i_clk),
-    .i_rst_n             (i_rst_n),
-    .i_csr_awvalid       (i_csr_awvalid),
-    .o_csr_awready       (o_csr_awready),
-    .i_csr_awaddr        (i_csr_awaddr),
-    .i_csr_wvalid        (i_csr_wvalid),
-    .o_csr_wready        (o_csr_wready),
-    .i_csr_wdata         (i_csr_wdata),
-    .i_csr_wstrb         (i_csr_wstrb),
-    .o_csr_bvalid        (o_csr_bvalid),
-    .i_csr_bready        (i_csr_bready),
-    .o_csr_bresp         (bresp),
-    .i_csr_arvalid       (i_csr_arvalid),
-    .o_csr_arready       (o_csr_arready),
-    .i_csr_araddr        (i_csr_araddr),
-    .o_csr_rvalid        (o_csr_rvalid),
-    .i_csr_rready        (i_csr_rready),
-    .o_csr_rdata         (rdata),
-    .o_csr_rresp         (rresp),
-    .o_hold              (hold),
-    .o_load_start        (load_start),
-    .o_load_shadow       (load_shadow),
-    .o_load_addr         (load_addr),
-    .o_swap_seq_write    (swap_seq_write),
-    .o_swap_seq_data     (swap_seq_data),
-    .o_swap_arm          (swap_arm),
-    .o_swap_cancel       (swap_cancel),
-    .i_bank_valid        (i_bank_valid),
-    .i_active_bank       (i_active_bank),
-    .i_bank_busy         (i_bank_busy),
-    .i_load_bank         (i_load_bank),
-    .i_swap_armed        (i_swap_armed),
-    .i_swap_seq          (i_swap_seq),
-    .i_next_seq          (i_next_seq),
-    .i_swap_done         (i_swap_done),
-    .i_swap_done_seq     (i_swap_done_seq),
-    .i_swap_refused      (i_swap_refused),
-    .i_load_busy         (i_load_busy),
-    .i_ingest_closed     (i_ingest_closed),
-    .i_load_done         (i_load_done),
-    .i_load_error        (i_load_error),
-    .i_load_error_code   (i_load_error_code),
-    .i_load_crc          (i_load_crc),
-    .i_load_cycles       (i_load_cycles),
-    .i_load_start_ignored(i_load_start_ignored),
-    .i_count_accepted    (i_count_accepted),
-    .i_count_overrun     (i_count_overrun),
-    .i_count_rejected    (i_count_rejected),
-    .i_count_framing     (i_count_framing),
-    .i_count_rec_sent    (i_count_rec_sent),
-    .i_count_rec_dropped (i_count_rec_dropped),
-    .i_count_parity      (i_count_parity),
-    .i_perr_valid        (i_perr_valid),
-    .i_perr              (i_perr),
-    .o_irq               (irq),
-    .o_class_en          (class_en),
-    .o_thresh            (thresh),
-    .o_code              (code)
+    .i_clk                (i_clk),
+    .i_rst_n              (i_rst_n),
+    .i_csr_awvalid        (i_csr_awvalid),
+    .o_csr_awready        (o_csr_awready),
+    .i_csr_awaddr         (i_csr_awaddr),
+    .i_csr_wvalid         (i_csr_wvalid),
+    .o_csr_wready         (o_csr_wready),
+    .i_csr_wdata          (i_csr_wdata),
+    .i_csr_wstrb          (i_csr_wstrb),
+    .o_csr_bvalid         (o_csr_bvalid),
+    .i_csr_bready         (i_csr_bready),
+    .o_csr_bresp          (bresp),
+    .i_csr_arvalid        (i_csr_arvalid),
+    .o_csr_arready        (o_csr_arready),
+    .i_csr_araddr         (i_csr_araddr),
+    .o_csr_rvalid         (o_csr_rvalid),
+    .i_csr_rready         (i_csr_rready),
+    .o_csr_rdata          (rdata),
+    .o_csr_rresp          (rresp),
+    .o_hold               (hold),
+    .o_load_start         (load_start),
+    .o_load_shadow        (load_shadow),
+    .o_load_addr          (load_addr),
+    .o_swap_seq_write     (swap_seq_write),
+    .o_swap_seq_data      (swap_seq_data),
+    .o_swap_arm           (swap_arm),
+    .o_swap_cancel        (swap_cancel),
+    .i_bank_valid         (i_bank_valid),
+    .i_active_bank        (i_active_bank),
+    .i_bank_busy          (i_bank_busy),
+    .i_load_bank          (i_load_bank),
+    .i_load_claim         (i_load_claim),
+    .i_swap_armed         (i_swap_armed),
+    .i_swap_seq           (i_swap_seq),
+    .i_next_seq           (i_next_seq),
+    .i_swap_may_come      (i_swap_may_come),
+    .i_swap_done          (i_swap_done),
+    .i_swap_done_seq      (i_swap_done_seq),
+    .i_swap_refused       (i_swap_refused),
+    .i_load_busy          (i_load_busy),
+    .i_ingest_closed      (i_ingest_closed),
+    .i_load_done          (i_load_done),
+    .i_load_error         (i_load_error),
+    .i_load_error_code    (i_load_error_code),
+    .i_load_crc           (i_load_crc),
+    .i_load_cycles        (i_load_cycles),
+    .i_load_start_ignored (i_load_start_ignored),
+    .i_count_accepted     (i_count_accepted),
+    .i_count_overrun      (i_count_overrun),
+    .i_count_rejected     (i_count_rejected),
+    .i_count_framing      (i_count_framing),
+    .i_count_rec_sent     (i_count_rec_sent),
+    .i_count_rec_dropped  (i_count_rec_dropped),
+    .i_count_uncorrectable(i_count_uncorrectable),
+    .i_count_corrected    (i_count_corrected),
+    .i_ue_valid           (i_ue_valid),
+    .i_ue                 (i_ue),
+    .i_ce_valid           (i_ce_valid),
+    .i_ce                 (i_ce),
+    .i_scrub_report_valid (i_scrub_report_valid),
+    .i_scrub_report       (i_scrub_report),
+    .i_scrub_count_ce     (i_scrub_count_ce),
+    .i_scrub_count_ue     (i_scrub_count_ue),
+    .i_scrub_position     (i_scrub_position),
+    .i_scrub_sweeps       (i_scrub_sweeps),
+    .o_scrub_enable       (scrub_enable),
+    .o_scrub_interval     (scrub_interval),
+    .o_inject_start       (inject_start),
+    .o_inject_request     (inject_request),
+    .o_inject_cancel      (inject_cancel),
+    .i_inject_done        (i_inject_done),
+    .i_inject_refused     (i_inject_refused),
+    .i_inject_aborted     (i_inject_aborted),
+    .o_bank_ue            (bank_ue),
+    .o_irq                (irq),
+    .o_class_en           (class_en),
+    .o_thresh             (thresh),
+    .o_code               (code)
   );
 
   // Decision registers of either bank, from the register map
-  function automatic logic is_decision(input logic [CSR_ADDR_W-1:0] address);
-    logic [CSR_ADDR_W-1:0] offset;
+  function automatic logic is_decision(input address_t address);
+    address_t offset;
     offset = address & ~(CSR_ADDR_W'(1) << BANK_BIT);
     return (offset >= 12'h100 && offset < 12'h110) || (offset >= 12'h140 && offset < 12'h150) ||
         (offset >= 12'h200 && offset < 12'h280);
+  endfunction
+
+  // Every register of the map, address bits 1:0 ignored
+  function automatic logic is_mapped(input address_t address);
+    address_t word;
+    word = address & ~address_t'(3);
+    case (word)
+      12'h000, 12'h004, 12'h008, 12'h00C, 12'h010, 12'h014, 12'h020, 12'h024, 12'h028, 12'h02C,
+          12'h030, 12'h034, 12'h040, 12'h044, 12'h050, 12'h054, 12'h058, 12'h060, 12'h068,
+          12'h070, 12'h074, 12'h078, 12'h07C:
+      return 1'b1;
+      12'h700, 12'h704, 12'h708, 12'h70C, 12'h710, 12'h714, 12'h720, 12'h724, 12'h728, 12'h72C,
+          12'h740, 12'h744, 12'h748, 12'h750, 12'h754:
+      return 1'b1;
+      default: return (word >= 12'h080 && word < 12'h0A8) || is_decision(word);
+    endcase
+  endfunction
+
+  // Expand byte strobes to a bit mask
+  function automatic word_t strobe_mask(input logic [3:0] strobe);
+    return {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
+  endfunction
+
+  // Location fields in the layout of the WHERE registers
+  function automatic word_t where_word(input logic engine, input bank_t bank,
+                                       input lane_index_t lane, input memory_t memory,
+                                       input model_addr_t address);
+    return {1'b0, address, 1'b0, memory, 3'b000, lane, 6'b00_0000, bank, engine};
   endfunction
 
   // Handshakes
@@ -185,50 +310,71 @@ module oph_formal_csr
     end
   end
 
-  // The write being answered, decoded
-  // The address and data buffers keep the committed write through the cycle in
-  // which BVALID rises, since no new request is taken before that cycle.
-  logic [CSR_ADDR_W-1:0] write_address;
-  logic [CSR_DATA_W-1:0] write_bits;
+  // The last write address, data and read address taken
+  // A write buffer takes nothing from its commit until BVALID has risen, so
+  // these hold the committed write through the cycle of its response.
+  logic [CSR_ADDR_W-1:2] write_word_r;
+  word_t write_data_r;
+  logic [3:0] write_strb_r;
+  logic [CSR_ADDR_W-1:2] read_word_r;
+
+  always_ff @(posedge i_clk) begin
+    if (aw_fire) write_word_r <= i_csr_awaddr[CSR_ADDR_W-1:2];
+    if (w_fire) begin
+      write_data_r <= i_csr_wdata;
+      write_strb_r <= i_csr_wstrb;
+    end
+    if (ar_fire) read_word_r <= i_csr_araddr[CSR_ADDR_W-1:2];
+  end
+
+  // The write being committed or answered, decoded
+  address_t write_address;
+  address_t read_address;
+  word_t write_mask;
+  word_t write_bits;
   logic write_decision;
   bank_t write_bank;
-  logic arm_checked_r;
-  logic swap_may_come;
   logic write_held;
   logic write_waiting;
+  logic commit;
   logic b_rise;
   logic load_both;
   logic swap_both;
-  logic [3:0] commands;
+  logic [5:0] commands;
 
-  assign write_address = u_csr.aw_address;
-  assign write_bits = u_csr.w_data_r & {
-    {8{u_csr.w_strb_r[3]}}, {8{u_csr.w_strb_r[2]}}, {8{u_csr.w_strb_r[1]}}, {8{u_csr.w_strb_r[0]}}
-  };
+  assign write_address = {write_word_r, 2'b00};
+  assign read_address = {read_word_r, 2'b00};
+  assign write_mask = strobe_mask(write_strb_r);
+  assign write_bits = write_data_r & write_mask;
   assign write_decision = is_decision(write_address);
   assign write_bank = write_address[BANK_BIT];
-  assign swap_may_come = (i_swap_armed || arm_checked_r) && (i_swap_seq == i_next_seq);
   assign write_held = write_decision && i_bank_busy[write_bank] &&
-      ((write_bank != i_active_bank) || swap_may_come);
+      ((write_bank != i_active_bank) || i_swap_may_come);
   assign write_waiting = writes_open_r != '0 && data_open_r != '0 && !o_csr_bvalid;
   assign load_both = (write_address == OFFSET_LOAD_CTRL) && write_bits[LOAD_CTRL_START] &&
       write_bits[LOAD_CTRL_SHADOW];
   assign swap_both = (write_address == OFFSET_SWAP_CTRL) && write_bits[SWAP_CTRL_ARM] &&
       write_bits[SWAP_CTRL_CANCEL];
-  assign commands = {load_start, swap_seq_write, swap_arm, swap_cancel};
+  assign commands = {
+    load_start, swap_seq_write, swap_arm, swap_cancel, |inject_start, inject_cancel
+  };
+
+  // The block's commit, tied below to the rise of BVALID that follows it
+  assign commit = u_csr.write;
 
   // Response state a cycle back
   logic reset_r;
   logic b_stalled_r;
   logic r_stalled_r;
   logic bvalid_r;
+  logic commit_r;
   logic [1:0] bresp_r;
   logic [CSR_DATA_W-1:0] rdata_r;
   logic [1:0] rresp_r;
   logic [READ_STEPS-1:0] read_line_r;
   logic write_ready_r;
   logic held_r;
-  logic [3:0] commands_r;
+  logic [5:0] commands_r;
   bank_t active_bank_r;
   logic [NUM_BANKS-1:0] bank_busy_r;
   logic swap_may_come_r;
@@ -245,7 +391,7 @@ module oph_formal_csr
     rresp_r <= rresp;
     active_bank_r <= i_active_bank;
     bank_busy_r <= i_bank_busy;
-    swap_may_come_r <= swap_may_come;
+    swap_may_come_r <= i_swap_may_come;
     class_en_r <= class_en;
     thresh_r <= thresh;
     code_r <= code;
@@ -256,22 +402,22 @@ module oph_formal_csr
       b_stalled_r      <= 1'b0;
       r_stalled_r      <= 1'b0;
       bvalid_r         <= 1'b0;
+      commit_r         <= 1'b0;
       read_line_r      <= '0;
       write_ready_r    <= 1'b0;
       held_r           <= 1'b0;
       commands_r       <= '0;
-      arm_checked_r    <= 1'b0;
       load_both_line_r <= '0;
       swap_both_line_r <= '0;
     end else begin
       b_stalled_r      <= o_csr_bvalid && !i_csr_bready;
       r_stalled_r      <= o_csr_rvalid && !i_csr_rready;
       bvalid_r         <= o_csr_bvalid;
+      commit_r         <= commit;
       read_line_r      <= {read_line_r[READ_STEPS-2:0], ar_fire};
       write_ready_r    <= write_waiting && !write_held;
       held_r           <= write_waiting && write_held;
       commands_r       <= commands;
-      arm_checked_r    <= swap_arm;
       load_both_line_r <= {load_both_line_r[IGNORED_DELAY-2:0], b_rise && load_both};
       swap_both_line_r <= {swap_both_line_r[REFUSED_DELAY-2:0], b_rise && swap_both};
     end
@@ -292,62 +438,489 @@ module oph_formal_csr
          code[bank] == code_r[bank]);
   end
 
-  // Counters of the counter table, with the cycle of a COUNT_CLEAR write taking effect
-  localparam int COUNTERS = 7;
-  localparam logic [CSR_ADDR_W-1:0] COUNT_CLEAR_ADDRESS = 12'h060;
-  // ACCEPTED and REC_SENT wrap, the others saturate
-  localparam logic [COUNTERS-1:0] COUNTER_WRAPS = 7'b001_0001;
+  // Writes of this cycle's commit, by register
+  function automatic logic commit_to(input address_t address);
+    return commit && (write_word_r == address[CSR_ADDR_W-1:2]);
+  endfunction
 
-  logic [COUNTERS-1:0] increments;
+  // Counters of the counter table, with the cycle of a COUNT_CLEAR write taking effect
+  // The scrub counters add one per engine and bank that reports in a cycle.
+  function automatic logic [STEP_W-1:0] ones(input logic [NUM_ENGINES*NUM_BANKS-1:0] pulses);
+    logic [STEP_W-1:0] total;
+    total = '0;
+    for (int index = 0; index < NUM_ENGINES * NUM_BANKS; index++) begin
+      total = total + STEP_W'(pulses[index]);
+    end
+    return total;
+  endfunction
+
+  logic [COUNTERS-1:0][STEP_W-1:0] increments;
   logic [COUNTERS-1:0][CSR_DATA_W-1:0] count_values;
 
   assign increments = {
-    i_count_parity,
-    i_count_rec_dropped,
-    i_count_rec_sent,
-    i_count_framing,
-    i_count_rejected,
-    i_count_overrun,
-    i_count_accepted
+    ones(i_scrub_count_ue),
+    ones(i_scrub_count_ce),
+    STEP_W'(i_count_corrected),
+    STEP_W'(i_count_uncorrectable),
+    STEP_W'(i_count_rec_dropped),
+    STEP_W'(i_count_rec_sent),
+    STEP_W'(i_count_framing),
+    STEP_W'(i_count_rejected),
+    STEP_W'(i_count_overrun),
+    STEP_W'(i_count_accepted)
   };
 
   for (genvar i = 0; i < COUNTERS; i++) begin : gen_count_value
-    assign count_values[i] = u_csr.gen_counter[i].u_counter.o_count;
+    assign count_values[i] = u_csr.u_counters.gen_counter[i].u_counter.o_count;
   end
 
-  // Word address, counter bits and byte 0 strobe of the last write
-  logic [CSR_ADDR_W-1:2] write_word_r;
-  logic [COUNTERS-1:0] write_bits_r;
-  logic write_byte0_r;
-  logic b_fire_r;
-  logic [COUNTERS-1:0] increments_r;
+  logic [COUNTERS-1:0][STEP_W-1:0] increments_r;
   logic [COUNTERS-1:0][CSR_DATA_W-1:0] count_values_r;
 
   always_ff @(posedge i_clk) begin
-    if (aw_fire) write_word_r <= i_csr_awaddr[CSR_ADDR_W-1:2];
-    if (w_fire) begin
-      write_bits_r  <= i_csr_wdata[COUNTERS-1:0];
-      write_byte0_r <= i_csr_wstrb[0];
-    end
     increments_r   <= increments;
     count_values_r <= count_values;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      b_fire_r <= 1'b0;
-    end else begin
-      b_fire_r <= b_fire;
+  // A write takes effect in the first cycle of its response
+  logic [COUNTERS-1:0] count_clear;
+
+  assign count_clear = (b_rise && write_word_r == OFFSET_COUNT_CLEAR[CSR_ADDR_W-1:2]) ?
+      write_bits[COUNTERS-1:0] : '0;
+
+  // Bank error flags, from the walk's UE reports and the scrub UE counts
+  logic [NUM_BANKS-1:0] walk_ue_banks;
+  logic [NUM_BANKS-1:0] scrub_ue_banks;
+  logic [NUM_BANKS-1:0] ref_bank_ue_r;
+
+  always_comb begin
+    walk_ue_banks  = '0;
+    scrub_ue_banks = '0;
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (i_ue_valid[engine] && i_ue[engine].bank == bank_t'(bank)) begin
+          walk_ue_banks[bank] = 1'b1;
+        end
+        if (i_scrub_count_ue[engine][bank]) begin
+          scrub_ue_banks[bank] = 1'b1;
+        end
+      end
     end
   end
 
-  // A write takes effect in the first cycle of its response
-  logic write_effect;
-  logic [COUNTERS-1:0] count_clear;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_bank_ue_r <= '0;
+    end else begin
+      ref_bank_ue_r <= (ref_bank_ue_r | walk_ue_banks | scrub_ue_banks) & ~i_load_claim;
+    end
+  end
 
-  assign write_effect = o_csr_bvalid && (!bvalid_r || b_fire_r);
-  assign count_clear = (write_effect && write_byte0_r &&
-                        write_word_r == COUNT_CLEAR_ADDRESS[CSR_ADDR_W-1:2]) ? write_bits_r : '0;
+  // Scrub reports that reach the scrub log
+  logic [NUM_ENGINES-1:0] scrub_logged;
+
+  always_comb begin
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      scrub_logged[engine] = i_scrub_report_valid[engine] &&
+          !(i_scrub_report[engine].uncorrectable && ref_bank_ue_r[i_scrub_report[engine].bank]);
+    end
+  end
+
+  // Reference logs: the first report while empty or cleared now, engine 0 first
+  logic ue_clear;
+  logic ce_clear;
+  logic scrub_clear;
+  logic ref_ue_valid_r;
+  logic ref_ue_overflow_r;
+  ecc_report_t ref_ue_r;
+  logic ref_ce_valid_r;
+  logic ref_ce_overflow_r;
+  ecc_report_t ref_ce_r;
+  logic ref_scrub_valid_r;
+  logic ref_scrub_overflow_r;
+  scrub_report_t ref_scrub_r;
+
+  assign ue_clear = commit_to(OFFSET_UE_STATUS) && write_bits[0];
+  assign ce_clear = commit_to(OFFSET_CE_STATUS) && write_bits[0];
+  assign scrub_clear = commit_to(OFFSET_SCRUB_LOG_STATUS) && write_bits[0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_ue_valid_r <= 1'b0;
+      ref_ue_overflow_r <= 1'b0;
+      ref_ue_r <= '0;
+      ref_ce_valid_r <= 1'b0;
+      ref_ce_overflow_r <= 1'b0;
+      ref_ce_r <= '0;
+      ref_scrub_valid_r <= 1'b0;
+      ref_scrub_overflow_r <= 1'b0;
+      ref_scrub_r <= '0;
+    end else begin
+      ref_ue_valid_r <= (ref_ue_valid_r && !ue_clear) || (i_ue_valid != '0);
+      ref_ue_overflow_r <= (ref_ue_overflow_r && !ue_clear) || (i_ue_valid == '1) ||
+          ((i_ue_valid != '0) && ref_ue_valid_r && !ue_clear);
+      if ((i_ue_valid != '0) && (!ref_ue_valid_r || ue_clear)) begin
+        ref_ue_r <= i_ue_valid[0] ? i_ue[0] : i_ue[1];
+      end
+      ref_ce_valid_r <= (ref_ce_valid_r && !ce_clear) || (i_ce_valid != '0);
+      ref_ce_overflow_r <= (ref_ce_overflow_r && !ce_clear) || (i_ce_valid == '1) ||
+          ((i_ce_valid != '0) && ref_ce_valid_r && !ce_clear);
+      if ((i_ce_valid != '0) && (!ref_ce_valid_r || ce_clear)) begin
+        ref_ce_r <= i_ce_valid[0] ? i_ce[0] : i_ce[1];
+      end
+      ref_scrub_valid_r <= (ref_scrub_valid_r && !scrub_clear) || (scrub_logged != '0);
+      ref_scrub_overflow_r <= (ref_scrub_overflow_r && !scrub_clear) || (scrub_logged == '1) ||
+          ((scrub_logged != '0) && ref_scrub_valid_r && !scrub_clear);
+      if ((scrub_logged != '0) && (!ref_scrub_valid_r || scrub_clear)) begin
+        ref_scrub_r <= scrub_logged[0] ? i_scrub_report[0] : i_scrub_report[1];
+      end
+    end
+  end
+
+  // Reference interrupt causes
+  logic [NUM_IRQ-1:0] irq_set;
+  logic [NUM_IRQ-1:0] irq_clear;
+  logic [NUM_IRQ-1:0] ref_irq_status_r;
+  logic [NUM_IRQ-1:0] ref_irq_enable_r;
+  logic ref_irq_r;
+
+  assign irq_set = {
+    i_ce_valid != '0,
+    i_swap_refused || swap_both_line_r[REFUSED_DELAY-2],
+    i_swap_done,
+    i_count_rejected,
+    i_count_framing,
+    i_count_overrun,
+    i_count_rec_dropped,
+    (i_ue_valid != '0) || ((scrub_ue_banks & ~ref_bank_ue_r) != '0),
+    i_load_error,
+    i_load_done
+  };
+  assign irq_clear = commit_to(OFFSET_IRQ_STATUS) ? write_bits[NUM_IRQ-1:0] : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_irq_status_r <= '0;
+      ref_irq_enable_r <= '0;
+      ref_irq_r <= 1'b0;
+    end else begin
+      ref_irq_status_r <= (ref_irq_status_r & ~irq_clear) | irq_set;
+      if (commit_to(OFFSET_IRQ_ENABLE)) begin
+        ref_irq_enable_r <= (ref_irq_enable_r & ~write_mask[NUM_IRQ-1:0]) | write_bits[NUM_IRQ-1:0];
+      end
+      ref_irq_r <= (ref_irq_status_r & ref_irq_enable_r) != '0;
+    end
+  end
+
+  // Reference scrub control and injection registers
+  word_t ref_scrub_ctrl_r;
+  word_t ref_where_r;
+  word_t ref_bits_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_scrub_ctrl_r <= '0;
+      ref_where_r <= '0;
+      ref_bits_r <= '0;
+    end else begin
+      if (commit_to(OFFSET_SCRUB_CTRL)) begin
+        ref_scrub_ctrl_r <= ((ref_scrub_ctrl_r & ~write_mask) | write_bits) & SCRUB_CTRL_MASK;
+      end
+      if (commit_to(OFFSET_INJECT_WHERE)) begin
+        ref_where_r <= ((ref_where_r & ~write_mask) | write_bits) & WHERE_MASK;
+      end
+      if (commit_to(OFFSET_INJECT_BITS)) begin
+        ref_bits_r <= ((ref_bits_r & ~write_mask) | write_bits) & BITS_MASK;
+      end
+    end
+  end
+
+  // Reference injection request and its checks
+  logic where_engine;
+  bank_t where_bank;
+  lane_index_t where_lane;
+  memory_t where_memory;
+  model_addr_t where_address;
+  logic [4:0] first_bit;
+  logic [4:0] second_bit;
+  logic two_bits;
+  int word_bits;
+  int memory_depth;
+  logic request_ok;
+  logic [NODE_WORD_BITS-1:0] flip;
+  inject_request_t ref_request;
+
+  assign where_engine = ref_where_r[0];
+  assign where_bank = ref_where_r[1];
+  assign where_lane = ref_where_r[12:8];
+  assign where_memory = ref_where_r[18:16];
+  assign where_address = ref_where_r[30:20];
+  assign first_bit = ref_bits_r[4:0];
+  assign second_bit = ref_bits_r[12:8];
+  assign two_bits = ref_bits_r[16];
+  assign word_bits = (int'(where_memory) == LEAF_MEMORY) ? LEAF_WORD_BITS : NODE_WORD_BITS;
+  assign memory_depth = (int'(where_memory) == LEAF_MEMORY) ? LEAF_DEPTH : (16 << where_memory);
+  assign request_ok = (int'(where_lane) < LANES) && (int'(where_address) < memory_depth) &&
+      (int'(first_bit) < word_bits) &&
+      (!two_bits || (int'(second_bit) < word_bits && second_bit != first_bit));
+  assign flip = (NODE_WORD_BITS'(1) << first_bit) |
+      (two_bits ? (NODE_WORD_BITS'(1) << second_bit) : '0);
+  assign ref_request = '{
+          bank: where_bank,
+          lane: where_lane,
+          memory: where_memory,
+          address: where_address,
+          flip: flip
+      };
+
+  // Reference injection state
+  logic go;
+  logic cancel;
+  logic [NUM_ENGINES*3-1:0] engine_pulses;
+  logic [2:0] ref_state_r;
+  logic [NUM_ENGINES-1:0] ref_start_r;
+  inject_request_t ref_request_r;
+  logic ref_cancel_r;
+
+  assign go = commit_to(OFFSET_INJECT_CTRL) && write_bits[0] && !write_bits[1];
+  assign cancel = commit_to(OFFSET_INJECT_CTRL) && write_bits[1];
+  assign engine_pulses = {i_inject_done, i_inject_refused, i_inject_aborted};
+  assign o_inject_pending = (ref_state_r == STATE_PENDING);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_state_r  <= STATE_IDLE;
+      ref_start_r  <= '0;
+      ref_cancel_r <= 1'b0;
+    end else begin
+      ref_start_r <= '0;
+      if (i_inject_done != '0) begin
+        ref_state_r <= STATE_DONE;
+      end else if (i_inject_refused != '0) begin
+        ref_state_r <= STATE_REFUSED;
+      end else if (i_inject_aborted != '0) begin
+        ref_state_r <= STATE_ABORTED;
+      end else if (go && ref_state_r != STATE_PENDING) begin
+        ref_state_r <= request_ok ? STATE_PENDING : STATE_REFUSED;
+        if (request_ok) begin
+          ref_start_r <= NUM_ENGINES'(1) << where_engine;
+        end
+      end
+      ref_cancel_r <= cancel;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (go) begin
+      ref_request_r <= ref_request;
+    end
+  end
+
+  // Expected read value of the registers modelled here, taken as the block takes it
+  logic  read_known;
+  word_t read_expected;
+  logic  read_known_r;
+  logic  read_mapped_r;
+  word_t read_expected_r;
+
+  always_comb begin
+    read_known = 1'b1;
+    read_expected = '0;
+    case (read_address)
+      OFFSET_ID: read_expected = ID_VALUE;
+      OFFSET_VERSION: read_expected = VERSION_VALUE;
+      OFFSET_IRQ_STATUS: read_expected = word_t'(ref_irq_status_r);
+      OFFSET_IRQ_ENABLE: read_expected = word_t'(ref_irq_enable_r);
+      OFFSET_UE_STATUS:
+      read_expected = {
+        18'd0, ref_ue_valid_r ? ref_ue_r.syndrome : 6'd0, 6'd0, ref_ue_overflow_r, ref_ue_valid_r
+      };
+      OFFSET_UE_WHERE:
+      read_expected = where_word(ref_ue_r.engine, ref_ue_r.bank, ref_ue_r.lane, ref_ue_r.memory,
+                                 ref_ue_r.address);
+      OFFSET_UE_SEQ: read_expected = ref_ue_r.seq;
+      OFFSET_CE_STATUS:
+      read_expected = {
+        18'd0, ref_ce_valid_r ? ref_ce_r.syndrome : 6'd0, 6'd0, ref_ce_overflow_r, ref_ce_valid_r
+      };
+      OFFSET_CE_WHERE:
+      read_expected = where_word(ref_ce_r.engine, ref_ce_r.bank, ref_ce_r.lane, ref_ce_r.memory,
+                                 ref_ce_r.address);
+      OFFSET_CE_SEQ: read_expected = ref_ce_r.seq;
+      OFFSET_SCRUB_CTRL: read_expected = ref_scrub_ctrl_r;
+      OFFSET_SCRUB_STATUS: read_expected = word_t'(ref_bank_ue_r);
+      OFFSET_SCRUB_POSITION:
+      read_expected = {5'd0, i_scrub_position[0][1], 5'd0, i_scrub_position[0][0]};
+      OFFSET_SCRUB_POSITION + 12'h4:
+      read_expected = {5'd0, i_scrub_position[1][1], 5'd0, i_scrub_position[1][0]};
+      OFFSET_SCRUB_SWEEPS: read_expected = {i_scrub_sweeps[0][1], i_scrub_sweeps[0][0]};
+      OFFSET_SCRUB_SWEEPS + 12'h4: read_expected = {i_scrub_sweeps[1][1], i_scrub_sweeps[1][0]};
+      OFFSET_INJECT_WHERE: read_expected = ref_where_r;
+      OFFSET_INJECT_BITS: read_expected = ref_bits_r;
+      OFFSET_INJECT_CTRL: read_expected = '0;
+      OFFSET_INJECT_STATUS: read_expected = word_t'(ref_state_r);
+      OFFSET_SCRUB_LOG_STATUS:
+      read_expected = {
+        18'd0,
+        ref_scrub_valid_r ? ref_scrub_r.syndrome : 6'd0,
+        5'd0,
+        ref_scrub_valid_r && ref_scrub_r.uncorrectable,
+        ref_scrub_overflow_r,
+        ref_scrub_valid_r
+      };
+      OFFSET_SCRUB_LOG_WHERE:
+      read_expected = where_word(
+        ref_scrub_r.engine,
+        ref_scrub_r.bank,
+        ref_scrub_r.lane,
+        ref_scrub_r.memory,
+        ref_scrub_r.address
+      );
+      default: read_known = !is_mapped(read_address);
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (read_line_r[0]) begin
+      read_known_r <= read_known;
+      read_mapped_r <= is_mapped(read_address);
+      read_expected_r <= read_expected;
+    end
+  end
+
+  // Reachable states of the injection engines
+  logic engine_pulse_legal;
+
+  assign engine_pulse_legal = engine_pulses == '0 ||
+      (ref_state_r == STATE_PENDING && (engine_pulses & (engine_pulses - 1'b1)) == '0);
+
+  // Properties that read as one expression, for the proof and for the simulation
+  // Each write commits one cycle before its BVALID rises
+  commit_p :
+  assert property (@(posedge i_clk) !i_rst_n || b_rise == commit_r)
+  else $error("oph_formal_csr: BVALID rise %0d without a commit a cycle before", b_rise);
+
+  // Every response carries the status of the map
+  write_resp_p :
+  assert property (@(posedge i_clk) !i_rst_n || !b_rise || bresp == (is_mapped(
+      write_address
+  ) ? 2'b00 : 2'b10))
+  else $error("oph_formal_csr: BRESP %b for address 0x%03h", bresp, write_address);
+
+  read_resp_p :
+  assert property (@(posedge i_clk) !i_rst_n || !o_csr_rvalid ||
+                   (rresp == (read_mapped_r ? 2'b00 : 2'b10) && (read_mapped_r || rdata == '0)))
+  else
+    $error(
+        "oph_formal_csr: RRESP %b or RDATA 0x%08h for address 0x%03h", rresp, rdata, read_address
+    );
+
+  // Reads of the logs, the interrupt, the scrub and the injection registers
+  read_value_p :
+  assert property (@(posedge i_clk) !i_rst_n || !o_csr_rvalid || !read_known_r ||
+                   rdata == read_expected_r)
+  else
+    $error(
+        "oph_formal_csr: read 0x%08h from 0x%03h, expected 0x%08h",
+        rdata,
+        read_address,
+        read_expected_r
+    );
+
+  // The logs keep the first report and count the others as overflow
+  logs_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   (u_csr.u_logs.ue_valid_r == ref_ue_valid_r &&
+                    u_csr.u_logs.ue_overflow_r == ref_ue_overflow_r &&
+                    u_csr.u_logs.ue_report_r == ref_ue_r &&
+                    u_csr.u_logs.ce_valid_r == ref_ce_valid_r &&
+                    u_csr.u_logs.ce_overflow_r == ref_ce_overflow_r &&
+                    u_csr.u_logs.ce_report_r == ref_ce_r &&
+                    u_csr.u_logs.scrub_valid_r == ref_scrub_valid_r &&
+                    u_csr.u_logs.scrub_overflow_r == ref_scrub_overflow_r &&
+                    u_csr.u_logs.scrub_report_r == ref_scrub_r))
+  else $error("oph_formal_csr: a log differs from its first report");
+
+  // Bank error flags and interrupt causes
+  bank_ue_p :
+  assert property (@(posedge i_clk) !i_rst_n || bank_ue == ref_bank_ue_r)
+  else $error("oph_formal_csr: BANK_UE %b, expected %b", bank_ue, ref_bank_ue_r);
+
+  irq_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   (u_csr.u_logs.irq_status_r == ref_irq_status_r &&
+                    u_csr.u_logs.irq_enable_r == ref_irq_enable_r && irq == ref_irq_r))
+  else
+    $error(
+        "oph_formal_csr: interrupt status %b, expected %b",
+        u_csr.u_logs.irq_status_r,
+        ref_irq_status_r
+    );
+
+  // Scrub control and the injection registers, state and requests
+  scrub_ctrl_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   (scrub_enable == ref_scrub_ctrl_r[0] &&
+                    scrub_interval == ref_scrub_ctrl_r[31:16]))
+  else $error("oph_formal_csr: scrub enable or interval differs from SCRUB_CTRL");
+
+  inject_registers_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   (u_csr.u_scrub.where_engine_r == where_engine &&
+                    u_csr.u_scrub.where_bank_r == where_bank &&
+                    u_csr.u_scrub.where_lane_r == where_lane &&
+                    u_csr.u_scrub.where_memory_r == where_memory &&
+                    u_csr.u_scrub.where_address_r == where_address &&
+                    u_csr.u_scrub.first_r == first_bit && u_csr.u_scrub.second_r == second_bit &&
+                    u_csr.u_scrub.two_r == two_bits))
+  else $error("oph_formal_csr: ECC_INJECT_WHERE or ECC_INJECT_BITS differs");
+
+  inject_state_p :
+  assert property (@(posedge i_clk) !i_rst_n || u_csr.u_scrub.state_r == ref_state_r)
+  else
+    $error("oph_formal_csr: injection state %0d, expected %0d", u_csr.u_scrub.state_r, ref_state_r);
+
+  inject_request_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   (inject_start == ref_start_r && inject_cancel == ref_cancel_r &&
+                    (ref_start_r == '0 || inject_request == ref_request_r)))
+  else
+    $error(
+        "oph_formal_csr: injection start %b cancel %0d, expected %b %0d",
+        inject_start,
+        inject_cancel,
+        ref_start_r,
+        ref_cancel_r
+    );
+
+  // Strengthen the induction: reference registers hold their writable bits only
+  reference_range_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   ((ref_scrub_ctrl_r & ~SCRUB_CTRL_MASK) == '0 &&
+                    (ref_where_r & ~WHERE_MASK) == '0 && (ref_bits_r & ~BITS_MASK) == '0 &&
+                    ref_state_r <= STATE_ABORTED))
+  else $error("oph_formal_csr: reference register out of range");
+
+  // Strengthen the induction: the write and read buffers against the captured requests
+  write_held_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   (((!u_csr.u_bus.aw_full_r && !b_rise) ||
+                     u_csr.u_bus.aw_word_r == write_word_r) &&
+                    ((!u_csr.u_bus.w_full_r && !b_rise) ||
+                     (u_csr.u_bus.w_data_r == write_data_r &&
+                      u_csr.u_bus.w_strb_r == write_strb_r))))
+  else $error("oph_formal_csr: buffered write differs from the captured one");
+
+  read_held_p :
+  assert property (@(posedge i_clk) !i_rst_n || !u_csr.u_bus.read_busy_r ||
+                   (u_csr.u_bus.read_word_r == read_word_r &&
+                    (!read_line_r[1] ||
+                     (u_csr.u_bus.read_hit_r == read_mapped_r &&
+                      (!read_known_r || !read_mapped_r ||
+                       u_csr.read_data == read_expected_r))) &&
+                    (!u_csr.u_bus.rvalid_r || !read_known_r || !read_mapped_r ||
+                     u_csr.u_bus.rdata_r == read_expected_r)))
+  else $error("oph_formal_csr: read pipeline differs from the captured read");
 
 `ifdef FORMAL
   // Start in reset
@@ -363,6 +936,10 @@ module oph_formal_csr
   // A load ends either done or in error
   load_end_m :
   assume property (@(posedge i_clk) !(i_load_done && i_load_error));
+
+  // An engine ends a pending injection one way
+  inject_pulse_m :
+  assume property (@(posedge i_clk) !i_rst_n || engine_pulse_legal);
 
   // Every response answers a request, and no request waits on a second one
   b_request_p :
@@ -390,7 +967,7 @@ module oph_formal_csr
   reset_quiet_p :
   assert property (@(posedge i_clk) init_r || !reset_r ||
                    !(o_csr_awready || o_csr_wready || o_csr_arready || o_csr_bvalid ||
-                     o_csr_rvalid));
+                     o_csr_rvalid || commands != '0));
 
   // A read answers READ_STEPS cycles after its address, a complete write that is
   // not held in the next cycle
@@ -412,19 +989,20 @@ module oph_formal_csr
   // Requests go with a write response, one at a time and never in consecutive cycles
   command_p :
   assert property (@(posedge i_clk) !i_rst_n || commands == '0 ||
-                   (b_rise && commands_r == '0 && (commands & (commands - 4'd1)) == '0));
+                   (b_rise && commands_r == '0 && (commands & (commands - 6'd1)) == '0));
 
   // LOAD_CTRL and SWAP_CTRL with both bits start nothing and are refused
   load_both_p :
   assert property (@(posedge i_clk) !i_rst_n ||
                    ((!(b_rise && load_both) || !load_start) &&
-                    (!load_both_line_r[IGNORED_DELAY-1] || u_csr.start_ignored_r)));
+                    (!load_both_line_r[IGNORED_DELAY-1] || u_csr.u_control.start_ignored_r)));
 
   swap_both_p :
   assert property (@(posedge i_clk) !i_rst_n ||
                    ((!(b_rise && swap_both) || (!swap_arm && !swap_cancel)) &&
                     (!swap_both_line_r[REFUSED_DELAY-1] ||
-                     (u_csr.swap_refused_r && u_csr.irq_status_r[IRQ_SWAP_ERR]))));
+                     (u_csr.u_control.swap_refused_r &&
+                      u_csr.u_logs.irq_status_r[IRQ_SWAP_ERR]))));
 
   // Each request matches the write it answers
   request_match_p :
@@ -441,49 +1019,41 @@ module oph_formal_csr
   // Strengthen the induction
   write_match_p :
   assert property (@(posedge i_clk) !i_rst_n ||
-                   (writes_open_r == 2'(u_csr.aw_full_r) + 2'(u_csr.bvalid_r) &&
-                    data_open_r == 2'(u_csr.w_full_r) + 2'(u_csr.bvalid_r) &&
-                    (!u_csr.aw_full_r || (u_csr.aw_decision_r == write_decision &&
-                                          u_csr.aw_bank_r == write_bank))));
+                   (writes_open_r == 2'(u_csr.u_bus.aw_full_r) + 2'(u_csr.u_bus.bvalid_r) &&
+                    data_open_r == 2'(u_csr.u_bus.w_full_r) + 2'(u_csr.u_bus.bvalid_r) &&
+                    (!u_csr.u_bus.aw_full_r ||
+                     (u_csr.u_bus.aw_decision_r == write_decision &&
+                      u_csr.u_bus.aw_bank_r == write_bank))));
 
   read_match_p :
   assert property (@(posedge i_clk) !i_rst_n ||
-                   (reads_open_r == 2'(u_csr.read_busy_r) &&
-                    u_csr.read_step1_r == read_line_r[0] && u_csr.read_step2_r == read_line_r[1] &&
-                    (!read_line_r[2] || u_csr.rvalid_r) &&
-                    2'(read_line_r[0]) + 2'(read_line_r[1]) + 2'(u_csr.rvalid_r) ==
-                    2'(u_csr.read_busy_r)));
+                   (reads_open_r == 2'(u_csr.u_bus.read_busy_r) &&
+                    u_csr.u_bus.read_step1_r == read_line_r[0] &&
+                    u_csr.u_bus.read_step2_r == read_line_r[1] &&
+                    (!read_line_r[2] || u_csr.u_bus.rvalid_r) &&
+                    2'(read_line_r[0]) + 2'(read_line_r[1]) + 2'(u_csr.u_bus.rvalid_r) ==
+                    2'(u_csr.u_bus.read_busy_r)));
 
-  // Counters step by one, stop or wrap at all ones, and a clear keeps an increment of its cycle
+  // Counters step by their increment, stop or wrap at the limit, and a clear keeps an
+  // increment of its cycle
   for (genvar i = 0; i < COUNTERS; i++) begin : gen_count_formal
-    count_hold_p :
-    assert property (@(posedge i_clk) !i_rst_n || reset_r || count_clear[i] || increments_r[i] ||
-                     count_values[i] == count_values_r[i]);
+    logic [CSR_DATA_W:0] sum;
+
+    assign sum = {1'b0, count_values_r[i]} + (CSR_DATA_W + 1)'(increments_r[i]);
 
     count_step_p :
-    assert property (@(posedge i_clk) !i_rst_n || reset_r || count_clear[i] || !increments_r[i] ||
-                     &count_values_r[i] || count_values[i] == count_values_r[i] + 1'b1);
-
-    count_limit_p :
-    assert property (@(posedge i_clk) !i_rst_n || reset_r || count_clear[i] || !increments_r[i] ||
-                     !(&count_values_r[i]) ||
-                     count_values[i] == (COUNTER_WRAPS[i] ? '0 : '1));
+    assert property (@(posedge i_clk) !i_rst_n || reset_r || count_clear[i] ||
+                     count_values[i] == ((sum[CSR_DATA_W] && !COUNTER_WRAPS[i]) ?
+                                         '1 : sum[CSR_DATA_W-1:0]));
 
     count_clear_p :
     assert property (@(posedge i_clk) !i_rst_n || reset_r || !count_clear[i] ||
                      count_values[i] == CSR_DATA_W'(increments_r[i]));
 
     count_clear_increment_c :
-    cover property (@(posedge i_clk) i_rst_n && !reset_r && count_clear[i] && increments_r[i]);
+    cover property (@(posedge i_clk) i_rst_n && !reset_r && count_clear[i] &&
+                    increments_r[i] != '0);
   end
-
-  // Tie the captured write to the block's own address and data buffers
-  write_held_p :
-  assert property (@(posedge i_clk) !i_rst_n ||
-                   ((!u_csr.aw_full_r || u_csr.aw_word_r == write_word_r) &&
-                    (!u_csr.w_full_r ||
-                     (write_bits_r == u_csr.w_data_r[COUNTERS-1:0] &&
-                      write_byte0_r == u_csr.w_strb_r[0]))));
 
   // Reachability of the checked events
   read_c :
@@ -494,6 +1064,40 @@ module oph_formal_csr
 
   held_c :
   cover property (@(posedge i_clk) i_rst_n && held_r && write_waiting && !write_held);
+
+  read_log_c :
+  cover property (@(posedge i_clk) i_rst_n && o_csr_rvalid && read_known_r &&
+                  read_expected_r[0] && read_address == OFFSET_UE_STATUS);
+
+  log_clear_capture_c :
+  cover property (@(posedge i_clk) i_rst_n && ue_clear && ref_ue_valid_r && i_ue_valid != '0);
+
+  log_both_c :
+  cover property (@(posedge i_clk) i_rst_n && scrub_logged == '1 && !ref_scrub_valid_r);
+
+  scrub_filtered_c :
+  cover property (@(posedge i_clk) i_rst_n && i_scrub_report_valid[0] &&
+                  scrub_logged == '0 && !ref_scrub_valid_r);
+
+  bank_ue_claim_c :
+  cover property (@(posedge i_clk) i_rst_n && ref_bank_ue_r[1] && i_load_claim[1] &&
+                  walk_ue_banks[1]);
+
+  scrub_count_c :
+  cover property (@(posedge i_clk) i_rst_n && increments[8] == STEP_W'(4));
+
+  inject_start_c :
+  cover property (@(posedge i_clk) i_rst_n && inject_start[1] && inject_request.flip[28] &&
+                  inject_request.flip[0]);
+
+  inject_refused_c :
+  cover property (@(posedge i_clk) i_rst_n && go && !request_ok && where_lane == 5'd1);
+
+  inject_ignored_c :
+  cover property (@(posedge i_clk) i_rst_n && go && ref_state_r == STATE_PENDING);
+
+  inject_done_c :
+  cover property (@(posedge i_clk) i_rst_n && i_inject_done[0] && cancel);
 `else
   default clocking @(posedge i_clk);
   endclocking
@@ -502,6 +1106,11 @@ module oph_formal_csr
   // A load ends either done or in error
   load_end_m :
   assume property (!(i_load_done && i_load_error));
+
+  // The bench ends an injection only while one is pending, one way
+  inject_pulse_m :
+  assert property (engine_pulse_legal)
+  else $error("oph_formal_csr: injection result %b with state %0d", engine_pulses, ref_state_r);
 
   // Every response answers a request, and no request waits on a second one
   b_request_p :
@@ -527,9 +1136,9 @@ module oph_formal_csr
 
   r_held_p :
   assert property (i_rst_n && (o_csr_rvalid && !i_csr_rready) |=> o_csr_rvalid && $stable(
-    rdata
+      rdata
   ) && $stable(
-    rresp
+      rresp
   ))
   else $error("oph_formal_csr: RVALID, RDATA or RRESP moved before RREADY");
 
@@ -537,7 +1146,7 @@ module oph_formal_csr
   reset_quiet_p :
   assert property (disable iff (1'b0) !i_rst_n |=>
                    !(o_csr_awready || o_csr_wready || o_csr_arready || o_csr_bvalid ||
-                     o_csr_rvalid))
+                     o_csr_rvalid || commands != '0))
   else $error("oph_formal_csr: port active after a reset cycle");
 
   // A read answers READ_STEPS cycles after its address, a complete write that is
@@ -567,12 +1176,13 @@ module oph_formal_csr
 
   // LOAD_CTRL and SWAP_CTRL with both bits start nothing and are refused
   load_both_p :
-  assert property (b_rise && load_both |-> !load_start ##IGNORED_DELAY u_csr.start_ignored_r)
+  assert property (b_rise && load_both |-> !load_start ##IGNORED_DELAY
+                   u_csr.u_control.start_ignored_r)
   else $error("oph_formal_csr: LOAD_CTRL with both bits not ignored");
 
   swap_both_p :
   assert property (b_rise && swap_both |-> !swap_arm && !swap_cancel ##REFUSED_DELAY
-                   u_csr.swap_refused_r && u_csr.irq_status_r[IRQ_SWAP_ERR])
+                   u_csr.u_control.swap_refused_r && u_csr.u_logs.irq_status_r[IRQ_SWAP_ERR])
   else $error("oph_formal_csr: SWAP_CTRL with both bits not refused");
 
   // Each request matches the write it answers
@@ -586,6 +1196,7 @@ module oph_formal_csr
                    (!swap_cancel || (write_address == OFFSET_SWAP_CTRL &&
                                      !write_bits[SWAP_CTRL_ARM] && write_bits[SWAP_CTRL_CANCEL])))
   else $error("oph_formal_csr: request %b differs from the write it answers", commands);
+
   // Move each counter near its limit now and then, because random traffic never takes it there.
   // A deposit waits for an edge that left the counter alone, so that the counter's own assertions
   // hold, and the checks here skip the edge that follows it.
@@ -593,13 +1204,14 @@ module oph_formal_csr
   logic deposited[COUNTERS] = '{default: 1'b0};
   int limits_seen = 0;
   int limit_clears_seen = 0;
+  int multi_limits_seen = 0;
 
   for (genvar i = 0; i < COUNTERS; i++) begin : gen_count_deposit
     logic touched_r;
 
     always @(posedge i_clk) begin
-      touched_r <= u_csr.gen_counter[i].u_counter.i_increment ||
-          u_csr.gen_counter[i].u_counter.i_clear;
+      touched_r <= u_csr.u_counters.gen_counter[i].u_counter.i_increment != '0 ||
+          u_csr.u_counters.gen_counter[i].u_counter.i_clear;
     end
 
     always @(negedge i_clk) begin
@@ -607,47 +1219,57 @@ module oph_formal_csr
       if (i_rst_n && !touched_r && !(&count_values[i]) && $urandom_range(299) == 0) begin
         deposited[i] = 1'b1;
         deposit_value[i] = '1 - CSR_DATA_W'($urandom_range(3));
-        force u_csr.gen_counter[i].u_counter.count_r = deposit_value[i];
+        force u_csr.u_counters.gen_counter[i].u_counter.count_r = deposit_value[i];
         #1;
-        release u_csr.gen_counter[i].u_counter.count_r;
+        release u_csr.u_counters.gen_counter[i].u_counter.count_r;
       end
     end
   end
 
-  // Counters step by one, stop or wrap at all ones, and a clear keeps an increment of its cycle
+  // Counters step by their increment, stop or wrap at the limit, and a clear keeps an
+  // increment of its cycle
   for (genvar i = 0; i < COUNTERS; i++) begin : gen_count_simulation
-    count_hold_p :
-    assert property (!reset_r && !deposited[i] && !count_clear[i] && !increments_r[i] |->
-                     count_values[i] == count_values_r[i])
-    else $error("oph_formal_csr: counter %0d moved without an increment", i);
+    logic [CSR_DATA_W:0] sum;
+
+    assign sum = {1'b0, count_values_r[i]} + (CSR_DATA_W + 1)'(increments_r[i]);
 
     count_step_p :
-    assert property (!reset_r && !deposited[i] && !count_clear[i] && increments_r[i] &&
-                     !(&count_values_r[i]) |->
-                     count_values[i] == count_values_r[i] + 1'b1)
+    assert property (!reset_r && !deposited[i] && !count_clear[i] |->
+                     count_values[i] == ((sum[CSR_DATA_W] && !COUNTER_WRAPS[i]) ?
+                                         '1 : sum[CSR_DATA_W-1:0]))
     else
-      $error("oph_formal_csr: counter %0d did not step from 0x%08h", i, $sampled(count_values_r[i]));
-
-    count_limit_p :
-    assert property (!reset_r && !deposited[i] && !count_clear[i] && increments_r[i] &&
-                     &count_values_r[i] |->
-                     count_values[i] == (COUNTER_WRAPS[i] ? '0 : '1))
-    else $error("oph_formal_csr: counter %0d reads 0x%08h after an increment at the limit", i,
-                $sampled(count_values[i]));
+      $error(
+          "oph_formal_csr: counter %0d reads 0x%08h after 0x%08h and %0d",
+          i,
+          $sampled(
+              count_values[i]
+          ),
+          $sampled(
+              count_values_r[i]
+          ),
+          $sampled(
+              increments_r[i]
+          )
+      );
 
     count_clear_p :
     assert property (!reset_r && !deposited[i] && count_clear[i] |->
                      count_values[i] == CSR_DATA_W'(increments_r[i]))
     else
-      $error("oph_formal_csr: counter %0d reads 0x%08h after a clear", i, $sampled(count_values[i]));
+      $error(
+          "oph_formal_csr: counter %0d reads 0x%08h after a clear", i, $sampled(count_values[i])
+      );
   end
 
   // Count the increments at the limit for the testbench's minimum
   always @(posedge i_clk) begin
     if (i_rst_n && !reset_r) begin
       for (int i = 0; i < COUNTERS; i++) begin
-        if (!deposited[i] && increments_r[i] && &count_values_r[i]) begin
+        if (!deposited[i] && increments_r[i] != '0 &&
+            ({1'b0, count_values_r[i]} + (CSR_DATA_W + 1)'(increments_r[i])) >> CSR_DATA_W != 0)
+        begin
           limits_seen++;
+          if (increments_r[i] > STEP_W'(1)) multi_limits_seen++;
           if (count_clear[i]) limit_clears_seen++;
         end
       end

@@ -32,7 +32,7 @@ module oph_formal_decide
   // Delay each event by DECIDE_STAGES as the reference for the trigger
   logic [DECIDE_STAGES-1:0] valid_line_r;
   event_meta_t [DECIDE_STAGES-1:0] meta_line_r;
-  logic [DECIDE_STAGES-1:0] parity_line_r;
+  logic [DECIDE_STAGES-1:0][1:0] error_line_r;
   scores_t [DECIDE_STAGES-1:0] scores_line_r;
   event_meta_t meta_due;
 
@@ -46,11 +46,11 @@ module oph_formal_decide
 
   always_ff @(posedge i_clk) begin
     meta_line_r[0]   <= i_event.meta;
-    parity_line_r[0] <= i_event.parity_error;
+    error_line_r[0] <= {i_event.corrected, i_event.uncorrectable};
     scores_line_r[0] <= i_event.scores;
     for (int stage = 1; stage < DECIDE_STAGES; stage++) begin
       meta_line_r[stage]   <= meta_line_r[stage-1];
-      parity_line_r[stage] <= parity_line_r[stage-1];
+      error_line_r[stage] <= error_line_r[stage-1];
       scores_line_r[stage] <= scores_line_r[stage-1];
     end
   end
@@ -132,7 +132,7 @@ module oph_formal_decide
   assert property (@(posedge i_clk) !i_rst_n || !decision_valid ||
                    (decision.seq == meta_due.seq && decision.coord == meta_due.coord &&
                     decision.region == meta_due.region && decision.bank == meta_due.bank &&
-                    decision.parity_error == parity_line_r[DECIDE_STAGES-1] &&
+                    {decision.corrected, decision.uncorrectable} == error_line_r[DECIDE_STAGES-1] &&
                     decision.scores == scores_line_r[DECIDE_STAGES-1]));
 
   // The decision uses the registers of its event's bank, sampled in one cycle

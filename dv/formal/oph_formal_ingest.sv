@@ -10,6 +10,7 @@ module oph_formal_ingest
   input  logic [FEAT_USER_W-1:0] i_feat_tuser,
   input  logic                   i_feat_tlast,
   input  logic [  NUM_BANKS-1:0] i_bank_valid,
+  input  logic [  NUM_BANKS-1:0] i_bank_ue,
   input  logic                   i_hold,
   input  logic                   i_load_request,
   input  logic                   i_load_busy,
@@ -40,6 +41,7 @@ module oph_formal_ingest
   event_meta_t meta;
   bank_t active_bank;
   logic swap_armed;
+  logic swap_may_come;
   seq_t swap_seq;
   seq_t next_seq;
   logic swap_done;
@@ -59,6 +61,7 @@ module oph_formal_ingest
     .i_feat_tuser    (i_feat_tuser),
     .i_feat_tlast    (i_feat_tlast),
     .i_bank_valid    (i_bank_valid),
+    .i_bank_ue       (i_bank_ue),
     .i_hold          (i_hold),
     .i_load_request  (i_load_request),
     .i_load_busy     (i_load_busy),
@@ -79,6 +82,7 @@ module oph_formal_ingest
     .o_meta          (meta),
     .o_active_bank   (active_bank),
     .o_swap_armed    (swap_armed),
+    .o_swap_may_come (swap_may_come),
     .o_swap_seq      (swap_seq),
     .o_next_seq      (next_seq),
     .o_swap_done     (swap_done),
@@ -227,11 +231,12 @@ module oph_formal_ingest
   logic  ref_refused;
   logic  quiet_armed;
   bank_t quiet_active;
+  logic  ref_may_come;
 
   assign ref_distance = ref_swap_seq_r - ref_seq_r;
   assign ref_behind = $signed(ref_distance) < 0;
   assign ref_arm_taken = request_arm_r && !request_cancel_r && !ref_armed_r &&
-      i_bank_valid[!ref_active_r] && !i_load_busy && !ref_behind;
+      i_bank_valid[!ref_active_r] && !i_bank_ue[!ref_active_r] && !i_load_busy && !ref_behind;
   assign ref_cancel_taken = request_cancel_r && !request_arm_r && ref_armed_r;
   assign ref_armed_now = ref_arm_taken || (ref_armed_r && !ref_cancel_taken);
   assign ref_swap_seq_now = (request_write_r && !ref_armed_r) ? request_data_r : ref_swap_seq_r;
@@ -244,6 +249,10 @@ module oph_formal_ingest
   assign ref_framing = deciding && !ref_rejected && !ref_accept;
   assign ref_swap = ref_accept && ref_swap_due;
   assign ref_refused = (request_arm_r && !ref_arm_taken) || (request_write_r && ref_armed_r);
+
+  // A swap that the next accepted event can take holds decision register writes: armed or
+  // an arm under check, with SWAP_SEQ as the register block reads it equal to NEXT_SEQ
+  assign ref_may_come = (ref_armed_r || request_arm_r) && (ref_swap_seq_now == ref_seq_r);
 
   // The swap state as it would be without this cycle's request
   assign quiet_armed = ref_armed_r && !(ref_accept && ref_seq_r == ref_swap_seq_r);
@@ -396,6 +405,10 @@ module oph_formal_ingest
   refused_p :
   assert property (@(posedge i_clk) !i_rst_n || swap_refused == ref_refused_r);
 
+  // The write-hold flag follows the specification
+  may_come_p :
+  assert property (@(posedge i_clk) !i_rst_n || swap_may_come == ref_may_come);
+
   refused_quiet_p :
   assert property (@(posedge i_clk) !i_rst_n || !ref_refused_r ||
                    (swap_armed == quiet_armed_r && active_bank == quiet_active_r &&
@@ -474,6 +487,14 @@ module oph_formal_ingest
 
   refused_c :
   cover property (@(posedge i_clk) i_rst_n && swap_refused && swap_armed);
+
+  bank_ue_refused_c :
+  cover property (@(posedge i_clk) i_rst_n && request_arm_r && !request_cancel_r &&
+                  !ref_armed_r && i_bank_valid[!ref_active_r] && i_bank_ue[!ref_active_r] &&
+                  !i_load_busy && !ref_behind);
+
+  may_come_held_c :
+  cover property (@(posedge i_clk) i_rst_n && swap_may_come && request_arm_r && !ref_arm_taken);
 `else
   default clocking @(posedge i_clk);
   endclocking
@@ -560,6 +581,11 @@ module oph_formal_ingest
   swap_only_p :
   assert property (swap_done || $changed(active_bank) |-> $past(ref_swap))
   else $error("oph_formal_ingest: swap or bank change at sequence %0d", swap_done_seq);
+
+  // The write-hold flag follows the specification
+  may_come_p :
+  assert property (swap_may_come == ref_may_come)
+  else $error("oph_formal_ingest: write-hold flag %0d, expected %0d", swap_may_come, ref_may_come);
 
   // A refused request changes nothing but the refusal
   refused_p :

@@ -21,7 +21,8 @@ module oph_formal_load
   input  logic                    i_dram_rlast,
   input  logic  [NUM_ENGINES-1:0] i_readback_done,
   input  logic  [NUM_ENGINES-1:0] i_readback_mismatch,
-  input  logic  [NUM_ENGINES-1:0] i_readback_parity_err,
+  input  logic  [NUM_ENGINES-1:0] i_readback_ecc_err,
+  input  logic  [  NUM_BANKS-1:0] i_release_go,
   output logic                    o_ingest_closed,
   output logic                    o_burst_open,
   output logic                    o_burst_last,
@@ -64,6 +65,8 @@ module oph_formal_load
   model_addr_t load_addr;
   logic [load_data_width(NUM_LANES)-1:0] load_data;
   logic readback_start;
+  logic [NUM_BANKS-1:0] load_claim;
+  logic [NUM_BANKS-1:0] released_r;
 
   oph_load #(
     .NUM_LANES(NUM_LANES)
@@ -110,8 +113,32 @@ module oph_formal_load
     .o_readback_start     (readback_start),
     .i_readback_done      (i_readback_done),
     .i_readback_mismatch  (i_readback_mismatch),
-    .i_readback_parity_err(i_readback_parity_err)
+    .i_readback_ecc_err   (i_readback_ecc_err),
+    .o_load_claim         (load_claim),
+    .i_scrub_released     (released_r)
   );
+
+  // Release a claimed bank as the scrubber does, after i_release_go, and hold the
+  // release while the claim that it answers lasts. A release that is late to fall
+  // after its claim, as through a pipeline, may stay high while i_release_go does.
+  logic [NUM_BANKS-1:0] fresh_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      released_r <= '0;
+      fresh_r <= '0;
+    end else begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (released_r[bank]) begin
+          released_r[bank] <= (load_claim[bank] && fresh_r[bank]) || i_release_go[bank];
+        end else begin
+          released_r[bank] <= load_claim[bank] && i_release_go[bank];
+        end
+        fresh_r[bank] <= load_claim[bank] && (released_r[bank] ? fresh_r[bank] :
+                                              i_release_go[bank]);
+      end
+    end
+  end
 
   // Close the ingest a cycle after the request, as the ingest does
   logic closed_r;
@@ -223,6 +250,23 @@ module oph_formal_load
     end
   end
 
+  // Claim owed to the load taken last, from the cycle after its start to its end
+  logic [NUM_BANKS-1:0] claim_expected;
+
+  assign claim_expected = (ends_owed_r != '0 && !(done || error)) ? NUM_BANKS'(1) << target_r :
+      '0;
+
+  // A release of the target bank still high from an earlier claim
+  logic stale_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start_taken) begin
+      stale_seen_r <= 1'b0;
+    end else if (load_claim[target_r] && released_r[target_r] && !fresh_r[target_r]) begin
+      stale_seen_r <= 1'b1;
+    end
+  end
+
   // Valid banks a cycle back
   logic reset_r;
   logic [NUM_BANKS-1:0] bank_valid_r;
@@ -290,6 +334,15 @@ module oph_formal_load
   assert property (@(posedge i_clk) !i_rst_n || !(i_start && i_swap_armed) ||
                    busy == u_load.busy_r);
 
+  // The target bank is claimed for the whole load, and nothing reaches it before
+  // the scrubber has released it for this claim
+  claim_p :
+  assert property (@(posedge i_clk) !i_rst_n || load_claim == claim_expected);
+
+  release_p :
+  assert property (@(posedge i_clk) !i_rst_n || !(load_we || load_clear || readback_start) ||
+                   (released_r[target_r] && fresh_r[target_r]));
+
   // BANK_VALID of a bank is never set while a load of that bank runs, and rises
   // only with the end of a load of that bank
   bank_valid_p :
@@ -316,6 +369,14 @@ module oph_formal_load
   assert property (@(posedge i_clk) !i_rst_n || 32'(open_r) <= AXI_MAX_OUTSTANDING);
 
   // Strengthen the induction
+  release_match_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   ((fresh_r & ~released_r) == '0 &&
+                    (!(u_load.busy_r && u_load.release_armed_r && released_r[target_r]) ||
+                     fresh_r[target_r]) &&
+                    (!(state == STATE_FETCH || state == STATE_READBACK) ||
+                     (released_r[target_r] && fresh_r[target_r] && u_load.release_armed_r))));
+
   outstanding_match_p :
   assert property (@(posedge i_clk) !i_rst_n ||
                    (32'(u_load.outstanding_r) == 32'(open_r) + 32'(dram_arvalid) +
@@ -358,6 +419,9 @@ module oph_formal_load
 
   background_write_c :
   cover property (@(posedge i_clk) i_rst_n && load_we && shadow_r);
+
+  stale_release_clear_c :
+  cover property (@(posedge i_clk) i_rst_n && load_clear && stale_seen_r);
 `else
   default clocking @(posedge i_clk);
   endclocking
@@ -395,6 +459,17 @@ module oph_formal_load
   armed_start_p :
   assert property (i_start && i_swap_armed |-> busy == u_load.busy_r)
   else $error("oph_formal_load: start taken while a swap is armed");
+
+  // The target bank is claimed for the whole load, and nothing reaches it before
+  // the scrubber has released it for this claim
+  claim_p :
+  assert property (load_claim == claim_expected)
+  else $error("oph_formal_load: claim %b, expected %b", load_claim, claim_expected);
+
+  release_p :
+  assert property (load_we || load_clear || readback_start |->
+                   released_r[target_r] && fresh_r[target_r])
+  else $error("oph_formal_load: bank %0d written before its release", target_r);
 
   // BANK_VALID of a bank is never set while a load of that bank runs, and rises
   // only with the end of a load of that bank

@@ -259,7 +259,8 @@ module oph_formal_merge
   assert property (@(posedge i_clk) !i_rst_n || !event_valid ||
                    (merged.meta.seq == merged_seq_r && merged.meta.engine == merged_seq_r[0] &&
                     merged.scores == result_r.scores &&
-                    merged.parity_error == result_r.parity_error));
+                    merged.corrected == result_r.corrected &&
+                    merged.uncorrectable == result_r.uncorrectable));
 
   // Every pushed event leaves ENGINE_STAGES + MERGE_STAGES later
   progress_p :

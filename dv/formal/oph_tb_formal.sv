@@ -47,6 +47,7 @@ module oph_tb_formal
   logic run_load;
   logic run_inflight;
   logic run_banks;
+  logic run_writeback;
 
   // Random helpers
   function automatic logic chance(input int percent);
@@ -128,6 +129,7 @@ module oph_tb_formal
   logic [FEAT_USER_W-1:0] ingest_tuser;
   logic ingest_tlast;
   logic [NUM_BANKS-1:0] ingest_bank_valid;
+  logic [NUM_BANKS-1:0] ingest_bank_ue;
   logic ingest_hold;
   logic ingest_load_request;
   logic ingest_load_busy;
@@ -149,6 +151,7 @@ module oph_tb_formal
     .i_feat_tuser    (ingest_tuser),
     .i_feat_tlast    (ingest_tlast),
     .i_bank_valid    (ingest_bank_valid),
+    .i_bank_ue       (ingest_bank_ue),
     .i_hold          (ingest_hold),
     .i_load_request  (ingest_load_request),
     .i_load_busy     (ingest_load_busy),
@@ -242,9 +245,23 @@ module oph_tb_formal
   logic [31:0] csr_load_crc;
   logic [31:0] csr_load_cycles;
   logic csr_load_start_ignored;
-  logic [6:0] csr_counts;
-  logic [NUM_ENGINES-1:0] csr_perr_valid;
-  parity_report_t csr_perr[NUM_ENGINES];
+  logic [NUM_BANKS-1:0] csr_load_claim;
+  logic csr_swap_may_come;
+  logic [7:0] csr_counts;
+  logic [NUM_ENGINES-1:0] csr_ue_valid;
+  ecc_report_t csr_ue[NUM_ENGINES];
+  logic [NUM_ENGINES-1:0] csr_ce_valid;
+  ecc_report_t csr_ce[NUM_ENGINES];
+  logic [NUM_ENGINES-1:0] csr_scrub_report_valid;
+  scrub_report_t csr_scrub_report[NUM_ENGINES];
+  logic [NUM_ENGINES-1:0][NUM_BANKS-1:0] csr_scrub_count_ce;
+  logic [NUM_ENGINES-1:0][NUM_BANKS-1:0] csr_scrub_count_ue;
+  model_addr_t [NUM_ENGINES-1:0][NUM_BANKS-1:0] csr_scrub_position;
+  logic [NUM_ENGINES-1:0][NUM_BANKS-1:0][SCRUB_SWEEPS_W-1:0] csr_scrub_sweeps;
+  logic [NUM_ENGINES-1:0] csr_inject_done;
+  logic [NUM_ENGINES-1:0] csr_inject_refused;
+  logic [NUM_ENGINES-1:0] csr_inject_aborted;
+  logic csr_inject_pending;
   logic csr_awready;
   logic csr_wready;
   logic csr_bvalid;
@@ -267,9 +284,11 @@ module oph_tb_formal
     .i_active_bank       (csr_active_bank),
     .i_bank_busy         (csr_bank_busy),
     .i_load_bank         (csr_load_bank),
+    .i_load_claim        (csr_load_claim),
     .i_swap_armed        (csr_swap_armed),
     .i_swap_seq          (csr_swap_seq),
     .i_next_seq          (csr_next_seq),
+    .i_swap_may_come     (csr_swap_may_come),
     .i_swap_done         (csr_swap_done),
     .i_swap_done_seq     (csr_swap_done_seq),
     .i_swap_refused      (csr_swap_refused),
@@ -287,14 +306,27 @@ module oph_tb_formal
     .i_count_framing     (csr_counts[3]),
     .i_count_rec_sent    (csr_counts[4]),
     .i_count_rec_dropped (csr_counts[5]),
-    .i_count_parity      (csr_counts[6]),
-    .i_perr_valid        (csr_perr_valid),
-    .i_perr              (csr_perr),
+    .i_count_uncorrectable(csr_counts[6]),
+    .i_count_corrected   (csr_counts[7]),
+    .i_ue_valid          (csr_ue_valid),
+    .i_ue                (csr_ue),
+    .i_ce_valid          (csr_ce_valid),
+    .i_ce                (csr_ce),
+    .i_scrub_report_valid(csr_scrub_report_valid),
+    .i_scrub_report      (csr_scrub_report),
+    .i_scrub_count_ce    (csr_scrub_count_ce),
+    .i_scrub_count_ue    (csr_scrub_count_ue),
+    .i_scrub_position    (csr_scrub_position),
+    .i_scrub_sweeps      (csr_scrub_sweeps),
+    .i_inject_done       (csr_inject_done),
+    .i_inject_refused    (csr_inject_refused),
+    .i_inject_aborted    (csr_inject_aborted),
     .o_csr_awready       (csr_awready),
     .o_csr_wready        (csr_wready),
     .o_csr_bvalid        (csr_bvalid),
     .o_csr_arready       (csr_arready),
-    .o_csr_rvalid        (csr_rvalid)
+    .o_csr_rvalid        (csr_rvalid),
+    .o_inject_pending    (csr_inject_pending)
   );
 
   // Loader with a DRAM that answers every burst in order
@@ -312,7 +344,8 @@ module oph_tb_formal
   logic load_rlast;
   logic [NUM_ENGINES-1:0] load_readback_done;
   logic [NUM_ENGINES-1:0] load_readback_mismatch;
-  logic [NUM_ENGINES-1:0] load_readback_parity_err;
+  logic [NUM_ENGINES-1:0] load_readback_ecc_err;
+  logic [NUM_BANKS-1:0] load_release_go;
   logic load_closed;
   logic load_burst_open;
   logic load_burst_last;
@@ -340,7 +373,8 @@ module oph_tb_formal
     .i_dram_rlast         (load_rlast),
     .i_readback_done      (load_readback_done),
     .i_readback_mismatch  (load_readback_mismatch),
-    .i_readback_parity_err(load_readback_parity_err),
+    .i_readback_ecc_err   (load_readback_ecc_err),
+    .i_release_go         (load_release_go),
     .o_ingest_closed      (load_closed),
     .o_burst_open         (load_burst_open),
     .o_burst_last         (load_burst_last),
@@ -367,7 +401,8 @@ module oph_tb_formal
   logic banks_rlast;
   logic [NUM_ENGINES-1:0] banks_readback_done;
   logic [NUM_ENGINES-1:0] banks_readback_mismatch;
-  logic [NUM_ENGINES-1:0] banks_readback_parity_err;
+  logic [NUM_ENGINES-1:0] banks_readback_ecc_err;
+  logic [NUM_BANKS-1:0] banks_release_go;
   logic banks_tready;
   seq_t banks_next_seq;
   logic banks_burst_open;
@@ -417,7 +452,8 @@ module oph_tb_formal
     .i_dram_rlast         (banks_rlast),
     .i_readback_done      (banks_readback_done),
     .i_readback_mismatch  (banks_readback_mismatch),
-    .i_readback_parity_err(banks_readback_parity_err),
+    .i_readback_ecc_err   (banks_readback_ecc_err),
+    .i_release_go         (banks_release_go),
     .o_feat_tready        (banks_tready),
     .o_next_seq           (banks_next_seq),
     .o_burst_open         (banks_burst_open),
@@ -448,7 +484,17 @@ module oph_tb_formal
     if (chance(25)) begin
       return CSR_ADDR_W'($urandom_range(12'h67F, 12'h500));
     end
+    if (chance(30)) begin
+      return chance(30) ? 12'h728 : CSR_ADDR_W'($urandom_range(12'h75F, 12'h700));
+    end
     return CSR_ADDR_W'($urandom_range(12'h27F));
+  endfunction
+
+  // Pick a word that, written to ECC_INJECT_WHERE or ECC_INJECT_BITS, often names a word that
+  // exists: a low lane, a low address and low bit positions
+  function automatic logic [CSR_DATA_W-1:0] csr_location();
+    return {1'b0, 11'($urandom_range(15)), 1'b0, 3'($urandom()), 3'b000, 5'($urandom_range(1)),
+            6'b00_0000, 2'($urandom())};
   endfunction
 
   // Drive every input after the falling edge
@@ -475,7 +521,8 @@ module oph_tb_formal
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
         merge_result[engine].scores[class_index] = score_t'($urandom());
       end
-      merge_result[engine].parity_error = chance(5);
+      merge_result[engine].corrected = chance(5);
+      merge_result[engine].uncorrectable = chance(5);
       merge_result[engine].seq = seq_t'($urandom());
       merge_result[engine].region = region_t'($urandom());
       merge_result[engine].bank = bank_t'($urandom());
@@ -508,6 +555,9 @@ module oph_tb_formal
     end
     if (chance(2)) begin
       ingest_bank_valid = chance(60) ? '1 : NUM_BANKS'($urandom());
+    end
+    if (chance(2)) begin
+      ingest_bank_ue = chance(70) ? '0 : NUM_BANKS'($urandom());
     end
     if (chance(2)) begin
       ingest_load_busy = !ingest_load_busy && chance(30);
@@ -549,7 +599,8 @@ module oph_tb_formal
 
     // Decide: events at any rate and changing thresholds
     decide_event_valid = chance(40);
-    decide_event.parity_error = chance(5);
+    decide_event.corrected = chance(5);
+    decide_event.uncorrectable = chance(5);
     decide_event.meta = event_meta_t'({$urandom(), $urandom(), $urandom()});
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
       decide_event.scores[class_index] = score_t'($urandom());
@@ -585,8 +636,8 @@ module oph_tb_formal
     end
     if (!csr_wvalid || csr_wready) begin
       csr_wvalid = chance(40);
-      csr_wdata  = $urandom();
-      csr_wstrb  = 4'($urandom());
+      csr_wdata  = chance(50) ? csr_location() : $urandom();
+      csr_wstrb  = chance(25) ? 4'hF : 4'($urandom());
     end
     if (!csr_arvalid || csr_arready) begin
       csr_arvalid = chance(40);
@@ -618,8 +669,47 @@ module oph_tb_formal
     csr_load_crc = $urandom();
     csr_load_cycles = $urandom();
     csr_load_start_ignored = chance(2);
-    csr_counts = 7'($urandom());
-    csr_perr_valid = NUM_ENGINES'($urandom()) & {NUM_ENGINES{chance(5)}};
+    csr_counts = 8'($urandom());
+    if (chance(2)) begin
+      csr_load_claim = NUM_BANKS'($urandom()) & {NUM_BANKS{chance(30)}};
+    end
+    csr_swap_may_come = chance(20);
+
+    // Error reports and scrub results, a scrub UE report with the count of its bank
+    csr_ue_valid = NUM_ENGINES'($urandom()) & {NUM_ENGINES{chance(5)}};
+    csr_ce_valid = NUM_ENGINES'($urandom()) & {NUM_ENGINES{chance(5)}};
+    csr_scrub_report_valid = NUM_ENGINES'($urandom()) & {NUM_ENGINES{chance(5)}};
+    csr_scrub_count_ce = (NUM_ENGINES * NUM_BANKS)'($urandom()) &
+        {(NUM_ENGINES * NUM_BANKS){chance(30)}};
+    csr_scrub_count_ue = (NUM_ENGINES * NUM_BANKS)'($urandom()) &
+        {(NUM_ENGINES * NUM_BANKS){chance(10)}};
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      csr_ue[engine] = ecc_report_t'({$urandom(), $urandom()});
+      csr_ue[engine].engine = engine[0];
+      csr_ce[engine] = ecc_report_t'({$urandom(), $urandom()});
+      csr_ce[engine].engine = engine[0];
+      csr_scrub_report[engine] = scrub_report_t'({$urandom(), $urandom()});
+      csr_scrub_report[engine].engine = engine[0];
+      if (csr_scrub_report_valid[engine] && csr_scrub_report[engine].uncorrectable) begin
+        csr_scrub_count_ue[engine][csr_scrub_report[engine].bank] = 1'b1;
+      end
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        csr_scrub_position[engine][bank] = model_addr_t'($urandom());
+        csr_scrub_sweeps[engine][bank] = SCRUB_SWEEPS_W'($urandom());
+      end
+    end
+
+    // Injection results, one at a time and only while one is pending
+    csr_inject_done = '0;
+    csr_inject_refused = '0;
+    csr_inject_aborted = '0;
+    if (csr_inject_pending && chance(10)) begin
+      case ($urandom_range(2))
+        0: csr_inject_done[$urandom_range(NUM_ENGINES - 1)] = 1'b1;
+        1: csr_inject_refused[$urandom_range(NUM_ENGINES - 1)] = 1'b1;
+        default: csr_inject_aborted[$urandom_range(NUM_ENGINES - 1)] = 1'b1;
+      endcase
+    end
 
     // Loader: starts, a pipeline that drains, DRAM bursts and readback
     // Count image beats from the clear that opens each fetch
@@ -671,10 +761,9 @@ module oph_tb_formal
     end
     load_readback_done = {NUM_ENGINES{load_readback_wait == 1}};
     load_readback_mismatch = NUM_ENGINES'($urandom());
-    load_readback_parity_err = NUM_ENGINES'($urandom());
-    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-      csr_perr[engine] = parity_report_t'({$urandom(), $urandom()});
-      csr_perr[engine].engine = engine[0];
+    load_readback_ecc_err = NUM_ENGINES'($urandom());
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      load_release_go[bank] = chance(20);
     end
   end
 
@@ -800,7 +889,10 @@ module oph_tb_formal
       banks_readback_done = {NUM_ENGINES{banks_readback_wait == 1 && banks_readback_open}};
       banks_readback_mismatch = (banks_fault == FAULT_READBACK) ?
         NUM_ENGINES'($urandom_range(1, 3)) : '0;
-      banks_readback_parity_err = (banks_fault == FAULT_READBACK) ? NUM_ENGINES'($urandom()) : '0;
+      banks_readback_ecc_err = (banks_fault == FAULT_READBACK) ? NUM_ENGINES'($urandom()) : '0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        banks_release_go[bank] = chance(20);
+      end
     end
   end
 
@@ -809,6 +901,276 @@ module oph_tb_formal
     banks_beat_fire <= banks_tvalid && banks_tready;
     banks_taken <= banks_rvalid && banks_rready;
     banks_cleared <= u_banks.load_clear;
+  end
+
+  // Lane write-back: a lane and its leaf, filled by loads, under walk reads, sweep reads,
+  // injections that plant CEs and UEs, flushes and loads of a claimed bank
+  localparam int WB_PLANTED = 12;
+  localparam int WB_WARM_UP = 4 * LEVEL_STAGES * (DEPTH + 1);
+
+  logic [DEPTH-1:0] wb_read_next;
+  bank_t [DEPTH-1:0] wb_read_bank;
+  slot_t wb_issue_slot;
+  feature_t [DEPTH-1:0] wb_feature;
+  logic wb_leaf_read_next;
+  bank_t wb_leaf_read_bank;
+  bank_t wb_load_bank;
+  logic wb_node_write;
+  logic wb_node_read;
+  logic [LEVEL_W-1:0] wb_node_level;
+  logic [NODE_ADDR_W-1:0] wb_node_addr;
+  node_data_t wb_node_data;
+  logic wb_leaf_write;
+  logic wb_leaf_read;
+  model_addr_t wb_leaf_addr;
+  logic signed [LEAF_W-1:0] wb_leaf_data;
+  scrub_command_t [NUM_BANKS-1:0] wb_scrub;
+  inject_command_t wb_inject;
+  logic [NUM_BANKS-1:0] wb_writeback_busy;
+
+  oph_formal_writeback u_writeback (
+    .i_clk           (clk),
+    .i_rst_n         (rst_n && run_writeback),
+    .i_read_next     (wb_read_next),
+    .i_read_bank     (wb_read_bank),
+    .i_issue_slot    (wb_issue_slot),
+    .i_feature       (wb_feature),
+    .i_leaf_read_next(wb_leaf_read_next),
+    .i_leaf_read_bank(wb_leaf_read_bank),
+    .i_load_bank     (wb_load_bank),
+    .i_node_write    (wb_node_write),
+    .i_node_read     (wb_node_read),
+    .i_node_level    (wb_node_level),
+    .i_node_addr     (wb_node_addr),
+    .i_node_data     (wb_node_data),
+    .i_leaf_write    (wb_leaf_write),
+    .i_leaf_read     (wb_leaf_read),
+    .i_leaf_addr     (wb_leaf_addr),
+    .i_leaf_data     (wb_leaf_data),
+    .i_scrub         (wb_scrub),
+    .i_inject        (wb_inject),
+    .o_writeback_busy(wb_writeback_busy)
+  );
+
+  int wb_fill;
+  int wb_walk_percent;
+  bank_t wb_walk_bank;
+  logic wb_claimed;
+  bank_t wb_claim_bank;
+  int wb_claim_left;
+  int wb_inject_step;
+  logic wb_inject_busy;
+  int wb_inject_wait;
+  inject_command_t wb_inject_target;
+  int wb_planted_count;
+  bank_t wb_planted_bank[WB_PLANTED];
+  memory_t wb_planted_memory[WB_PLANTED];
+  model_addr_t wb_planted_address[WB_PLANTED];
+  logic [DEPTH-1:0][NUM_BANKS-1:0] wb_node_walked;
+  logic [NUM_BANKS-1:0] wb_leaf_walked;
+  memory_t wb_memory;
+  model_addr_t wb_address;
+  int wb_pick;
+
+  // Pick a word that exists in a memory
+  function automatic model_addr_t wb_word(input memory_t memory);
+    return model_addr_t'($urandom_range(memory_words(memory) - 1));
+  endfunction
+
+  // Tell whether the walk reads a memory of a bank in this cycle
+  function automatic logic wb_walked(input memory_t memory, input bank_t bank);
+    return (memory == memory_t'(MEMORY_LEAF)) ? wb_leaf_walked[bank] :
+        wb_node_walked[memory][bank];
+  endfunction
+
+  always @(negedge clk) begin
+    if (run_writeback) begin
+      // Quiet commands unless set below
+      wb_read_next = '0;
+      wb_leaf_read_next = 1'b0;
+      wb_node_write = 1'b0;
+      wb_node_read = 1'b0;
+      wb_leaf_write = 1'b0;
+      wb_leaf_read = 1'b0;
+      wb_scrub = '0;
+      wb_inject = '0;
+      wb_issue_slot = slot_t'($urandom());
+      for (int k = 0; k < DEPTH; k++) begin
+        wb_feature[k] = feature_t'($urandom());
+        wb_feature[k].invalid = chance(5);
+      end
+      wb_node_data = node_data_t'($urandom());
+      wb_leaf_data = LEAF_W'($urandom());
+
+      if (!rst_n) begin
+        // A reset drops the injection and the claim with the lane's state
+        wb_inject_step = 0;
+        wb_claimed = 1'b0;
+      end else if (wb_fill < NUM_BANKS * LEAF_WORDS) begin
+        // Fill both banks first, one leaf word and one node word per cycle
+        wb_load_bank = bank_t'(wb_fill / LEAF_WORDS);
+        wb_leaf_write = 1'b1;
+        wb_leaf_addr = model_addr_t'(wb_fill % LEAF_WORDS);
+        if (wb_fill % LEAF_WORDS < NODE_WORDS_TOTAL) begin
+          wb_node_write = 1'b1;
+          wb_node_level = '0;
+          wb_node_addr = NODE_ADDR_W'(wb_fill % LEAF_WORDS);
+          for (int k = 1; k < DEPTH; k++) begin
+            if (wb_fill % LEAF_WORDS >= NUM_SLOTS * ((1 << k) - 1)) begin
+              wb_node_level = LEVEL_W'(k);
+              wb_node_addr = NODE_ADDR_W'(wb_fill % LEAF_WORDS - NUM_SLOTS * ((1 << k) - 1));
+            end
+          end
+        end
+        wb_fill++;
+      end else if (wb_fill < NUM_BANKS * LEAF_WORDS + WB_WARM_UP) begin
+        // Read every memory of both banks, a level at a time, so that no walk address comes from
+        // a word that was never read
+        wb_pick = wb_fill - NUM_BANKS * LEAF_WORDS;
+        for (int k = 0; k < DEPTH; k++) begin
+          wb_read_next[k] = (wb_pick >= 2 * LEVEL_STAGES * k);
+        end
+        wb_read_bank = {DEPTH{bank_t'(wb_pick % NUM_BANKS)}};
+        wb_leaf_read_next = (wb_pick >= 2 * LEVEL_STAGES * DEPTH);
+        wb_leaf_read_bank = bank_t'(wb_pick % NUM_BANKS);
+        wb_fill++;
+      end else begin
+        // Claim a bank for a while, flush it and load it, as a load start does
+        if (wb_claimed) begin
+          wb_claim_left--;
+          wb_claimed = (wb_claim_left > 0);
+        end else if (chance(1) && chance(25)) begin
+          wb_claim_bank = bank_t'($urandom());
+          if (!(wb_inject_step != 0 && wb_inject_target.bank == wb_claim_bank)) begin
+            wb_claimed = 1'b1;
+            wb_claim_left = $urandom_range(20, 200);
+            wb_scrub[wb_claim_bank].flush = 1'b1;
+          end
+        end
+        if (wb_claimed) begin
+          wb_load_bank = wb_claim_bank;
+          if (chance(50)) begin
+            wb_leaf_write = 1'b1;
+          end else if (chance(10)) begin
+            wb_leaf_read = 1'b1;
+          end
+          wb_leaf_addr = wb_word(memory_t'(MEMORY_LEAF));
+          if (chance(50)) begin
+            wb_node_write = 1'b1;
+          end else if (chance(10)) begin
+            wb_node_read = 1'b1;
+          end
+          wb_node_level = LEVEL_W'($urandom_range(DEPTH - 1));
+          wb_node_addr = NODE_ADDR_W'(wb_word(memory_t'(wb_node_level)));
+        end
+
+        // Walk in phases of load, never on the claimed bank
+        if (chance(1)) begin
+          wb_pick = $urandom_range(3);
+          wb_walk_percent = (wb_pick == 0) ? 0 : (wb_pick == 1) ? 30 : (wb_pick == 2) ? 70 : 100;
+        end
+        if (chance(2)) begin
+          wb_walk_bank = !wb_walk_bank;
+        end
+        for (int k = 0; k < DEPTH; k++) begin
+          wb_read_bank[k] = chance(90) ? wb_walk_bank : !wb_walk_bank;
+          wb_read_next[k] = chance(wb_walk_percent) &&
+              !(wb_claimed && wb_read_bank[k] == wb_claim_bank);
+        end
+        wb_leaf_read_bank = chance(90) ? wb_walk_bank : !wb_walk_bank;
+        wb_leaf_read_next = chance(wb_walk_percent) &&
+            !(wb_claimed && wb_leaf_read_bank == wb_claim_bank);
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          for (int k = 0; k < DEPTH; k++) begin
+            wb_node_walked[k][b] = wb_read_next[k] && wb_read_bank[k] == bank_t'(b);
+          end
+          wb_leaf_walked[b] = wb_leaf_read_next && wb_leaf_read_bank == bank_t'(b);
+        end
+
+        // Inject one word at a time: one bit plants a CE and two plant a UE
+        wb_inject_busy = wb_inject_step != 0;
+        case (wb_inject_step)
+          0: begin
+            if (chance(5)) begin
+              wb_inject_target = '0;
+              wb_inject_target.bank = bank_t'($urandom());
+              wb_inject_target.lane = chance(95) ? lane_index_t'(0) : lane_index_t'(1);
+              wb_inject_target.memory = chance(30) ? memory_t'(MEMORY_LEAF) :
+                  memory_t'($urandom_range(MEMORY_LEAF));
+              wb_inject_target.address = wb_word(wb_inject_target.memory);
+              wb_pick = (wb_inject_target.memory == memory_t'(MEMORY_LEAF)) ? LEAF_WORD_W : NODE_W;
+              wb_inject_target.flip[$urandom_range(wb_pick - 1)] = 1'b1;
+              if (chance(20)) begin
+                wb_inject_target.flip[$urandom_range(wb_pick - 1)] = 1'b1;
+              end
+              if (!(wb_claimed && wb_claim_bank == wb_inject_target.bank)) begin
+                wb_inject_step = 1;
+                wb_inject_busy = 1'b1;
+              end
+            end
+          end
+          1: begin
+            if (chance(2)) begin
+              wb_inject_step = 0;
+            end else if (!wb_walked(wb_inject_target.memory, wb_inject_target.bank)) begin
+              wb_inject = wb_inject_target;
+              wb_inject.read = 1'b1;
+              wb_inject_step = 2;
+              wb_inject_wait = 0;
+            end
+          end
+          default: begin
+            wb_inject_wait++;
+            if (wb_inject_wait >= SCRUB_LANE_LATENCY &&
+                !wb_walked(wb_inject_target.memory, wb_inject_target.bank)) begin
+              wb_inject = wb_inject_target;
+              wb_inject.write = 1'b1;
+              wb_inject_step = 0;
+              if (wb_inject_target.lane == '0) begin
+                wb_pick = wb_planted_count % WB_PLANTED;
+                wb_planted_bank[wb_pick] = wb_inject_target.bank;
+                wb_planted_memory[wb_pick] = wb_inject_target.memory;
+                wb_planted_address[wb_pick] = wb_inject_target.address;
+                wb_planted_count++;
+              end
+            end
+          end
+        endcase
+
+        // Sweep free memories of each bank, often at a planted word, and flush at times
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (!(wb_claimed && wb_claim_bank == bank_t'(b)) &&
+              !(wb_inject_busy && wb_inject_target.bank == bank_t'(b))) begin
+            for (int part = 0; part < 2; part++) begin
+              wb_memory = (part == 0) ? memory_t'(MEMORY_LEAF) :
+                  memory_t'($urandom_range(DEPTH - 1));
+              wb_address = wb_word(wb_memory);
+              if (wb_planted_count > 0 && chance(80)) begin
+                wb_pick = $urandom_range(
+                    ((wb_planted_count < WB_PLANTED) ? wb_planted_count : WB_PLANTED) - 1);
+                if (wb_planted_bank[wb_pick] == bank_t'(b)) begin
+                  wb_memory  = wb_planted_memory[wb_pick];
+                  wb_address = wb_planted_address[wb_pick];
+                end
+              end
+              if (chance(70) && !wb_walked(wb_memory, bank_t'(b))) begin
+                if (wb_memory == memory_t'(MEMORY_LEAF)) begin
+                  wb_scrub[b].leaf_read = 1'b1;
+                  wb_scrub[b].leaf_address = wb_address;
+                end else if (!wb_scrub[b].node_read) begin
+                  wb_scrub[b].node_read = 1'b1;
+                  wb_scrub[b].node_level = LEVEL_W'(wb_memory);
+                  wb_scrub[b].node_address = NODE_ADDR_W'(wb_address);
+                end
+              end
+            end
+            if (chance(1) && chance(50)) begin
+              wb_scrub[b].flush = 1'b1;
+            end
+          end
+        end
+      end
+    end
   end
 
   // Clear the result queues with the merge
@@ -838,6 +1200,8 @@ module oph_tb_formal
   int seen_model_write;
   int seen_background_write;
   int seen_held_write;
+  int seen_inject_start;
+  int seen_scrub_filtered;
   int seen_load_end;
   int seen_banks_start;
   int seen_banks_swap;
@@ -848,6 +1212,13 @@ module oph_tb_formal
   int seen_banks_drained;
   int seen_banks_shared_write;
   int seen_banks_shared_readback;
+  int seen_wb_walk;
+  int seen_wb_node_writeback;
+  int seen_wb_leaf_writeback;
+  int seen_wb_full;
+  int seen_wb_flush_drop;
+  int seen_wb_walk_held;
+  int seen_wb_ue;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -869,6 +1240,8 @@ module oph_tb_formal
       seen_model_write += int'(u_load.load_we);
       seen_background_write += int'(u_load.load_we && u_load.shadow_r);
       seen_held_write += int'(u_csr.held_r && u_csr.write_waiting && !u_csr.write_held);
+      seen_inject_start += int'(u_csr.inject_start != '0);
+      seen_scrub_filtered += $countones(csr_scrub_report_valid & ~u_csr.scrub_logged);
       seen_load_end += int'((u_load.done || u_load.error) && u_load.busy_r);
       seen_banks_start += int'(u_banks.start_any);
       seen_banks_swap += int'(u_banks.swap_done);
@@ -901,6 +1274,26 @@ module oph_tb_formal
     inflight_busy_r <= inflight_busy;
   end
 
+  always @(posedge clk) begin
+    if (rst_n && run_writeback) begin
+      seen_wb_walk += $countones(u_writeback.node_walk_r) + $countones(u_writeback.leaf_walk_r);
+      seen_wb_node_writeback += $countones(u_writeback.node_writeback_any);
+      seen_wb_leaf_writeback += $countones(u_writeback.leaf_writeback);
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        seen_wb_full += int'(u_writeback.node_take[b] && !u_writeback.node_room[b]) +
+            int'(u_writeback.leaf_take[b] && !u_writeback.leaf_room[b]);
+        seen_wb_flush_drop += int'(wb_scrub[b].flush &&
+                                   (u_writeback.node_pending[b] != '0 ||
+                                    u_writeback.leaf_pending[b] != '0));
+        seen_wb_walk_held += int'(u_writeback.leaf_walk[b] && u_writeback.leaf_pending[b] != '0) +
+            int'(u_writeback.node_pending[b] != '0 &&
+                 u_writeback.node_walk[u_writeback.node_head[b].level][b]);
+        seen_wb_ue += int'(u_writeback.scrub_result[b].node_status == ECC_UNCORRECTABLE) +
+            int'(u_writeback.scrub_result[b].leaf_status == ECC_UNCORRECTABLE);
+      end
+    end
+  end
+
   // Require a minimum of each checked event
   task automatic expect_seen(input string what, input int count, input int minimum);
     $display("formal: %s seen %0d times", what, count);
@@ -924,8 +1317,9 @@ module oph_tb_formal
     run_load = (test_name == "formal_load");
     run_inflight = (test_name == "formal_inflight");
     run_banks = (test_name == "formal_banks");
+    run_writeback = (test_name == "formal_writeback");
     if (!(run_fifo || run_merge || run_ingest || run_decide || run_rec || run_csr ||
-          run_load || run_inflight || run_banks)) begin
+          run_load || run_inflight || run_banks || run_writeback)) begin
       $fatal(1, "unknown test %s", test_name);
     end
     run_cycles = run_banks ? BANKS_CYCLES : CYCLES;
@@ -935,6 +1329,7 @@ module oph_tb_formal
     ingest_beats_left = 0;
     ingest_load_request = 1'b0;
     ingest_bank_valid = '1;
+    ingest_bank_ue = '0;
     ingest_load_busy = 1'b0;
     ingest_request_wait = 0;
     inflight_percent = 50;
@@ -951,6 +1346,7 @@ module oph_tb_formal
     load_bank_busy = '0;
     csr_active_bank = 1'b0;
     csr_bank_busy = '0;
+    csr_load_claim = '0;
     decide_class_en = '1;
     decide_thresh = '0;
     decide_code = '0;
@@ -964,6 +1360,34 @@ module oph_tb_formal
     banks_fault = FAULT_NONE;
     banks_waited = 1'b0;
     banks_drained = 1'b0;
+    wb_fill = 0;
+    wb_walk_percent = 50;
+    wb_walk_bank = 1'b0;
+    wb_claimed = 1'b0;
+    wb_claim_bank = 1'b0;
+    wb_claim_left = 0;
+    wb_inject_step = 0;
+    wb_inject_wait = 0;
+    wb_inject_target = '0;
+    wb_planted_count = 0;
+    wb_read_next = '0;
+    wb_read_bank = '0;
+    wb_issue_slot = '0;
+    wb_feature = '0;
+    wb_leaf_read_next = 1'b0;
+    wb_leaf_read_bank = 1'b0;
+    wb_load_bank = 1'b0;
+    wb_node_write = 1'b0;
+    wb_node_read = 1'b0;
+    wb_node_level = '0;
+    wb_node_addr = '0;
+    wb_node_data = '0;
+    wb_leaf_write = 1'b0;
+    wb_leaf_read = 1'b0;
+    wb_leaf_addr = '0;
+    wb_leaf_data = '0;
+    wb_scrub = '0;
+    wb_inject = '0;
 
     // Reset, run, reset again in mid-traffic and run on
     // Reset moves on the falling edge, so that the units and the assertions'
@@ -1010,6 +1434,9 @@ module oph_tb_formal
       expect_seen("held write answered", seen_held_write, 10);
       expect_seen("counter increment at the limit", u_csr.limits_seen, 1000);
       expect_seen("counter clear with an increment at the limit", u_csr.limit_clears_seen, 5);
+      expect_seen("counter passing its limit by more than one", u_csr.multi_limits_seen, 5);
+      expect_seen("injection started", seen_inject_start, 20);
+      expect_seen("scrub UE of a marked bank left out of the log", seen_scrub_filtered, 20);
     end
 
     if (run_banks) begin
@@ -1023,6 +1450,16 @@ module oph_tb_formal
       expect_seen("write with the other bank's events in flight", seen_banks_shared_write, 50000);
       expect_seen("readback with the other bank's events in flight", seen_banks_shared_readback,
                   300);
+    end
+
+    if (run_writeback) begin
+      expect_seen("walk read", seen_wb_walk, 20000);
+      expect_seen("node write-back", seen_wb_node_writeback, 200);
+      expect_seen("leaf write-back", seen_wb_leaf_writeback, 200);
+      expect_seen("CE with a full queue", seen_wb_full, 20);
+      expect_seen("flush with queued write-backs", seen_wb_flush_drop, 10);
+      expect_seen("write-back held by a walk read", seen_wb_walk_held, 50);
+      expect_seen("UE found by a sweep read", seen_wb_ue, 50);
     end
 
     if (run_load) begin

@@ -1,0 +1,2 @@
+dv/cover/oph_cover_lane.sv
+dv/cover/oph_cover_leaf.sv
