@@ -504,6 +504,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--build", default="build/coverage")
     parser.add_argument("--waivers", default="dv/coverage_waivers.txt")
+    parser.add_argument("--skips", default="dv/coverage_skips.txt")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="builds and runs at a time")
     parser.add_argument("--build-jobs", type=int, default=2, help="C++ compile jobs of one model")
     parser.add_argument("--lanes", action="append", default=[], metavar="BENCH:L1,L2",
@@ -518,6 +519,24 @@ def main():
     tests = [test for test in read_registry(args.list) if test["ci"]]
     if not tests:
         sys.exit(f"FAIL  no test in {args.list} is marked for CI")
+
+    # Leave out the tests that fail in the coverage models only, each with its written reason
+    skips = {}
+    if os.path.isfile(args.skips):
+        with open(args.skips) as skip_file:
+            for number, line in enumerate(skip_file, 1):
+                if not line.strip() or line.startswith("#"):
+                    continue
+                fields = [field.strip() for field in line.split("|")]
+                if len(fields) != 2 or not fields[1]:
+                    sys.exit(f"FAIL  {args.skips}:{number}: expected 'test | reason'")
+                skips[fields[0]] = fields[1]
+    unknown = sorted(set(skips) - {test["name"] for test in tests})
+    if unknown:
+        sys.exit(f"FAIL  {args.skips} names tests that CI does not run: {' '.join(unknown)}")
+    for name, reason in sorted(skips.items()):
+        progress(f"skipped {name}: {reason}")
+    tests = [test for test in tests if test["name"] not in skips]
     runs = plan_runs(tests, parse_lanes(args.lanes))
     models = sorted({(run["bench"], run["lanes"]) for run in runs},
                     key=lambda model: (model[0] != "top", model[0], int(model[1])))
