@@ -31,6 +31,7 @@ model exits with 0 and its log holds ``TEST PASSED`` and no ``TEST FAILED``.
 ``make coverage`` fails when any of these holds:
 
 - a model does not build, a test fails, or a tool cannot be started
+- a build or a test runs past its time-out
 - the merged data or a report cannot be written
 - the line or the branch total is below 90%
 - a waiver no longer matches a source line and a point
@@ -52,12 +53,18 @@ model exits with 0 and its log holds ``TEST PASSED`` and no ``TEST FAILED``.
      - ``top:2``
      - Lane counts of a bench's models, as ``BENCH:L1,L2``. The bench's tests
        registered at another lane count run on the first model
+   * - ``COVERAGE_TIMEOUT``
+     - 3600
+     - Seconds for each model build and each test. A build or test that runs
+       longer is stopped with every compiler job that it started
 
 The models are compiled at ``-O0``. The top-level testbench becomes one very
-large C++ function, which compiles in about 90 seconds at ``-O0`` and had not
-finished after 17 minutes at ``-O1``, while the tests themselves run in
-seconds. The top-level model is started first, because it and its tests are
-the longest path of the run.
+large C++ function. At ``-O0`` it compiled in 962 s in the run below, on a
+shared machine, and an earlier version of it had not finished after 17 minutes
+at ``-O1``, while the tests themselves run in seconds. The top-level model is started first, because it
+and its tests are the longest path of the run. Verilator keeps each model's
+objects in ``build/coverage/model``, so a model whose sources have not changed
+since the last run is rebuilt in about a second.
 
 Models and lane counts
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -73,34 +80,39 @@ Models and lane counts
      - Every top-level CI test, those registered at 1, 5, 17 and 32 lanes
        included
    * - ``engine``
-     - 2, 3 and 32
+     - 2, 3, 5, 17 and 32
      - As registered
    * - ``load``
      - 2, 6 and 32
      - As registered
+   * - ``scrub``
+     - 2 and 32
+     - As registered
    * - ``formal``
      - 2
      - As registered
+   * - ``ecc``
+     - 2
+     - As registered
 
-The lane counts were chosen from one run with a model for every registered
-bench and lane count (top-level models at 1, 2, 5, 17 and 32 lanes), compared
-point by point with the run of the plan above. Each of the five top-level
-models holds all 811 line and branch points of the RTL in the data, so no RTL
-line drops out of the figures at 2 lanes. No point was reached only by a
-top-level test at 1, 5, 17 or 32 lanes, and both runs gave the same figures
-and the same missed points. The top-level tests that are registered at other
-lane counts therefore run on the 2-lane model, with inputs generated for 2
-lanes, and their runs at the registered lane counts stay in ``make test``.
+The top-level tests that are registered at other lane counts run on the 2-lane
+model, with inputs generated for 2 lanes, and their runs at the registered lane
+counts stay in ``make test``. This choice was made for version 1.1 from one run
+with a top-level model for every registered lane count (1, 2, 5, 17 and 32),
+which reached no line or branch point that the 2-lane model missed. It was not
+repeated for version 1.2. The other benches run at their registered lane
+counts, so the engine's distribution and reduction trees are measured at 2, 3,
+5, 17 and 32 lanes.
 
-Apart from ``oph_top.sv``, which only the top-level bench holds, two points are
-reached by one model only. Line 165 of ``oph_ram_sp.sv`` (a backdoor flip in
-the third macro row of a wrapper) is reached only by the top-level tests
-``perr_both``, ``perr_both_5`` and ``perr_clear_race``, and the ``else`` arm at
-line 229 of ``oph_load.sv`` only by the 2-lane loader model. The 3-lane and
-32-lane engine models and the 6-lane and 32-lane loader models reach no point
-of their own. They stay because their tests are in CI and each of them builds
-in under two minutes while the top-level model compiles, so they add no time to
-the run.
+A few points are reached by one model only. The lines of ``oph_top.sv`` and
+the ``else`` arm at line 238 of ``oph_csr_logs.sv`` (a read of
+``SCRUB_LOG_STATUS`` with the log empty) only by the top-level model, the
+``else`` arms at lines 56 and 59 of ``oph_csr_counters.sv`` and the pointer
+wrap of the leaf's write-back queue (lines 373 and 376 of ``oph_leaf.sv``) only
+by the formal bench, and the ``else`` arm at line 237 of ``oph_load.sv`` only
+by the 2-lane loader model. No engine, scrubber or decoder model reaches a
+point of its own. The 5-lane engine model has no data in this run, because its
+only test failed (see Known issues).
 
 Results
 -------
@@ -137,16 +149,21 @@ models of ``rtl/macros`` are not reported. A line is a statement line of a
 procedural block or function, and it is hit when any point that spans it was
 counted. A branch is one arm of an ``if`` or of a conditional operator. Case
 items are counted as lines. Points of one source line are added up over every
-instance and every model. Continuous assignments carry no points, so
-``oph_pkg.sv`` does not appear in the table. The points of ``oph_top.sv`` lie
-in the register that its assertions use to follow a load's readback.
+instance and every model. Continuous assignments carry no points, and
+Verilator places none in the functions of a package, so ``oph_pkg.sv`` does not
+appear in the table. The decoder bench (``dv/ecc``) holds only the package, so
+its run adds no line, branch or cover point. It runs because it is a CI test,
+and its failure would fail ``make coverage``. The points of ``oph_top.sv`` lie
+in the registers that its assertions use to follow a load's readback.
 
 Figures
 ~~~~~~~
 
-These figures were measured by ``make coverage`` with seed 1 over 88 CI tests:
-44 of the top-level bench, 16 of the engine bench, 19 of the loader bench and 9
-of the formal bench.
+These figures were measured by ``make coverage`` with seed 1 over 118 CI
+tests: 55 of the top-level bench, 20 of the engine bench, 21 of the loader
+bench, 11 of the scrubber bench, 10 of the formal bench and 1 of the decoder
+bench. Two of them failed in this run (see Known issues), so their data is
+not in the figures.
 
 .. list-table:: Coverage per unit
    :header-rows: 1
@@ -156,35 +173,85 @@ of the formal bench.
      - Line %
      - Branches
      - Branch %
+   * - ``oph_any.sv``
+     - 23 / 23
+     - 100.0
+     - 4 / 4
+     - 100.0
+   * - ``oph_collect.sv``
+     - 31 / 31
+     - 100.0
+     - 4 / 4
+     - 100.0
    * - ``oph_crc32.sv``
      - 20 / 20
      - 100.0
      - 6 / 6
      - 100.0
    * - ``oph_csr.sv``
-     - 281 / 281
+     - 5 / 5
      - 100.0
-     - 80 / 80
+     - 2 / 2
+     - 100.0
+   * - ``oph_csr_bus.sv``
+     - 68 / 68
+     - 100.0
+     - 34 / 34
+     - 100.0
+   * - ``oph_csr_control.sv``
+     - 103 / 103
+     - 100.0
+     - 20 / 20
      - 100.0
    * - ``oph_csr_counter.sv``
      - 11 / 11
      - 100.0
      - 4 / 4
      - 100.0
+   * - ``oph_csr_counters.sv``
+     - 27 / 27
+     - 100.0
+     - 10 / 10
+     - 100.0
+   * - ``oph_csr_decision.sv``
+     - 37 / 37
+     - 100.0
+     - 12 / 12
+     - 100.0
+   * - ``oph_csr_log.sv``
+     - 15 / 15
+     - 100.0
+     - 6 / 6
+     - 100.0
+   * - ``oph_csr_logs.sv``
+     - 76 / 76
+     - 100.0
+     - 18 / 18
+     - 100.0
+   * - ``oph_csr_scrub.sv``
+     - 85 / 85
+     - 100.0
+     - 28 / 28
+     - 100.0
    * - ``oph_decide.sv``
-     - 64 / 65
+     - 66 / 67
      - 98.5
      - 21 / 22
      - 95.5
-   * - ``oph_engine.sv``
-     - 192 / 192
+   * - ``oph_distribute.sv``
+     - 17 / 17
      - 100.0
-     - 50 / 50
+     - 2 / 2
+     - 100.0
+   * - ``oph_engine.sv``
+     - 84 / 84
+     - 100.0
+     - 18 / 18
      - 100.0
    * - ``oph_fbuf.sv``
-     - 34 / 34
+     - 44 / 44
      - 100.0
-     - 8 / 8
+     - 10 / 10
      - 100.0
    * - ``oph_fifo.sv``
      - 14 / 14
@@ -202,22 +269,27 @@ of the formal bench.
      - 42 / 42
      - 100.0
    * - ``oph_lane.sv``
-     - 62 / 62
+     - 167 / 167
      - 100.0
-     - 14 / 14
+     - 44 / 44
      - 100.0
    * - ``oph_leaf.sv``
-     - 85 / 85
+     - 186 / 186
      - 100.0
-     - 26 / 26
+     - 52 / 52
      - 100.0
    * - ``oph_load.sv``
-     - 264 / 264
+     - 275 / 275
      - 100.0
-     - 90 / 90
+     - 94 / 94
+     - 100.0
+   * - ``oph_lowest.sv``
+     - 40 / 40
+     - 100.0
+     - 8 / 8
      - 100.0
    * - ``oph_merge.sv``
-     - 11 / 11
+     - 12 / 12
      - 100.0
      - 6 / 6
      - 100.0
@@ -236,15 +308,25 @@ of the formal bench.
      - 77.8
      - 4 / 5
      - 80.0
+   * - ``oph_readback.sv``
+     - 60 / 60
+     - 100.0
+     - 22 / 22
+     - 100.0
    * - ``oph_rec.sv``
-     - 91 / 91
+     - 92 / 92
      - 100.0
      - 36 / 36
      - 100.0
    * - ``oph_reduce.sv``
-     - 45 / 45
+     - 56 / 56
      - 100.0
-     - 8 / 8
+     - 12 / 12
+     - 100.0
+   * - ``oph_scrub.sv``
+     - 177 / 177
+     - 100.0
+     - 30 / 30
      - 100.0
    * - ``oph_signature.sv``
      - 9 / 9
@@ -252,34 +334,34 @@ of the formal bench.
      - 2 / 2
      - 100.0
    * - ``oph_top.sv``
-     - 7 / 7
+     - 12 / 12
      - 100.0
      - 2 / 2
      - 100.0
    * - Total
-     - 1382 / 1424
-     - 97.1
-     - 417 / 422
-     - 98.8
+     - 2004 / 2046
+     - 97.9
+     - 571 / 576
+     - 99.1
 
 Every missed point of the RAM wrappers lies in their simulation-only backdoor,
-which the testbenches use to read, write and flip words of the model memories.
-No CI test calls the backdoor of ``oph_ram_1r1w`` (the record buffer) or
+which the testbenches use to read, write and flip words of the memories. No
+CI test calls the backdoor of ``oph_ram_1r1w`` (the record buffer) or
 ``backdoor_write`` of ``oph_ram_sp``. A test that flips or reads a record
 buffer word through the backdoor would reach the first, and a test that
 preloads a model memory through the backdoor would reach the second.
 
 Verilator 5.052 places no counter in an ``if`` arm that ends in ``return``, so
-such an arm reads as missed even when it runs. This is the case for lines 44
-and 45 of ``oph_decide.sv`` (the higher class wins the argmax) and for the case
-items at lines 151 to 154 of ``oph_ram_sp.sv`` (the backdoor read, which every
-parity test runs through ``backdoor_flip``). These points are left in the
-figures as missed and are not waived.
+such an arm reads as missed even when it runs. This is the case for lines 45
+and 46 of ``oph_decide.sv`` (the higher class wins the argmax) and for the case
+items at lines 135 to 138 of ``oph_ram_sp.sv`` (the backdoor read, which the
+engine and top-level tests run through ``backdoor_read`` and
+``backdoor_flip``). These points are left in the figures as missed and are not
+waived.
 
-Every line and branch of the bank feature is hit: the swap logic of
-``oph_ingest.sv``, the bank registers and write hold of ``oph_csr.sv``, the
-background load of ``oph_load.sv``, the bank selects of the engine and the
-in-flight counts of ``oph_inflight.sv``.
+Every line and branch of the scrubber, the injection, the lanes' scrub reads
+and write-back queues, the register block's scrub and injection registers and
+logs, and the distribution and reduction trees is hit.
 
 Exclusions
 ~~~~~~~~~~
@@ -300,10 +382,21 @@ changed line is looked at again.
      - all (8)
      - Constant functions of the ``DATA_MASKS`` and ``STATE_MASKS``
        localparams, evaluated at elaboration and never at run time
+   * - ``oph_distribute.sv``, ``oph_any.sv`` and ``oph_lowest.sv``,
+       functions ``span`` and ``nodes``
+     - all (15)
+     - Constant functions of the tree geometry. They size the stages and
+       pick constant register indices, and no value of theirs depends on a
+       signal. Verilator evaluates some of the indices once at start-up,
+       which is why a few of these lines show counts
    * - ``oph_load.sv``, ``default`` of the state case
      - all (1)
      - The state register is reset to ``STATE_IDLE`` and only loaded with one of
        the five states, so the unused encodings never occur
+   * - ``oph_scrub.sv``, ``default`` of the injection state case
+     - all (1)
+     - The injection state is reset to ``INJECT_IDLE`` and only loaded with one
+       of the three states, so encoding 3 never occurs
    * - ``oph_ram_sp.sv``, ``default`` arms of the backdoor row select
      - all (2)
      - The address is range-checked first, and a wrapper has at most four rows
@@ -319,6 +412,38 @@ changed line is looked at again.
 Concurrent assertions and elaboration ``$error`` blocks carry no line or
 branch points, so they need no waiver.
 
+Assertions under Verilator
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator 5.052 evaluates ``$past`` of a signal declared inside a generate
+loop, and the antecedent of ``|=>`` on such a signal, with the value of the
+loop's first pass. The other passes of the loop then check the wrong bank. A
+check with a small module showed it for both forms, and showed ``$past`` of a
+module-level array indexed by the loop variable, or of a hierarchical name
+into the loop, to be right. A coverage build of the engine bench stopped
+``engine_scrub`` on ``a_writeback_write`` of bank 1 in ``oph_leaf``, which the
+simulator of ``make test`` passes.
+
+The assertions that use such a signal now keep its history in registers of
+their own inside the ``ifndef SYNTHESIS`` block, and read those registers with
+``|->``. The grant and flush registers are reset with the unit, so each
+assertion checks exactly the cycles it checked before, and none of them changed
+its meaning.
+
+.. list-table:: Assertions with their history in registers
+   :header-rows: 1
+
+   * - Unit
+     - Assertions
+     - Registers
+   * - ``oph_leaf``, per bank
+     - ``a_writeback_write``, ``a_writeback_address``, ``a_writeback_word``,
+       ``a_flush_empties``
+     - ``grant_r``, ``flush_r``, ``head_r``
+   * - ``oph_lane``, per bank
+     - ``a_flush_empties``
+     - ``flush_r``
+
 Cover points
 ------------
 
@@ -327,15 +452,22 @@ module under ``dv/cover/``. A bind module watches the ports of one unit and a
 few of its named registers, and it is bound to every instance of that unit.
 The benches list the bind modules in their file lists (``dv/cover/top.f``,
 ``engine.f`` and ``load.f``), so the simulator of ``make test`` compiles and
-runs them too, and Verilator counts them with ``--coverage-user``. The two
-saturation covers of ``oph_reduce`` itself are counted the same way.
+runs them too, and Verilator counts them with ``--coverage-user``. A bench
+whose file list does not name ``dv/cover/BENCH.f`` gets that list added to its
+coverage model. This brings ``oph_cover_scrub`` into the scrubber's own
+testbench (``scrub.f``) and the lane and leaf bind modules into the formal
+bench (``formal.f``), which holds a lane and its leaf in ``formal_writeback``.
+The two saturation covers of ``oph_reduce`` itself are counted the same way.
 
 The swap points of the model banks are in ``oph_cover_bank``, which is bound
 to ``oph_ingest`` beside ``oph_cover_ingest``, because the ingest checks the
-swap requests and picks each event's bank. The points of the bank feature that
-belong to another unit are in that unit's bind module: the held decision
-register write in ``oph_cover_csr``, the background load's wait in
-``oph_cover_load`` and the parity error of bank 1 in ``oph_cover_engine``.
+swap requests and picks each event's bank. The scrub points are in
+``oph_cover_scrub`` (bound to ``oph_scrub``) for the sweep reads, the
+hand-over to a load and the injections, and in ``oph_cover_lane`` and
+``oph_cover_leaf`` for what the lanes find and write back. The walk's errors are
+covered twice: per memory where the walk's decoder of a level or of the leaf
+classifies a word that the walk read, three cycles after the read, and as
+node or leaf reports where they leave the engine for the logs.
 
 A cover property counts every clock cycle in which it matches, outside reset
 unless it watches the reset. Verilator adds up the counts of one label over
@@ -357,42 +489,57 @@ not check them.
      - Meaning
      - Hits
      - Tests with most hits
-   * - ``oph_cover_reduce.c_clamp_high``
-     - A class total above 2^24-1 is clamped to the upper rail
-     - 3,271
-     - ``engine_random32``, ``engine_banks32``, ``engine_random3``
-   * - ``oph_cover_reduce.c_clamp_low``
-     - A class total below -2^24 is clamped to the lower rail
-     - 2,565
-     - ``engine_random3``, ``engine_banks32``, ``engine_random32``
-   * - ``oph_reduce.c_saturate_high``, ``c_saturate_low``
-     - The same per class, in the RTL
-     - 5,780 and 4,703
-     - ``engine_random32``, ``corners_5``, ``corners_1``
-   * - ``oph_cover_lane.c_feature_equal``
-     - A valid feature equal to the node threshold at a compare, counted
-       once per lane and cycle
-     - 574,790
-     - ``engine_random32``, ``engine_banks32``, ``engine_saturate32``
-   * - ``oph_cover_engine.c_all_invalid``
-     - An event starts with all 64 features invalid
-     - 528
-     - ``engine_all_invalid`` (200), ``stress``, ``swap_load_errors``
+   * - ``oph_cover_bank.c_swap_done``
+     - A swap to the other bank at the event with ``SWAP_SEQ``
+     - 34
+     - ``swap_races``, ``swap_write_hold``, ``swap_write_at_once``
+   * - ``oph_cover_bank.c_arm_refused``
+     - An arm is refused when it is checked
+     - 18
+     - ``swap_load_errors``, ``swap_races``, ``swap_registers``
+   * - ``oph_cover_bank.c_arm_bank_ue``
+     - An arm to a valid bank with ``BANK_UE`` set
+     - 1
+     - ``scrub_ue_bookkeeping``
+   * - ``oph_cover_bank.c_seq_write_refused``
+     - A ``SWAP_SEQ`` write is refused because a swap is armed
+     - 4
+     - ``swap_races``, ``swap_registers``
+   * - ``oph_cover_bank.c_background_traffic``
+     - An event is accepted while a background load runs
+     - 9,186
+     - ``swap_load_errors``, ``swap_bg_load``, ``swap_write_hold``
+   * - ``oph_cover_bank.c_bank1_engine0``
+     - An event of bank 1 starts in engine 0
+     - 1,830
+     - ``swap_write_hold``, ``scrub_full_rate``, ``ecc_inject_limits``
+   * - ``oph_cover_bank.c_bank1_engine1``
+     - An event of bank 1 starts in engine 1
+     - 1,834
+     - ``swap_write_hold``, ``scrub_full_rate``, ``ecc_inject_limits``
+   * - ``oph_cover_counter.c_counter_saturate``
+     - A saturating counter at its limit increments
+     - 21
+     - ``counter_limits``, ``ecc_log_races``
+   * - ``oph_cover_counter.c_counter_wrap``
+     - A wrapping counter at its limit increments
+     - 4
+     - ``counter_limits``
    * - ``oph_cover_csr.c_accepted``
      - Event accepted
-     - 30,496
-     - ``swap_load_errors``, ``swap_bg_load``, ``swap_full_rate``
+     - 39,749
+     - ``swap_load_errors``, ``scrub_repair``, ``swap_bg_load``
    * - ``oph_cover_csr.c_overrun``
      - Event overrun
      - 1,055
      - ``stress``, ``outcomes``, ``framing_edges``
    * - ``oph_cover_csr.c_rejected``
      - Event rejected
-     - 8,391
+     - 9,391
      - ``stress``, ``reload_5``, ``reload_1``
    * - ``oph_cover_csr.c_framing``
      - Event with a framing error
-     - 436
+     - 344
      - ``stress``, ``outcomes``, ``framing_edges``
    * - ``oph_cover_csr.c_accepted_clear``
      - Accepted in the cycle of its counter clear
@@ -416,56 +563,244 @@ not check them.
      - ``counter_limits``
    * - ``oph_cover_csr.c_irq_set_clear``
      - An interrupt cause set in the cycle of its clear
-     - 1
-     - ``races``
-   * - ``oph_cover_csr.c_perr_both``
-     - Parity errors from both engines in one cycle
+     - 2
+     - ``races``, ``ecc_log_races``
+   * - ``oph_cover_csr.c_ue_both``
+     - UE reports from both engines in one cycle
      - 2
      - ``perr_both_5``, ``perr_both``
-   * - ``oph_cover_csr.c_perr_clear``
-     - A parity error in the cycle of a ``PERR_STATUS`` clear
+   * - ``oph_cover_csr.c_ue_clear``
+     - A UE report in the cycle of a clear of the uncorrectable log
      - 1
      - ``perr_clear_race``
-   * - ``oph_cover_counter.c_counter_saturate``
-     - A saturating counter at its limit increments
-     - 15
-     - ``counter_limits``
-   * - ``oph_cover_counter.c_counter_wrap``
-     - A wrapping counter at its limit increments
-     - 4
-     - ``counter_limits``
+   * - ``oph_cover_csr.c_ce_report``
+     - A walk CE report reaches the corrected log
+     - 2,875
+     - ``scrub_walk_meet``, ``ecc_walk_5``, ``ecc_walk``
+   * - ``oph_cover_csr.c_scrub_report``
+     - A scrub finding is captured by the scrub log
+     - 94
+     - ``scrub_walk_meet``, ``scrub_load_race``, ``scrub_repair``
+   * - ``oph_cover_csr.c_scrub_ue_repeat``
+     - A scrub UE of a bank with ``BANK_UE`` set is counted only
+     - 8
+     - ``scrub_ue_bookkeeping``, ``scrub_repair``
+   * - ``oph_cover_csr.c_bank_ue_claim``
+     - A load claims a bank with ``BANK_UE`` set
+     - 1
+     - ``scrub_ue_bookkeeping``
+   * - ``oph_cover_csr.c_inject_refused``
+     - ``ECC_INJECT_CTRL.GO`` refused by the registers
+     - 11
+     - ``ecc_inject_limits``
+   * - ``oph_cover_csr.c_inject_go_pending``
+     - ``GO`` while an injection is pending, ignored
+     - 1
+     - ``ecc_inject_limits``
+   * - ``oph_cover_csr.c_inject_done``
+     - An engine reports an injection done
+     - 202
+     - ``ecc_walk_5``, ``ecc_walk``, ``ecc_log_races``
+   * - ``oph_cover_csr.c_inject_aborted``
+     - An engine reports an injection aborted
+     - 7
+     - ``scrub_load_race``, ``ecc_inject_limits``
+   * - ``oph_cover_csr.c_write_held``
+     - A decision register write is ready to commit and held because events of its bank are in flight
+     - 66
+     - ``swap_write_hold``
+   * - ``oph_cover_csr.c_write_held_swap``
+     - The same for a write to the active bank, held because a swap with ``SWAP_SEQ`` equal to ``NEXT_SEQ`` can come
+     - 1
+     - ``swap_write_hold``
    * - ``oph_cover_decide.c_trigger_pass``
      - A decision that passes its threshold
-     - 20,900
-     - ``swap_load_errors``, ``swap_bg_load``, ``hold``
+     - 26,624
+     - ``swap_load_errors``, ``scrub_repair``, ``swap_bg_load``
    * - ``oph_cover_decide.c_trigger_fail``
      - A decision that fails its threshold
-     - 9,561
-     - ``swap_load_errors``, ``swap_bg_load``, ``full_rate_ci``
-   * - ``oph_cover_decide.c_parity_flagged``
-     - A decision carrying the parity error flag
-     - 32
-     - ``perr_clear_race``, ``counter_limits``, ``swap_parity``
-   * - ``oph_cover_engine.c_parity_node``
-     - A parity error reported on a node read
-     - 44
-     - ``perr_clear_race``, ``counter_limits``, ``engine_parity32``
-   * - ``oph_cover_engine.c_parity_leaf``
-     - A parity error reported on a leaf read
+     - 13,080
+     - ``swap_load_errors``, ``scrub_repair``, ``scrub_full_rate``
+   * - ``oph_cover_decide.c_uncorrectable_flagged``
+     - A decision carrying the uncorrectable flag
+     - 54
+     - ``perr_clear_race``, ``ecc_log_races``, ``counter_limits``
+   * - ``oph_cover_decide.c_corrected_flagged``
+     - A decision carrying the corrected flag
+     - 539
+     - ``scrub_walk_meet``, ``ecc_walk_5``, ``ecc_walk``
+   * - ``oph_cover_decide.c_both_flagged``
+     - A decision carrying both flags
+     - 14
+     - ``ecc_log_races``
+   * - ``oph_cover_engine.c_all_invalid``
+     - An event starts with all 64 features invalid
+     - 608
+     - ``engine_all_invalid``, ``stress``, ``swap_load_errors``
+   * - ``oph_cover_engine.c_ue_node``
+     - A walk UE report of a node level leaves the engine
+     - 54
+     - ``perr_clear_race``, ``ecc_log_races``, ``counter_limits``
+   * - ``oph_cover_engine.c_ue_leaf``
+     - A walk UE report of the leaf leaves the engine
      - 21
-     - ``perr_clear_race``, ``engine_parity32``, ``engine_parity``
-   * - ``oph_cover_rec.c_fifo_full``
-     - The record FIFO holds 42 records with the sink stalled
-     - 2,016
-     - ``counter_limits``, ``rec_backpressure``, ``rec_fill``
-   * - ``oph_cover_rec.c_drop_full``
-     - A record dropped because the FIFO has no room for its three beats
-     - 62
-     - ``rec_backpressure``, ``stress``, ``counter_limits``
+     - ``perr_clear_race``, ``engine_ecc32``, ``engine_ecc``
+   * - ``oph_cover_engine.c_ce_node``
+     - A walk CE report of a node level leaves the engine
+     - 5,521
+     - ``scrub_walk_meet``, ``ecc_walk_5``, ``ecc_walk``
+   * - ``oph_cover_engine.c_ce_leaf``
+     - A walk CE report of the leaf leaves the engine
+     - 35
+     - ``ecc_log_races``, ``ecc_walk_5``, ``ecc_walk``
+   * - ``oph_cover_engine.c_ue_and_ce``
+     - A UE report and a CE report in one cycle
+     - 2
+     - ``engine_ecc32``, ``engine_ecc``
+   * - ``oph_cover_engine.c_ue_bank1``
+     - A walk UE report in a walk of bank 1
+     - 21
+     - ``engine_ecc32``, ``engine_ecc``, ``ecc_walk_5``
+   * - ``oph_cover_engine.c_ce_bank1``
+     - A walk CE report in a walk of bank 1
+     - 97
+     - ``ecc_walk_5``, ``ecc_walk``, ``ecc_inject_limits``
+   * - ``oph_cover_engine.c_result_both_flags``
+     - An engine result with both flags
+     - 16
+     - ``ecc_log_races``, ``engine_ecc32``, ``engine_ecc``
+   * - ``oph_cover_engine.c_scrub_ce``
+     - A scrub CE report leaves the engine
+     - 104
+     - ``scrub_walk_meet``, ``scrub_load_race``, ``scrub_repair``
+   * - ``oph_cover_engine.c_scrub_ue``
+     - A scrub UE report leaves the engine
+     - 16
+     - ``scrub_ue_bookkeeping``, ``scrub_repair``, ``engine_scrub32``
+   * - ``oph_cover_engine.c_scrub_leaf``
+     - A scrub report of a leaf word leaves the engine
+     - 16
+     - ``scrub_ue_bookkeeping``, ``scrub_sweep_rate``, ``scrub_repair``
+   * - ``oph_cover_ingest.c_reset_full_rate``
+     - Reset after 16 beats back to back (two events at full rate)
+     - 4
+     - ``swap_reset``, ``reset_traffic``, ``ecc_inject_limits``
+   * - ``oph_cover_ingest.c_load_request_traffic``
+     - Beats arrive in the cycle in which a load asks the ingest to close
+     - 11
+     - ``stress``, ``swap_direct_load``, ``reload_5``
+   * - ``oph_cover_lane.c_feature_equal``
+     - A valid feature equal to the node threshold at a compare, counted once per lane and cycle
+     - 1,027,465
+     - ``engine_random32``, ``engine_banks32``, ``engine_saturate32``
+   * - ``oph_cover_lane.c_walk_ue_level0``
+     - A walk read of a level 0 word with a UE
+     - 1,091
+     - ``formal_writeback``, ``ecc_log_races``, ``counter_limits``
+   * - ``oph_cover_lane.c_walk_ue_level1``
+     - A walk read of a level 1 word with a UE
+     - 1,116
+     - ``formal_writeback``
+   * - ``oph_cover_lane.c_walk_ue_level2``
+     - A walk read of a level 2 word with a UE
+     - 809
+     - ``formal_writeback``
+   * - ``oph_cover_lane.c_walk_ue_level3``
+     - A walk read of a level 3 word with a UE
+     - 604
+     - ``formal_writeback``, ``ecc_walk_5``, ``ecc_walk``
+   * - ``oph_cover_lane.c_walk_ue_level4``
+     - A walk read of a level 4 word with a UE
+     - 463
+     - ``formal_writeback``, ``engine_ecc``
+   * - ``oph_cover_lane.c_walk_ue_level5``
+     - A walk read of a level 5 word with a UE
+     - 196
+     - ``formal_writeback``, ``engine_ecc32``
+   * - ``oph_cover_lane.c_walk_ue_level6``
+     - A walk read of a level 6 word with a UE
+     - 207
+     - ``formal_writeback``, ``perr_clear_race``, ``perr_both_5``
+   * - ``oph_cover_lane.c_walk_ce_level0``
+     - A walk read of a level 0 word with a CE
+     - 5,467
+     - ``scrub_walk_meet``, ``formal_writeback``, ``ecc_inject_limits``
+   * - ``oph_cover_lane.c_walk_ce_level1``
+     - A walk read of a level 1 word with a CE
+     - 47
+     - ``formal_writeback``, ``ecc_walk_5``, ``ecc_walk``
+   * - ``oph_cover_lane.c_walk_ce_level2``
+     - A walk read of a level 2 word with a CE
+     - 29
+     - ``formal_writeback``, ``ecc_walk_5``, ``ecc_walk``
+   * - ``oph_cover_lane.c_walk_ce_level3``
+     - A walk read of a level 3 word with a CE
+     - 22
+     - ``formal_writeback``, ``ecc_walk_5``, ``ecc_walk``
+   * - ``oph_cover_lane.c_walk_ce_level4``
+     - A walk read of a level 4 word with a CE
+     - 21
+     - ``formal_writeback``, ``ecc_walk_5``, ``ecc_walk``
+   * - ``oph_cover_lane.c_walk_ce_level5``
+     - A walk read of a level 5 word with a CE
+     - 17
+     - ``ecc_walk_5``, ``ecc_walk``, ``formal_writeback``
+   * - ``oph_cover_lane.c_walk_ce_level6``
+     - A walk read of a level 6 word with a CE
+     - 42
+     - ``ecc_log_races``, ``ecc_walk_5``, ``ecc_walk``
+   * - ``oph_cover_lane.c_node_ce_queued``
+     - A sweep read finds a node word with a CE and queues it
+     - 1,261
+     - ``formal_writeback``, ``scrub_walk_meet``, ``scrub_load_race``
+   * - ``oph_cover_lane.c_node_ce_full``
+     - A sweep read finds a node word with a CE and its queue full
+     - 27
+     - ``scrub_walk_meet``, ``formal_writeback``
+   * - ``oph_cover_lane.c_node_writeback``
+     - A node write-back is granted
+     - 1,245
+     - ``formal_writeback``, ``scrub_walk_meet``, ``scrub_load_race``
+   * - ``oph_cover_lane.c_node_writeback_held``
+     - A queued node write-back waits because a command takes its RAM
+     - 1,069
+     - ``formal_writeback``, ``scrub_load_race``, ``scrub_walk_meet``
+   * - ``oph_cover_lane.c_node_flush_drop``
+     - A flush drops queued node write-backs
+     - 6
+     - ``formal_writeback``
+   * - ``oph_cover_leaf.c_walk_ue_leaf``
+     - A walk read of a leaf word with a UE
+     - 344
+     - ``formal_writeback``, ``perr_clear_race``, ``engine_ecc32``
+   * - ``oph_cover_leaf.c_walk_ce_leaf``
+     - A walk read of a leaf word with a CE
+     - 39
+     - ``ecc_log_races``, ``ecc_walk_5``, ``ecc_walk``
+   * - ``oph_cover_leaf.c_leaf_ce_queued``
+     - A sweep read finds a leaf word with a CE and queues it
+     - 787
+     - ``formal_writeback``, ``scrub_sweep_rate``, ``scrub_repair``
+   * - ``oph_cover_leaf.c_leaf_ce_full``
+     - A sweep read finds a leaf word with a CE and its queue full
+     - 28
+     - ``formal_writeback``
+   * - ``oph_cover_leaf.c_leaf_writeback``
+     - A leaf write-back is granted
+     - 767
+     - ``formal_writeback``, ``scrub_sweep_rate``, ``scrub_repair``
+   * - ``oph_cover_leaf.c_leaf_writeback_walk``
+     - A walk read of a bank with a queued leaf write-back
+     - 769
+     - ``formal_writeback``
+   * - ``oph_cover_leaf.c_leaf_flush_drop``
+     - A flush drops queued leaf write-backs
+     - 12
+     - ``formal_writeback``
    * - ``oph_cover_load.c_load_done``
      - A load ends without error
-     - 166
-     - ``load_edges``, ``load_shadow_wait``, ``stress``
+     - 232
+     - ``load_edges``, ``scrub_load_race``, ``load_shadow_wait``
    * - ``oph_cover_load.c_error_header``
      - Load error 1, header
      - 4
@@ -486,8 +821,8 @@ not check them.
      - Load error 5, readback mismatch
      - 4
      - ``swap_load_errors``, ``load_shadow_error``, ``load_readback_parity``
-   * - ``oph_cover_load.c_error_parity``
-     - Load error 6, readback parity
+   * - ``oph_cover_load.c_error_ecc``
+     - Load error 6, readback ECC
      - 5
      - ``load_readback_parity``, ``swap_load_errors``, ``swap_bg_load``
    * - ``oph_cover_load.c_error_misaligned``
@@ -496,123 +831,168 @@ not check them.
      - ``load_misaligned``, ``swap_load_errors``, ``load_errors``
    * - ``oph_cover_load.c_start_in_flight``
      - A load starts while events are in the pipeline
-     - 30
-     - ``swap_load_errors``, ``swap_refused``, ``stress``
+     - 32
+     - ``swap_load_errors``, ``swap_refused``, ``swap_bg_load``
    * - ``oph_cover_load.c_start_ignored``
      - A start while a load is busy is ignored
      - 17
      - ``load_start_armed``, ``swap_refused``, ``load_start_busy``
+   * - ``oph_cover_load.c_background_wait``
+     - A background load waits for the events of its target bank to leave
+     - 489
+     - ``load_shadow_wait``, ``load_shadow_2``, ``load_ctrl_bits``
+   * - ``oph_cover_load.c_direct_release_wait``
+     - A direct load is ready to write and waits for the scrubber's release
+     - 1,742
+     - ``load_release_late``, ``load_edges``, ``scrub_load_race``
+   * - ``oph_cover_load.c_background_release_wait``
+     - A background load is ready to write and waits for the scrubber's release
+     - 1,557
+     - ``load_release_late``, ``scrub_load_race``, ``load_shadow_error``
+   * - ``oph_cover_load.c_release_stale``
+     - A release still high from the bank's previous claim
+     - 12
+     - ``load_release_lag``
    * - ``oph_cover_load.c_reset_in_load``
      - Reset while a load runs
      - 3
      - ``swap_reset``, ``reset_short``, ``reset_load``
-   * - ``oph_cover_ingest.c_reset_full_rate``
-     - Reset after 16 beats back to back (two events at full rate)
-     - 3
-     - ``swap_reset``, ``reset_traffic``
-   * - ``oph_cover_ingest.c_load_request_traffic``
-     - Beats arrive in the cycle in which a load asks the ingest to close
-     - 13
-     - ``stress``, ``swap_direct_load``, ``reload_5``
-   * - ``oph_cover_bank.c_swap_done``
-     - A swap to the other bank at the event with ``SWAP_SEQ``
-     - 29
-     - ``swap_races``, ``swap_write_hold``, ``swap_write_at_once``
-   * - ``oph_cover_bank.c_arm_refused``
-     - An arm is refused when it is checked
-     - 17
-     - ``swap_load_errors``, ``swap_races``, ``swap_registers``
-   * - ``oph_cover_bank.c_seq_write_refused``
-     - A ``SWAP_SEQ`` write is refused because a swap is armed
-     - 4
-     - ``swap_races``, ``swap_registers``
-   * - ``oph_cover_bank.c_background_traffic``
-     - An event is accepted while a background load runs
-     - 7,553
-     - ``swap_load_errors``, ``swap_bg_load``, ``swap_write_hold``
-   * - ``oph_cover_bank.c_bank1_engine0``
-     - An event of bank 1 starts in engine 0
-     - 1,068
-     - ``swap_write_hold``, ``swap_full_rate``, ``swap_parity``
-   * - ``oph_cover_bank.c_bank1_engine1``
-     - An event of bank 1 starts in engine 1
-     - 1,072
-     - ``swap_write_hold``, ``swap_full_rate``, ``swap_parity``
-   * - ``oph_cover_csr.c_write_held``
-     - A decision register write is ready to commit and held because
-       events of its bank are in flight, so its ``BVALID`` is delayed
-     - 65
-     - ``swap_write_hold``
-   * - ``oph_cover_csr.c_write_held_swap``
-     - The same for a write to the active bank, held because a swap
-       with ``SWAP_SEQ`` equal to ``NEXT_SEQ`` can come
-     - 1
-     - ``swap_write_hold``
-   * - ``oph_cover_load.c_background_wait``
-     - A background load waits for the events of its target bank to
-       leave
-     - 516
-     - ``load_shadow_wait``, ``load_shadow_2``, ``load_ctrl_bits``
-   * - ``oph_cover_engine.c_parity_bank1``
-     - A parity error reported in a walk of bank 1
-     - 23
-     - ``engine_parity32``, ``engine_parity``, ``engine_banks32``
+   * - ``oph_cover_rec.c_fifo_full``
+     - The record FIFO holds 42 records with the sink stalled
+     - 2,107
+     - ``counter_limits``, ``rec_backpressure``, ``rec_fill``
+   * - ``oph_cover_rec.c_drop_full``
+     - A record dropped because the FIFO has no room for its three beats
+     - 75
+     - ``rec_backpressure``, ``counter_limits``, ``rec_fill``
+   * - ``oph_cover_reduce.c_clamp_high``
+     - A class total above 2^24-1 is clamped to the upper rail
+     - 3,326
+     - ``engine_random32``, ``engine_banks32``, ``engine_random3``
+   * - ``oph_cover_reduce.c_clamp_low``
+     - A class total below -2^24 is clamped to the lower rail
+     - 3,061
+     - ``engine_banks32``, ``engine_random3``, ``engine_random32``
+   * - ``oph_cover_scrub.c_read_clean``
+     - A sweep read comes back clean
+     - 883,527
+     - ``scrub_load_race``, ``scrub_random``, ``scrub_sweep_rate``
+   * - ``oph_cover_scrub.c_read_ce``
+     - A sweep read comes back with a CE
+     - 9,831
+     - ``scrub_random``, ``formal_scrub``, ``scrub_walk_meet``
+   * - ``oph_cover_scrub.c_read_ue``
+     - A sweep read comes back with a UE
+     - 34,724
+     - ``scrub_random``, ``formal_scrub``, ``scrub_findings_32``
+   * - ``oph_cover_scrub.c_claim_reads``
+     - A claim arrives with sweep reads of its bank in flight
+     - 246
+     - ``formal_scrub``, ``scrub_random``, ``scrub_load_race``
+   * - ``oph_cover_scrub.c_claim_finding``
+     - A finding of a read in flight at a claim is discarded
+     - 174
+     - ``formal_scrub``, ``scrub_random``, ``scrub_claim``
+   * - ``oph_cover_scrub.c_flush``
+     - A claimed bank is flushed
+     - 808
+     - ``formal_scrub``, ``scrub_random``, ``load_edges``
+   * - ``oph_cover_scrub.c_release``
+     - A claimed bank is released
+     - 769
+     - ``formal_scrub``, ``scrub_random``, ``load_edges``
+   * - ``oph_cover_scrub.c_inject_done``
+     - An injection write is issued (done)
+     - 918
+     - ``scrub_random``, ``formal_scrub``, ``ecc_walk_5``
+   * - ``oph_cover_scrub.c_inject_refused``
+     - An injection refused by the scrubber (bank invalid or claimed)
+     - 316
+     - ``formal_scrub``, ``scrub_random``, ``scrub_inject``
+   * - ``oph_cover_scrub.c_inject_cancelled``
+     - A pending injection aborted by a cancel
+     - 204
+     - ``formal_scrub``, ``scrub_random``, ``scrub_inject_32``
+   * - ``oph_cover_scrub.c_inject_claimed``
+     - A pending injection aborted by a load start of its bank
+     - 43
+     - ``formal_scrub``, ``scrub_random``, ``scrub_load_race``
+   * - ``oph_cover_scrub.c_inject_ram_wait``
+     - A pending injection waits because the walk uses its RAM
+     - 79,487
+     - ``scrub_random``, ``formal_scrub``, ``ecc_inject_limits``
+   * - ``oph_cover_scrub.c_inject_writeback_wait``
+     - An injection read waits for the bank's write-backs
+     - 4,387
+     - ``scrub_random``, ``formal_scrub``, ``scrub_inject_32``
+   * - ``oph_reduce.c_saturate_high``
+     - The same per class, in the RTL (``c_saturate_high``)
+     - 5,847
+     - ``engine_random32``, ``corners_5``, ``corners_1``
+   * - ``oph_reduce.c_saturate_low``
+     - The same per class, in the RTL (``c_saturate_low``)
+     - 5,261
+     - ``corners_5``, ``corners_1``, ``corners``
 
-The equal-feature cover follows each level read three cycles to its compare
-stage. The delay was checked against the reference model's count in
+The equal-feature cover follows each level read five cycles to its compare
+stage, and the walk's error covers follow it three cycles to its decode. The
+compare delay was checked against the reference model's count in
 ``engine_threshold_equal``, which reports 43,388 node decisions on an equal
-feature. Counted per level and lane with the three-cycle delay, a check build
-found the same 43,388, and two or four cycles gave other counts.
+feature. Counted per level and lane with that delay, a check build found the
+same 43,388, and other delays gave other counts.
 
-``c_all_invalid`` counts exactly the 200 all-invalid events of
-``engine_all_invalid``.
+``c_all_invalid`` counts the 200 all-invalid events of ``engine_all_invalid``
+and the all-invalid events of the random top-level traffic.
 
 Run time
 --------
 
-On eight cores that other jobs shared, ``make coverage`` took 313 s. The
-top-level model took 274 s to build, and its 44 tests and the merge then took
-about 40 s. The seven unit models and their 44 tests ran while it compiled.
+On eight cores that other jobs shared, ``make coverage`` with
+``COVERAGE_JOBS=6`` took 1,100 s. The top-level model took 962 s to build,
+and its 55 tests and the merge then took about 140 s. The other twelve models
+and their 63 tests ran while it compiled. Of those models, the engine models at
+2, 3, 5, 17 and 32 lanes and the formal bench's model were rebuilt (71 to 385
+s), and the others were unchanged since the run before.
 
-.. list-table:: CI steps of one run of ``.ci/run`` from a fresh clone
-   :header-rows: 1
-
-   * - Step
-     - Time
-   * - ``make lint``
-     - 111 s
-   * - ``make test``
-     - 185 s
-   * - ``make elab``
-     - 1 s
-   * - ``make mutants``
-     - 555 s
-   * - ``make formal``
-     - 105 s
-   * - ``make coverage``
-     - 307 s
-
-The whole run, Python packages included, took 1,266 s (21 minutes) on eight
-cores, with an empty ``HOME``.
-
-Building the 2-lane top-level model needs about 5.9 GB of memory at the peak
-of the C++ compile, most of it for the testbench. The RTL at 2 lanes is a small
-part of the model. To repeat the lane count comparison above, run:
+Building the 2-lane top-level model needs about 12 GB of memory at the peak of
+its C++ compile, measured as the sum over Verilator and its two compile jobs,
+most of it for the testbench. The RTL at 2 lanes is a small part of the model.
+The run above used six jobs on a machine with 24 GB. To repeat the lane count
+comparison above, run:
 
 .. code-block:: shell
 
-   make coverage COVERAGE_LANES=top:2,1,5,17,32 COVERAGE_JOBS=2
+   make coverage COVERAGE_LANES=top:2,1,5,17,32 COVERAGE_JOBS=1
 
-It took 18 minutes. Two jobs keep the top-level builds within 24 GB, and four
-at once exceeded it.
+With one job only one top-level model is compiled at a time.
 
 Known issues
 ------------
 
+- ``engine_ecc5`` and ``ecc_ue_bookkeeping`` fail in their Verilator models
+  with seed 1 and pass in the simulator of ``make test``. ``engine_ecc5``
+  stops in its own bench, which finds no word of lane 1, memory 3 that only
+  event 40 reads. ``ecc_ue_bookkeeping`` stops on event 23, which the ingest
+  counts as an overrun where the stream generator expected it accepted, after
+  its segment 2 started one cycle after segment 1. ``make coverage`` leaves
+  both out of its runs, as ``dv/coverage_skips.txt`` lists with these reasons
+  and as the run prints, so their data is missing from the figures above.
+  Both faults are in the benches, not in the RTL, and are not yet mended.
+- No engine or top-level test plants a UE at node level 1 or 2, so
+  ``c_walk_ue_level1`` and ``c_walk_ue_level2`` are hit only by
+  ``formal_writeback``, where the lane's walk reads words that an injection
+  has spoiled. The engine-level UE reports of those two levels are not
+  reached by any test.
+- A CE that finds the leaf queue full, a flush that drops queued write-backs,
+  a walk read beside a queued leaf write-back and the wrap of the leaf queue's
+  pointers are reached only by ``formal_writeback``.
 - Four counter clear points (overrun, rejected, framing and record dropped),
-  the counter limit points and the parity log race points are hit only by
-  ``counter_limits``, ``perr_both`` and ``perr_clear_race``. If one of those
-  tests stops reaching its case, ``make coverage`` fails on these points.
+  the counter limit points and the uncorrectable log race points are hit only
+  by ``counter_limits``, ``perr_both``, ``perr_both_5`` and
+  ``perr_clear_race``. ``c_arm_bank_ue``, ``c_bank_ue_claim`` and
+  ``c_inject_go_pending`` are hit once each, by ``scrub_ue_bookkeeping`` and
+  ``ecc_inject_limits``. If one of those tests stops reaching its case,
+  ``make coverage`` fails on these points.
 - ``c_write_held`` and ``c_write_held_swap`` are hit only by
   ``swap_write_hold``, and ``c_write_held_swap`` in a single cycle. A change to
   the timing of that test can leave the second point unhit.

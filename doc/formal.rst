@@ -42,7 +42,7 @@ or 900 seconds per task), or if any simulation test fails. Without the
 scrubber and write-back proofs a whole run takes about two minutes on one core.
 The scrubber's four tasks add about 15 seconds and the write-back proof's four
 about 90 seconds. The longest single tasks are the write-back proofs of the
-node memories of bank 0 and bank 1 (about 35 and 30 seconds), the merge proof
+node memories of bank 0 and bank 1 (about 35 and 27 seconds), the merge proof
 (about 35 seconds) and the loader's cover task (about 25 seconds).
 
 You can run one unit's proof with ``make formal-<unit>`` (for example ``make
@@ -126,7 +126,8 @@ every read of each of the 16 model RAMs (7 node levels and the leaf, in two
 banks) returns any word. The wrapper decodes the command of every RAM from the
 inputs, follows each sweep read to the word that its RAM returns two cycles
 later, and decodes that word with a decoder of its own, written from the check
-bit table of the interface specification. A word with a CE enters a reference
+bit table of the interface specification (section Error correction and
+scrub). A word with a CE enters a reference
 queue of ``WRITEBACK_DEPTH`` (2) entries per bank, one for node words and one
 for leaf words, unless that queue is full, and a flush empties it. An entry
 leaves the reference queue in the cycle of its write at the RAM port. The
@@ -472,6 +473,9 @@ earlier beats it does not see.
        nothing and shows ``START_IGNORED`` 2 cycles after its BVALID. A
        ``SWAP_CTRL`` write with ``ARM`` and ``CANCEL`` both set sends neither and
        sets ``SWAP_STATUS.REFUSED`` and the ``SWAP_ERR`` cause 3 cycles after.
+     - 6
+     - proved
+   * - ``oph_csr``
      - ``count_hold_p``, ``count_step_p``
      - Each of the seven counters keeps its value without an increment and
        steps by one with an increment below all ones.
