@@ -1,6 +1,8 @@
 // Registered OR tree
 
-module oph_any #(
+module oph_any
+  import oph_pkg::*;
+#(
   parameter int WIDTH = 1,
   parameter int NUM_INPUTS = 1,
   parameter int LEAF_FANIN = 4,
@@ -13,31 +15,19 @@ module oph_any #(
   output logic [     WIDTH-1:0]            o_flags
 );
 
-  // Inputs below one register of a stage, stage 1 taking the inputs and stage STAGES driving
-  // the outputs. Stages past the root of the tree hold one register each.
-  function automatic int span(input int stage);
-    int inputs;
-    inputs = LEAF_FANIN;
-    for (int s = 1; s < stage; s++) begin
-      if (inputs < NUM_INPUTS) begin
-        inputs = inputs * FANIN;
-      end
-    end
-    return inputs;
-  endfunction
+  localparam int ROOT_NODES = tree_nodes(STAGES, NUM_INPUTS, LEAF_FANIN, FANIN);
 
-  function automatic int nodes(input int stage);
-    return (NUM_INPUTS + span(stage) - 1) / span(stage);
-  endfunction
-
-  if (STAGES < 1 || nodes(STAGES) != 1) begin : gen_depth_check
+  if (STAGES < 1 || ROOT_NODES != 1) begin : gen_depth_check
     $error("oph_any: %0d inputs need more than %0d stages", NUM_INPUTS, STAGES);
   end
 
   for (genvar s = 1; s <= STAGES; s++) begin : gen_stage
-    localparam int NODES = nodes(s);
-    localparam int CHILDREN = (s == 1) ? NUM_INPUTS : nodes(s - 1);
-    localparam int PER_NODE = (s == 1) ? LEAF_FANIN : span(s) / span(s - 1);
+    localparam int NODES = tree_nodes(s, NUM_INPUTS, LEAF_FANIN, FANIN);
+    localparam int SPAN = tree_span(s, NUM_INPUTS, LEAF_FANIN, FANIN);
+    localparam int CHILDREN = (s == 1) ? NUM_INPUTS
+        : tree_nodes(s - 1, NUM_INPUTS, LEAF_FANIN, FANIN);
+    localparam int CHILD_SPAN = (s == 1) ? 1 : tree_span(s - 1, NUM_INPUTS, LEAF_FANIN, FANIN);
+    localparam int PER_NODE = SPAN / CHILD_SPAN;
 
     logic [WIDTH-1:0] flags_r[NODES];
 

@@ -1,6 +1,8 @@
 // Registered distribution tree
 
-module oph_distribute #(
+module oph_distribute
+  import oph_pkg::*;
+#(
   parameter int WIDTH = 1,
   parameter int NUM_OUTPUTS = 1,
   parameter int LEAF_FANOUT = 4,
@@ -16,25 +18,14 @@ module oph_distribute #(
   output logic [NUM_OUTPUTS-1:0][WIDTH-1:0] o_data
 );
 
-  // Outputs below one register of a stage, stage 1 taking the input and stage STAGES driving
-  // the outputs. Stages above the root of the tree hold one register each.
-  function automatic int span(input int stage);
-    int outputs;
-    outputs = LEAF_FANOUT;
-    for (int s = STAGES; s > stage; s--) begin
-      if (outputs < NUM_OUTPUTS) begin
-        outputs = outputs * FANOUT;
-      end
-    end
-    return outputs;
-  endfunction
+  localparam int ROOT_NODES = tree_nodes(STAGES, NUM_OUTPUTS, LEAF_FANOUT, FANOUT);
 
-  function automatic int nodes(input int stage);
-    return (NUM_OUTPUTS + span(stage) - 1) / span(stage);
-  endfunction
-
-  if (STAGES < 1 || nodes(1) != 1) begin : gen_depth_check
+  if (STAGES < 1 || ROOT_NODES != 1) begin : gen_depth_check
     $error("oph_distribute: %0d outputs need more than %0d stages", NUM_OUTPUTS, STAGES);
+  end
+
+  if (LEAF_FANOUT < 1 || FANOUT < 1) begin : gen_shape_check
+    $error("oph_distribute: fanouts %0d and %0d cannot build a tree", LEAF_FANOUT, FANOUT);
   end
 
   if (SLICED) begin : gen_sliced
@@ -52,9 +43,11 @@ module oph_distribute #(
 
     assign o_data = slice_r[STAGES-1];
   end else begin : gen_broadcast
-    // Copy the word once per node, each node fed by its parent
+    // Copy the word once per node, each node fed by its parent. Stage s sits at height
+    // STAGES + 1 - s, so stage STAGES drives the outputs.
     for (genvar s = 1; s <= STAGES; s++) begin : gen_stage
-      localparam int NODES = nodes(s);
+      localparam int HEIGHT = STAGES + 1 - s;
+      localparam int NODES = tree_nodes(HEIGHT, NUM_OUTPUTS, LEAF_FANOUT, FANOUT);
 
       logic [WIDTH-1:0] node_r[NODES];
 
@@ -64,7 +57,10 @@ module oph_distribute #(
         if (s == 1) begin : gen_source
           assign source = i_data;
         end else begin : gen_source
-          assign source = gen_stage[s-1].node_r[n*span(s)/span(s-1)];
+          localparam int PARENT = n * tree_span(HEIGHT, NUM_OUTPUTS, LEAF_FANOUT, FANOUT)
+              / tree_span(HEIGHT + 1, NUM_OUTPUTS, LEAF_FANOUT, FANOUT);
+
+          assign source = gen_stage[s-1].node_r[PARENT];
         end
 
         always_ff @(posedge i_clk) begin

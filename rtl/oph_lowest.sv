@@ -1,6 +1,8 @@
 // Registered tree that finds the lowest valid input
 
-module oph_lowest #(
+module oph_lowest
+  import oph_pkg::*;
+#(
   parameter int WIDTH = 1,
   parameter int NUM_INPUTS = 1,
   parameter int LEAF_FANIN = 4,
@@ -17,24 +19,9 @@ module oph_lowest #(
   output logic [     WIDTH-1:0]            o_data
 );
 
-  // Inputs below one register of a stage, stage 1 taking the inputs and stage STAGES driving
-  // the outputs. Stages past the root of the tree hold one register each.
-  function automatic int span(input int stage);
-    int inputs;
-    inputs = LEAF_FANIN;
-    for (int s = 1; s < stage; s++) begin
-      if (inputs < NUM_INPUTS) begin
-        inputs = inputs * FANIN;
-      end
-    end
-    return inputs;
-  endfunction
+  localparam int ROOT_NODES = tree_nodes(STAGES, NUM_INPUTS, LEAF_FANIN, FANIN);
 
-  function automatic int nodes(input int stage);
-    return (NUM_INPUTS + span(stage) - 1) / span(stage);
-  endfunction
-
-  if (STAGES < 1 || nodes(STAGES) != 1) begin : gen_depth_check
+  if (STAGES < 1 || ROOT_NODES != 1) begin : gen_depth_check
     $error("oph_lowest: %0d inputs need more than %0d stages", NUM_INPUTS, STAGES);
   end
 
@@ -45,10 +32,13 @@ module oph_lowest #(
   // A node holds the index relative to its first input, so that no register keeps the
   // constant upper bits that name the node itself
   for (genvar s = 1; s <= STAGES; s++) begin : gen_stage
-    localparam int NODES = nodes(s);
-    localparam int CHILDREN = (s == 1) ? NUM_INPUTS : nodes(s - 1);
-    localparam int PER_NODE = (s == 1) ? LEAF_FANIN : span(s) / span(s - 1);
-    localparam int COVERED = (span(s) < NUM_INPUTS) ? span(s) : NUM_INPUTS;
+    localparam int NODES = tree_nodes(s, NUM_INPUTS, LEAF_FANIN, FANIN);
+    localparam int SPAN = tree_span(s, NUM_INPUTS, LEAF_FANIN, FANIN);
+    localparam int CHILDREN = (s == 1) ? NUM_INPUTS
+        : tree_nodes(s - 1, NUM_INPUTS, LEAF_FANIN, FANIN);
+    localparam int CHILD_SPAN = (s == 1) ? 1 : tree_span(s - 1, NUM_INPUTS, LEAF_FANIN, FANIN);
+    localparam int PER_NODE = SPAN / CHILD_SPAN;
+    localparam int COVERED = (SPAN < NUM_INPUTS) ? SPAN : NUM_INPUTS;
     localparam int RELATIVE_W = (COVERED > 1) ? $clog2(COVERED) : 1;
 
     logic valid_r[NODES];
@@ -74,7 +64,7 @@ module oph_lowest #(
           assign child_data[c]  = i_data[c];
         end else begin : gen_source
           assign child_valid[c] = gen_stage[s-1].valid_r[c];
-          assign child_index[c] = RELATIVE_W'((c - FIRST) * span(s - 1))
+          assign child_index[c] = RELATIVE_W'((c - FIRST) * CHILD_SPAN)
               + RELATIVE_W'(gen_stage[s-1].index_r[c]);
           assign child_data[c]  = gen_stage[s-1].data_r[c];
         end

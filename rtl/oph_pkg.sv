@@ -148,6 +148,26 @@ package oph_pkg;
     return (image_beats(lanes) + AXI_BURST_BEATS - 1) / AXI_BURST_BEATS;
   endfunction
 
+  // Lanes below one register of a registered tree, height 1 being the registers next to the
+  // lanes. Heights past the root of the tree hold one register each.
+  function automatic int tree_span(input int height, input int lanes, input int lane_width,
+                                   input int width);
+    int below;
+    below = lane_width;
+    for (int h = 1; h < height; h++) begin
+      if (below < lanes) begin
+        below = below * width;
+      end
+    end
+    return below;
+  endfunction
+
+  function automatic int tree_nodes(input int height, input int lanes, input int lane_width,
+                                    input int width);
+    return (lanes + tree_span(height, lanes, lane_width, width) - 1) /
+      tree_span(height, lanes, lane_width, width);
+  endfunction
+
   // Header fields of beat 0
   typedef struct packed {
     logic [15:0] reserved;
