@@ -28,6 +28,12 @@ module oph_collect
   output scrub_finding_t     [NUM_BANKS-1:0]                o_scrub_finding
 );
 
+  // Tree shapes. Four lanes per first-stage register and eight registers per root reach 32
+  // lanes in two stages. A first-stage register of the widest tree drives about 25 loads in
+  // the root's lowest-lane select.
+  localparam int LEAF_FANIN = 4;
+  localparam int FANIN = 8;
+
   // A scrub finding of one lane, node word before leaf word
   typedef struct packed {
     logic leaf;
@@ -41,6 +47,20 @@ module oph_collect
     model_addr_t address;
     ecc_check_t syndrome;
   } report_data_t;
+
+  // Walk report without the engine number, which is added at the output
+  typedef struct packed {
+    bank_t bank;
+    lane_index_t lane;
+    memory_t memory;
+    model_addr_t address;
+    ecc_check_t syndrome;
+    seq_t seq;
+  } report_body_t;
+
+  if ($bits(report_body_t) + 1 != $bits(ecc_report_t)) begin : gen_report_check
+    $error("oph_collect: the report body misses a field of ecc_report_t");
+  end
 
   // Flags ORed over the lanes
   typedef struct packed {
@@ -73,9 +93,9 @@ module oph_collect
 
   // Walk reports
   logic ue_valid_r;
-  ecc_report_t ue_r;
+  report_body_t ue_r;
   logic ce_valid_r;
-  ecc_report_t ce_r;
+  report_body_t ce_r;
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : gen_lane
     slot_report_t slot_report;
@@ -124,6 +144,8 @@ module oph_collect
   oph_any #(
     .WIDTH     ($bits(lane_flags_t)),
     .NUM_INPUTS(NUM_LANES),
+    .LEAF_FANIN(LEAF_FANIN),
+    .FANIN     (FANIN),
     .STAGES    (COLLECT_STAGES)
   ) u_flags_tree (
     .i_clk  (i_clk),
@@ -135,6 +157,8 @@ module oph_collect
   oph_lowest #(
     .WIDTH     ($bits(report_data_t)),
     .NUM_INPUTS(NUM_LANES),
+    .LEAF_FANIN(LEAF_FANIN),
+    .FANIN     (FANIN),
     .STAGES    (COLLECT_STAGES),
     .INDEX_W   (LANE_W)
   ) u_ue_tree (
@@ -150,6 +174,8 @@ module oph_collect
   oph_lowest #(
     .WIDTH     ($bits(report_data_t)),
     .NUM_INPUTS(NUM_LANES),
+    .LEAF_FANIN(LEAF_FANIN),
+    .FANIN     (FANIN),
     .STAGES    (COLLECT_STAGES),
     .INDEX_W   (LANE_W)
   ) u_ce_tree (
@@ -166,6 +192,8 @@ module oph_collect
     oph_lowest #(
       .WIDTH     ($bits(lane_finding_t)),
       .NUM_INPUTS(NUM_LANES),
+      .LEAF_FANIN(LEAF_FANIN),
+      .FANIN     (FANIN),
       .STAGES    (COLLECT_STAGES),
       .INDEX_W   (LANE_W)
     ) u_finding_tree (
@@ -205,7 +233,6 @@ module oph_collect
 
   always_ff @(posedge i_clk) begin
     ue_r <= '{
-      engine: ENGINE_ID,
       bank: i_report_bank,
       lane: ue_lane,
       memory: ue_data.memory,
@@ -214,7 +241,6 @@ module oph_collect
       seq: i_report_seq
     };
     ce_r <= '{
-      engine: ENGINE_ID,
       bank: i_report_bank,
       lane: ce_lane,
       memory: ce_data.memory,
@@ -225,9 +251,25 @@ module oph_collect
   end
 
   assign o_ue_valid = ue_valid_r;
-  assign o_ue = ue_r;
+  assign o_ue = '{
+      engine: ENGINE_ID,
+      bank: ue_r.bank,
+      lane: ue_r.lane,
+      memory: ue_r.memory,
+      address: ue_r.address,
+      syndrome: ue_r.syndrome,
+      seq: ue_r.seq
+    };
   assign o_ce_valid = ce_valid_r;
-  assign o_ce = ce_r;
+  assign o_ce = '{
+      engine: ENGINE_ID,
+      bank: ce_r.bank,
+      lane: ce_r.lane,
+      memory: ce_r.memory,
+      address: ce_r.address,
+      syndrome: ce_r.syndrome,
+      seq: ce_r.seq
+    };
 
   // Checks
   // Antecedents also test the sampled reset, because disable iff sees the current value and would

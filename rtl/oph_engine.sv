@@ -78,6 +78,29 @@ module oph_engine
   localparam int BIAS_READ_W = BIAS_FIELDS_PER_BEAT * SCORE_W;
   localparam slot_t LAST_SLOT = slot_t'(NUM_SLOTS - 1);
 
+  // Tree shapes. Every tree register drives at most MAX_LOADS loads, counted through buffers
+  // and inverters. A lane takes up to MAX_LOADS loads on some bits of its inputs, so every lane
+  // has a last-stage register of its own, and the register above feeds the last-stage registers
+  // of up to 32 lanes. The lane write data has a pipeline per lane.
+  localparam int MAX_LOADS = 32;
+  localparam int LANE_INPUT_LOADS = 32;
+  localparam int WALK_LEAF_FANOUT = MAX_LOADS / LANE_INPUT_LOADS;
+  localparam int WALK_FANOUT = 32;
+  localparam int LOAD_LEAF_FANOUT = MAX_LOADS / LANE_INPUT_LOADS;
+  localparam int LOAD_FANOUT = 32;
+  localparam int SCRUB_LEAF_FANOUT = MAX_LOADS / LANE_INPUT_LOADS;
+  localparam int SCRUB_FANOUT = 32;
+  localparam int INJECT_LEAF_FANOUT = MAX_LOADS / LANE_INPUT_LOADS;
+  localparam int INJECT_FANOUT = 32;
+
+  if (WALK_LEAF_FANOUT * LANE_INPUT_LOADS > MAX_LOADS || WALK_FANOUT > MAX_LOADS
+      || LOAD_LEAF_FANOUT * LANE_INPUT_LOADS > MAX_LOADS || LOAD_FANOUT > MAX_LOADS
+      || SCRUB_LEAF_FANOUT * LANE_INPUT_LOADS > MAX_LOADS || SCRUB_FANOUT > MAX_LOADS
+      || INJECT_LEAF_FANOUT * LANE_INPUT_LOADS > MAX_LOADS || INJECT_FANOUT > MAX_LOADS)
+  begin : gen_fanout_check
+    $error("oph_engine: a distribution tree register drives more than %0d loads", MAX_LOADS);
+  end
+
   if (LEVEL_STAGES != 5 || LEAF_STAGES != 5) begin : gen_stage_check
     $error("oph_engine: built for 5 level and 5 leaf stages");
   end
@@ -103,17 +126,17 @@ module oph_engine
     logic leaf_read_next;
     bank_t leaf_read_bank;
     region_t region;
-    logic accumulate;
+    logic accumulate_next;
     logic first_next;
-    logic result_load;
+    logic result_next;
   } walk_command_t;
 
   localparam walk_command_t WALK_RESET = '{
     read_next: '1,
     leaf_read_next: 1'b1,
-    accumulate: 1'b1,
+    accumulate_next: 1'b1,
     first_next: 1'b1,
-    result_load: 1'b1,
+    result_next: 1'b1,
     default: '0
   };
 
@@ -127,6 +150,8 @@ module oph_engine
     logic leaf_write;
     logic leaf_read;
     model_addr_t leaf_addr;
+    logic tag_write;
+    lane_index_t tag_lane;
     slot_tag_t [NUM_SLOTS-1:0] tag_data;
     logic tag_read;
     logic clear_write;
@@ -138,19 +163,12 @@ module oph_engine
     node_read: 1'b1,
     leaf_write: 1'b1,
     leaf_read: 1'b1,
+    tag_write: 1'b1,
     tag_read: 1'b1,
     clear_write: 1'b1,
     clear_read: 1'b1,
     default: '0
   };
-
-  // Write data of one lane
-  typedef struct packed {
-    logic tag_write;
-    node_data_t data;
-  } lane_write_t;
-
-  localparam lane_write_t LANE_WRITE_RESET = '{tag_write: 1'b1, default: '0};
 
   localparam scrub_command_t SCRUB_RESET_ONE = '{
     node_read: 1'b1,
@@ -175,8 +193,8 @@ module oph_engine
   memory_mask_t [NUM_BANKS-1:0] walk_busy;
   load_command_t load_command;
   load_command_t [NUM_LANES-1:0] lane_load;
-  lane_write_t [NUM_LANES-1:0] lane_write_in;
-  lane_write_t [NUM_LANES-1:0] lane_write;
+  node_data_t [NUM_LANES-1:0] lane_write_in;
+  node_data_t [NUM_LANES-1:0] lane_write;
   scrub_command_t [NUM_BANKS-1:0] scrub_command;
   scrub_command_t [NUM_LANES-1:0][NUM_BANKS-1:0] lane_scrub;
   inject_command_t inject_command;
@@ -191,6 +209,7 @@ module oph_engine
   // Readback commands
   logic readback_busy;
   logic readback_node_read;
+  logic readback_node_select;
   logic [LEVEL_W-1:0] readback_level;
   logic [NODE_ADDR_W-1:0] readback_node_addr;
   logic readback_tag_read;
@@ -255,7 +274,8 @@ module oph_engine
     end
   end
 
-  // Take each walk command from the control stage one cycle ahead of its walk cycle
+  // Take each walk command from the control stage one cycle ahead of its walk cycle. The leaf
+  // registers the accumulate, first-slot and result strobes once more before it uses them.
   always_comb begin
     walk_command.read_next[0] = issue_valid_nxt;
     walk_command.read_bank[0] = issue_nxt.bank;
@@ -267,9 +287,9 @@ module oph_engine
     walk_command.leaf_read_next = control_valid_r[LEAF_READ-1];
     walk_command.leaf_read_bank = control_r[LEAF_READ-1].bank;
     walk_command.region = control_r[LEAF_GATE].region;
-    walk_command.accumulate = control_valid_r[LEAF_ACCUMULATE];
+    walk_command.accumulate_next = control_valid_r[LEAF_ACCUMULATE-1];
     walk_command.first_next = control_valid_r[LEAF_GATE] && control_r[LEAF_GATE].first;
-    walk_command.result_load = control_valid_r[LEAF_RESULT] && control_r[LEAF_RESULT].last;
+    walk_command.result_next = control_valid_r[LEAF_RESULT-1] && control_r[LEAF_RESULT-1].last;
   end
 
   // Tell the scrubber which RAMs these walk commands will read
@@ -286,6 +306,8 @@ module oph_engine
   oph_distribute #(
     .WIDTH      ($bits(walk_command_t)),
     .NUM_OUTPUTS(NUM_LANES),
+    .LEAF_FANOUT(WALK_LEAF_FANOUT),
+    .FANOUT     (WALK_FANOUT),
     .STAGES     (DIST_STAGES),
     .RESET_MASK (WALK_RESET)
   ) u_walk_tree (
@@ -330,6 +352,7 @@ module oph_engine
     .i_lanes_ecc_err (lanes_ecc_err),
     .o_busy          (readback_busy),
     .o_node_read     (readback_node_read),
+    .o_node_select   (readback_node_select),
     .o_node_level    (readback_level),
     .o_node_addr     (readback_node_addr),
     .o_tag_read      (readback_tag_read),
@@ -346,11 +369,13 @@ module oph_engine
     load_command.bank = i_load_bank;
     load_command.node_write = i_load_we && (i_load_section == SECTION_NODE);
     load_command.node_read = readback_node_read;
-    load_command.node_level = readback_node_read ? readback_level : i_load_level;
-    load_command.node_addr = readback_node_read ? readback_node_addr : NODE_ADDR_W'(i_load_addr);
+    load_command.node_level = readback_node_select ? readback_level : i_load_level;
+    load_command.node_addr = readback_node_select ? readback_node_addr : NODE_ADDR_W'(i_load_addr);
     load_command.leaf_write = i_load_we && (i_load_section == SECTION_LEAF);
     load_command.leaf_read = readback_leaf_read;
     load_command.leaf_addr = readback_leaf_read ? readback_leaf_addr : i_load_addr;
+    load_command.tag_write = i_load_we && (i_load_section == SECTION_TAG);
+    load_command.tag_lane = i_load_addr[LANE_W-1:0];
     load_command.tag_read = readback_tag_read;
     load_command.clear_write = i_load_clear;
     load_command.clear_read = i_readback_start;
@@ -362,6 +387,8 @@ module oph_engine
   oph_distribute #(
     .WIDTH      ($bits(load_command_t)),
     .NUM_OUTPUTS(NUM_LANES),
+    .LEAF_FANOUT(LOAD_LEAF_FANOUT),
+    .FANOUT     (LOAD_FANOUT),
     .STAGES     (DIST_STAGES),
     .RESET_MASK (LOAD_RESET)
   ) u_load_tree (
@@ -371,19 +398,16 @@ module oph_engine
     .o_data (lane_load)
   );
 
-  // Give each lane its own field and tag write along the same tree
+  // Give each lane its own field through a pipeline of the same depth
   for (genvar l = 0; l < NUM_LANES; l++) begin : gen_lane_write
-    assign lane_write_in[l].tag_write = i_load_we && (i_load_section == SECTION_TAG)
-        && (i_load_addr[LANE_W-1:0] == LANE_W'(l));
-    assign lane_write_in[l].data = i_load_data[IMAGE_NODE_W*l+:NODE_DATA_W];
+    assign lane_write_in[l] = i_load_data[IMAGE_NODE_W*l+:NODE_DATA_W];
   end
 
   oph_distribute #(
-    .WIDTH      ($bits(lane_write_t)),
+    .WIDTH      ($bits(node_data_t)),
     .NUM_OUTPUTS(NUM_LANES),
     .STAGES     (DIST_STAGES),
-    .SLICED     (1'b1),
-    .RESET_MASK (LANE_WRITE_RESET)
+    .SLICED     (1'b1)
   ) u_write_tree (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
@@ -443,6 +467,8 @@ module oph_engine
   oph_distribute #(
     .WIDTH      ($bits(SCRUB_RESET)),
     .NUM_OUTPUTS(NUM_LANES),
+    .LEAF_FANOUT(SCRUB_LEAF_FANOUT),
+    .FANOUT     (SCRUB_FANOUT),
     .STAGES     (DIST_STAGES),
     .RESET_MASK (SCRUB_RESET)
   ) u_scrub_tree (
@@ -455,6 +481,8 @@ module oph_engine
   oph_distribute #(
     .WIDTH      ($bits(inject_command_t)),
     .NUM_OUTPUTS(NUM_LANES),
+    .LEAF_FANOUT(INJECT_LEAF_FANOUT),
+    .FANOUT     (INJECT_FANOUT),
     .STAGES     (DIST_STAGES),
     .RESET_MASK (INJECT_RESET)
   ) u_inject_tree (
@@ -476,10 +504,14 @@ module oph_engine
     ecc_check_t walk_syndrome;
     lane_scrub_result_t [NUM_BANKS-1:0] node_scrub;
     logic [NUM_BANKS-1:0] node_writeback_busy;
+    logic tag_write;
 
     assign walk  = lane_walk[l];
     assign load  = lane_load[l];
     assign scrub = lane_scrub[l];
+
+    // Pick the tag write of this lane from the broadcast load command
+    assign tag_write = load.tag_write && (load.tag_lane == lane_index_t'(l));
 
     oph_lane #(
       .LANE_INDEX(lane_index_t'(l))
@@ -501,7 +533,7 @@ module oph_engine
       .i_node_read        (load.node_read),
       .i_node_level       (load.node_level),
       .i_node_addr        (load.node_addr),
-      .i_node_data        (lane_write[l].data),
+      .i_node_data        (lane_write[l]),
       .i_clear_write      (load.clear_write),
       .i_clear_read       (load.clear_read),
       .o_readback_mismatch(node_mismatch[l]),
@@ -525,9 +557,9 @@ module oph_engine
       .i_walk_memory        (walk_memory),
       .i_walk_syndrome      (walk_syndrome),
       .i_region             (walk.region),
-      .i_accumulate         (walk.accumulate),
+      .i_accumulate_next    (walk.accumulate_next),
       .i_first_next         (walk.first_next),
-      .i_result_load        (walk.result_load),
+      .i_result_next        (walk.result_next),
       .o_sums               (lane_sums[l]),
       .o_uncorrectable      (lane_uncorrectable[l]),
       .o_corrected          (lane_corrected[l]),
@@ -536,8 +568,8 @@ module oph_engine
       .i_leaf_write         (load.leaf_write),
       .i_leaf_read          (load.leaf_read),
       .i_leaf_addr          (load.leaf_addr),
-      .i_leaf_data          (lane_write[l].data[LEAF_W-1:0]),
-      .i_tag_write          (lane_write[l].tag_write),
+      .i_leaf_data          (lane_write[l][LEAF_W-1:0]),
+      .i_tag_write          (tag_write),
       .i_tag_data           (load.tag_data),
       .i_tag_read           (load.tag_read),
       .i_clear_write        (load.clear_write),

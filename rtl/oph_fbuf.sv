@@ -25,15 +25,29 @@ module oph_fbuf
   localparam int LANES_PER_COPY = 8;
   localparam int NUM_COPIES = (NUM_LANES + LANES_PER_COPY - 1) / LANES_PER_COPY;
 
+  // Copy load enables. An enabled register bit takes two loads of its enable, and three where
+  // synthesis merges the enable into a wider cell, so one enable register loads ENABLE_BITS
+  // bits of a group's entries. A branch register feeds at most 32 enable registers.
+  localparam int MAX_LOADS = 32;
+  localparam int ENABLE_BITS = 10;
+  localparam int ENTRY_W = $bits(feature_t);
+  localparam int ENABLES_PER_GROUP = (GROUP_SIZE * ENTRY_W + ENABLE_BITS - 1) / ENABLE_BITS;
+  localparam int SET_ENABLES = NUM_GROUPS * ENABLES_PER_GROUP;
+  localparam int NUM_BRANCHES = (SET_ENABLES + MAX_LOADS - 1) / MAX_LOADS;
+  localparam int ENABLES_PER_BRANCH = (SET_ENABLES + NUM_BRANCHES - 1) / NUM_BRANCHES;
+
+  if (3 * ENABLE_BITS > MAX_LOADS) begin : gen_enable_check
+    $error("oph_fbuf: a copy load enable drives more than %0d loads", MAX_LOADS);
+  end
+
   // Staging port register
   logic stage_we_r;
   logic [BEAT_W-1:0] stage_beat_r;
   logic [AXIS_DATA_W-1:0] stage_data_r;
   logic [FEATURES_PER_BEAT-1:0] stage_invalid_r;
 
-  // Staging buffer and copy load enables
+  // Staging buffer
   feature_t staging_r[NUM_FEATURES];
-  logic [DEPTH-1:0] copy_set_load_r[NUM_COPIES];
 
   // Register the staging port
   always_ff @(posedge i_clk) begin
@@ -61,29 +75,23 @@ module oph_fbuf
     end
   end
 
-  // Fan each load enable out to the copy sets, then to every group of eight entries of a set.
-  // A copy therefore loads at the end of the second cycle after its i_copy_load.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int c = 0; c < NUM_COPIES; c++) begin
-        copy_set_load_r[c] <= '0;
-      end
-    end else begin
-      for (int c = 0; c < NUM_COPIES; c++) begin
-        copy_set_load_r[c] <= i_copy_load;
-      end
-    end
-  end
-
+  // Fan each load enable out to the branches of every copy set, then to the enables of every
+  // slice of ENABLE_BITS bits of each group. A copy therefore loads at the end of the second
+  // cycle after its i_copy_load.
   for (genvar c = 0; c < NUM_COPIES; c++) begin : gen_set
-    logic [NUM_GROUPS-1:0] copy_load_r[DEPTH];
+    logic [NUM_BRANCHES-1:0] branch_load_r[DEPTH];
+    logic [SET_ENABLES-1:0] copy_load_r[DEPTH];
 
     for (genvar k = 0; k < DEPTH; k++) begin : gen_copy_control
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
+          branch_load_r[k] <= '0;
           copy_load_r[k] <= '0;
         end else begin
-          copy_load_r[k] <= {NUM_GROUPS{copy_set_load_r[c][k]}};
+          branch_load_r[k] <= {NUM_BRANCHES{i_copy_load[k]}};
+          for (int e = 0; e < SET_ENABLES; e++) begin
+            copy_load_r[k][e] <= branch_load_r[k][e/ENABLES_PER_BRANCH];
+          end
         end
       end
     end
@@ -101,9 +109,11 @@ module oph_fbuf
 
       always_ff @(posedge i_clk) begin
         for (int g = 0; g < NUM_GROUPS; g++) begin
-          if (copy_load_r[k][g]) begin
-            for (int j = 0; j < GROUP_SIZE; j++) begin
-              copy_r[g*GROUP_SIZE+j] <= source[g*GROUP_SIZE+j];
+          for (int j = 0; j < GROUP_SIZE; j++) begin
+            for (int b = 0; b < ENTRY_W; b++) begin
+              if (copy_load_r[k][g*ENABLES_PER_GROUP+(j*ENTRY_W+b)/ENABLE_BITS]) begin
+                copy_r[g*GROUP_SIZE+j][b] <= source[g*GROUP_SIZE+j][b];
+              end
             end
           end
         end
@@ -165,12 +175,14 @@ module oph_fbuf
       i_rst_n && gen_set[0].copy_load_r[0][0] |-> !stage_we_r)
   else $error("oph_fbuf: staging written while the level 0 copy loads");
 
-  // Every set loads its copies in the same cycle
-  for (genvar c = 1; c < NUM_COPIES; c++) begin : gen_set_check
-    a_sets_together :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        gen_set[c].copy_load_r[0][0] == gen_set[0].copy_load_r[0][0])
-    else $error("oph_fbuf: copy set %0d loads apart from set 0", c);
+  // Every enable of every set loads its copy in the same cycle
+  for (genvar c = 0; c < NUM_COPIES; c++) begin : gen_set_check
+    for (genvar k = 0; k < DEPTH; k++) begin : gen_level
+      a_sets_together :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          gen_set[c].copy_load_r[k] == {SET_ENABLES{gen_set[0].copy_load_r[k][0]}})
+      else $error("oph_fbuf: level %0d copy enables of set %0d load apart", k, c);
+    end
   end
 `endif
 

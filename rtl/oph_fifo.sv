@@ -6,6 +6,7 @@ module oph_fifo #(
 ) (
   input  logic             i_clk,
   input  logic             i_rst_n,
+  input  logic             i_flush,
   input  logic             i_push,
   input  logic [WIDTH-1:0] i_data,
   input  logic             i_pop,
@@ -17,25 +18,29 @@ module oph_fifo #(
   localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int COUNT_W = $clog2(DEPTH + 1);
   localparam logic [ADDR_W-1:0] LAST_ADDR = ADDR_W'(DEPTH - 1);
+  // Copies of the read pointer on a wide FIFO, each steering a slice of the head word
+  localparam int SELECT_SLICE = 16;
+  localparam int SELECT_COPIES = (WIDTH + SELECT_SLICE - 1) / SELECT_SLICE;
 
   logic [WIDTH-1:0] storage_r[DEPTH];
   logic [ADDR_W-1:0] write_addr_r;
   logic [ADDR_W-1:0] read_addr_r;
+  logic [ADDR_W-1:0] read_next;
   logic [COUNT_W-1:0] count_r;
   logic push;
   logic pop;
 
-  // Guard the pointers against a push when full or a pop when empty
-  assign push = i_push && !o_full;
-  assign pop = i_pop && !o_empty;
+  // Guard the pointers against a push when full or a pop when empty, and drop both on a flush
+  assign push = i_push && !o_full && !i_flush;
+  assign pop = i_pop && !o_empty && !i_flush;
 
   assign o_empty = (count_r == '0);
   assign o_full = (count_r == COUNT_W'(DEPTH));
-  assign o_data = storage_r[read_addr_r];
+  assign read_next = (read_addr_r == LAST_ADDR) ? '0 : read_addr_r + 1'b1;
 
   // Advance pointers and count
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       write_addr_r <= '0;
       read_addr_r <= '0;
       count_r <= '0;
@@ -44,7 +49,7 @@ module oph_fifo #(
         write_addr_r <= (write_addr_r == LAST_ADDR) ? '0 : write_addr_r + 1'b1;
       end
       if (pop) begin
-        read_addr_r <= (read_addr_r == LAST_ADDR) ? '0 : read_addr_r + 1'b1;
+        read_addr_r <= read_next;
       end
       count_r <= count_r + COUNT_W'(push) - COUNT_W'(pop);
     end
@@ -55,6 +60,39 @@ module oph_fifo #(
     if (push) begin
       storage_r[write_addr_r] <= i_data;
     end
+  end
+
+  // Read the head word
+  if (SELECT_COPIES > 1) begin : gen_head
+    logic [SELECT_COPIES-1:0][ADDR_W-1:0] read_select_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_flush) begin
+        read_select_r <= '0;
+      end else if (pop) begin
+        read_select_r <= {SELECT_COPIES{read_next}};
+      end
+    end
+
+    always_comb begin
+      for (int i = 0; i < WIDTH; i++) begin
+        o_data[i] = storage_r[read_select_r[i/SELECT_SLICE]][i];
+      end
+    end
+
+    // Check the copies against the pointer, in simulation and in the proofs
+`ifndef SYNTHESIS
+    select_copies_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        read_select_r == {SELECT_COPIES{read_addr_r}})
+    else $error("oph_fifo: read pointer copies differ");
+`endif
+`ifdef FORMAL
+    select_copies_p :
+    assert property (@(posedge i_clk) !i_rst_n || read_select_r == {SELECT_COPIES{read_addr_r}});
+`endif
+  end else begin : gen_head
+    assign o_data = storage_r[read_addr_r];
   end
 
 `ifndef SYNTHESIS
@@ -78,6 +116,15 @@ module oph_fifo #(
   empty_pointers_a :
   assert property (o_empty |-> write_addr_r == read_addr_r)
   else $error("oph_fifo: empty with pointers apart");
+
+  // Flush checks
+  flush_empties_a :
+  assert property (i_flush |=> o_empty)
+  else $error("oph_fifo: entries kept over a flush");
+
+  flush_pointers_a :
+  assert property (i_flush |=> write_addr_r == '0 && read_addr_r == '0)
+  else $error("oph_fifo: pointers kept over a flush");
 `endif
 
 endmodule

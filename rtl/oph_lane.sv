@@ -34,9 +34,12 @@ module oph_lane
 );
 
   localparam int SIGNATURE_W = 32;
-  localparam int COUNT_W = $clog2(WRITEBACK_DEPTH + 1);
-  localparam int POINTER_W = (WRITEBACK_DEPTH > 1) ? $clog2(WRITEBACK_DEPTH) : 1;
-  localparam logic [POINTER_W-1:0] LAST_ENTRY = POINTER_W'(WRITEBACK_DEPTH - 1);
+  // Copies of the walk's bank select per level, each steering a slice of the word
+  localparam int SELECT_COPIES = 4;
+  localparam int SELECT_SLICE = (NODE_W + SELECT_COPIES - 1) / SELECT_COPIES;
+  // Copies of the write bank and readback selects, each steering a slice of the word
+  localparam int WORD_SLICE = 10;
+  localparam int WORD_COPIES = (NODE_W + WORD_SLICE - 1) / WORD_SLICE;
 
   // Corrected node word waiting for a free cycle of its RAM
   typedef struct packed {
@@ -45,15 +48,24 @@ module oph_lane
     node_word_t word;
   } writeback_entry_t;
 
+  // Load bank copies
+  bank_t command_bank_r;
+  bank_t [NUM_BANKS-1:0] data_bank_r;
+  bank_t readback_bank_r;
+
   // Load write data and readback pipeline
   node_word_t load_word;
+  logic load_command;
+  node_word_t [NUM_BANKS-1:0] write_data_nxt;
   node_word_t [NUM_BANKS-1:0] write_data_r;
   logic write_r;
-  bank_t write_bank_r;
+  bank_t [WORD_COPIES-1:0] write_bank_r;
+  node_word_t written_word;
   logic readback_r;
   logic [LEVEL_W-1:0] readback_level_r;
   logic readback_data_valid_r;
-  logic [LEVEL_W-1:0] readback_data_level_r;
+  logic [DEPTH-1:0][NUM_BANKS-1:0][WORD_COPIES-1:0] readback_select_r;
+  node_word_t readback_word;
   logic readback_word_valid_r;
   node_word_t readback_word_r;
   ecc_check_t readback_syndrome;
@@ -77,15 +89,23 @@ module oph_lane
   writeback_entry_t [NUM_BANKS-1:0] writeback_head;
   logic [NUM_BANKS-1:0][DEPTH-1:0] writeback_grant;
 
+  // Copy the load bank, which holds still while load commands are in flight
+  always_ff @(posedge i_clk) begin
+    command_bank_r <= i_load_bank;
+    data_bank_r <= {NUM_BANKS{i_load_bank}};
+    readback_bank_r <= i_load_bank;
+  end
+
   // Encode the load word at the write-data register
   assign load_word = node_encode(i_node_data);
+  assign load_command = i_node_write || i_node_read;
 
   // Match an injection to a node memory of this lane
   assign inject_match = (i_inject.read || i_inject.write) && (i_inject.lane == LANE_INDEX)
       && (i_inject.memory != memory_t'(MEMORY_LEAF));
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_bank_command
-    assign load_write_bank[b]   = i_node_write && (i_load_bank == bank_t'(b));
+    assign load_write_bank[b]   = i_node_write && (data_bank_r[b] == bank_t'(b));
     assign inject_read_bank[b]  = inject_match && i_inject.read && (i_inject.bank == bank_t'(b));
     assign inject_write_bank[b] = inject_match && i_inject.write && (i_inject.bank == bank_t'(b));
   end
@@ -106,24 +126,37 @@ module oph_lane
   end
 
   always_ff @(posedge i_clk) begin
-    write_bank_r <= i_load_bank;
+    write_bank_r <= {WORD_COPIES{i_load_bank}};
     readback_level_r <= i_node_level;
-    readback_data_level_r <= readback_level_r;
+  end
+
+  // Decode the RAM that a readback reads, one copy per level, bank and word slice
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < DEPTH; k++) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        readback_select_r[k][b] <= {WORD_COPIES{readback_r && (readback_level_r == LEVEL_W'(k))
+            && (readback_bank_r == bank_t'(b))}};
+      end
+    end
   end
 
   // Fill each bank's write word from the load, the injection or the queue head
-  // A bank has one write-data register for all its levels, so a write-back waits while a load
-  // or an injection writes any level of that bank.
-  always_ff @(posedge i_clk) begin
+  // A bank has one write word for all its levels, so a write-back waits while a load or an
+  // injection writes any level of that bank. The flop levels register their own copy.
+  always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (load_write_bank[b]) begin
-        write_data_r[b] <= load_word;
+        write_data_nxt[b] = load_word;
       end else if (inject_write_bank[b]) begin
-        write_data_r[b] <= inject_word_r;
+        write_data_nxt[b] = inject_word_r;
       end else begin
-        write_data_r[b] <= writeback_head[b].word;
+        write_data_nxt[b] = writeback_head[b].word;
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    write_data_r <= write_data_nxt;
   end
 
   // Hold the flip mask from the injection read, then the flipped word
@@ -158,7 +191,7 @@ module oph_lane
     logic [ADDR_W-1:0] addr0_r;
     bank_t bank0_r;
     logic [ADDR_W-1:0] addr1_r;
-    bank_t bank1_r;
+    bank_t [SELECT_COPIES-1:0] bank1_r;
 
     // Bank select and syndrome
     node_word_t selected;
@@ -270,7 +303,7 @@ module oph_lane
       end
     end
 
-    assign load_select = (i_node_write || i_node_read) && (i_node_level == LEVEL_W'(k));
+    assign load_select = load_command && (i_node_level == LEVEL_W'(k));
 
     // One RAM per bank, each with its own port register
     for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_bank
@@ -284,10 +317,11 @@ module oph_lane
       logic ram_enable_r;
       logic ram_write_r;
       logic [ADDR_W-1:0] ram_addr_r;
+      node_word_t ram_write_data;
 
       // Find the commands for this RAM
       assign walk_here = i_read_next[k] && (i_read_bank[k] == bank_t'(b));
-      assign load_here = load_select && (i_load_bank == bank_t'(b));
+      assign load_here = load_select && (command_bank_r == bank_t'(b));
       assign sweep_here = i_scrub[b].node_read && (i_scrub[b].node_level == LEVEL_W'(k));
       assign inject_here = inject_match && (i_inject.bank == bank_t'(b))
           && (i_inject.memory == MEMORY);
@@ -303,13 +337,13 @@ module oph_lane
           write_nxt = 1'b0;
           addr_nxt  = walk_addr;
         end else if (load_here) begin
-          write_nxt = i_node_write;
+          write_nxt = load_write_bank[b];
           addr_nxt  = ADDR_W'(i_node_addr);
         end else if (sweep_here) begin
           write_nxt = 1'b0;
           addr_nxt  = ADDR_W'(i_scrub[b].node_address);
         end else if (inject_here) begin
-          write_nxt = i_inject.write;
+          write_nxt = inject_write_bank[b];
           addr_nxt  = ADDR_W'(i_inject.address);
         end else begin
           write_nxt = writeback_grant[b][k];
@@ -332,6 +366,19 @@ module oph_lane
         ram_addr_r <= addr_nxt;
       end
 
+      // Give a level in flops a write word of its own, because each bit of it fills every word
+      if (WORDS * NODE_W <= MODEL_RAM_FLOP_LIMIT) begin : gen_write_data
+        node_word_t level_data_r;
+
+        always_ff @(posedge i_clk) begin
+          level_data_r <= write_data_nxt[b];
+        end
+
+        assign ram_write_data = level_data_r;
+      end else begin : gen_write_data
+        assign ram_write_data = write_data_r[b];
+      end
+
       oph_ram_sp #(
         .WORDS(WORDS),
         .WIDTH(NODE_W)
@@ -340,7 +387,7 @@ module oph_lane
         .i_enable    (ram_enable_r),
         .i_write     (ram_write_r),
         .i_address   (ram_addr_r),
-        .i_write_data(write_data_r[b]),
+        .i_write_data(ram_write_data),
         .o_read_data (read_data[k][b])
       );
     end
@@ -351,11 +398,16 @@ module oph_lane
       bank0_r <= i_read_bank[k];
 
       addr1_r <= addr0_r;
-      bank1_r <= bank0_r;
+      bank1_r <= {SELECT_COPIES{bank0_r}};
     end
 
     // Select the walk's bank and form the syndrome beside it
-    assign selected = read_data[k][bank1_r];
+    always_comb begin
+      for (int i = 0; i < NODE_W; i++) begin
+        selected[i] = read_data[k][bank1_r[i/SELECT_SLICE]][i];
+      end
+    end
+
     assign syndrome = ecc_syndrome(ecc_data_t'(selected.data), selected.check);
     assign select_flip = node_data_t'(ecc_flip_mask(syndrome, NODE_DATA_W));
 
@@ -429,10 +481,9 @@ module oph_lane
     logic pop;
     ecc_status_e status3_r;
     ecc_check_t syndrome3_r;
-    logic [COUNT_W-1:0] count_r;
-    logic [POINTER_W-1:0] write_pointer_r;
-    logic [POINTER_W-1:0] read_pointer_r;
-    writeback_entry_t [WRITEBACK_DEPTH-1:0] entry_r;
+    logic queue_empty;
+    logic queue_full;
+    logic queued;
 
     assign sweep_read = i_scrub[b].node_read;
     assign flush = i_scrub[b].flush;
@@ -506,44 +557,50 @@ module oph_lane
         };
 
     // Queue a corrected word unless the queue is full, and drop everything on a flush
-    assign push = sweep2_r && (status == ECC_CORRECTED) && (count_r != COUNT_W'(WRITEBACK_DEPTH));
+    assign push = sweep2_r && (status == ECC_CORRECTED) && !queue_full;
     assign pop = |writeback_grant[b];
 
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n || flush) begin
-        count_r <= '0;
-        write_pointer_r <= '0;
-        read_pointer_r <= '0;
-      end else begin
-        count_r <= count_r + COUNT_W'(push) - COUNT_W'(pop);
-        if (push) begin
-          write_pointer_r <= (write_pointer_r == LAST_ENTRY) ? '0 : write_pointer_r + 1'b1;
-        end
-        if (pop) begin
-          read_pointer_r <= (read_pointer_r == LAST_ENTRY) ? '0 : read_pointer_r + 1'b1;
-        end
-      end
-    end
+    oph_fifo #(
+      .DEPTH(WRITEBACK_DEPTH),
+      .WIDTH($bits(writeback_entry_t))
+    ) u_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(flush),
+      .i_push (push),
+      .i_data (entry_new),
+      .i_pop  (pop),
+      .o_data (writeback_head[b]),
+      .o_empty(queue_empty),
+      .o_full (queue_full)
+    );
 
-    // Write entries in place, so that a write-back in the same cycle does not steer a push
-    always_ff @(posedge i_clk) begin
-      if (push) begin
-        entry_r[write_pointer_r] <= entry_new;
-      end
-    end
-
-    assign writeback_head[b] = entry_r[read_pointer_r];
-    assign writeback_ready[b] = (count_r != '0) && !flush && !load_write_bank[b]
-        && !inject_write_bank[b];
-    assign o_writeback_busy[b] = count_r != '0;
+    assign queued = !queue_empty;
+    assign writeback_ready[b] = queued && !flush && !load_write_bank[b] && !inject_write_bank[b];
+    assign o_writeback_busy[b] = queued;
   end
 
-  // Capture the word read back from the loaded bank
-  always_ff @(posedge i_clk) begin
+  // Capture the word read back, from the RAM that the readback decode selects
+  always_comb begin
+    readback_word = '0;
     for (int k = 0; k < DEPTH; k++) begin
-      if (readback_data_level_r == LEVEL_W'(k)) begin
-        readback_word_r <= read_data[k][i_load_bank];
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        for (int i = 0; i < NODE_W; i++) begin
+          readback_word[i] = readback_word[i]
+              | (read_data[k][b][i] & readback_select_r[k][b][i/WORD_SLICE]);
+        end
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    readback_word_r <= readback_word;
+  end
+
+  // Take the written word from its bank, one copy of the bank per slice
+  always_comb begin
+    for (int i = 0; i < NODE_W; i++) begin
+      written_word[i] = write_data_r[write_bank_r[i/WORD_SLICE]][i];
     end
   end
 
@@ -555,7 +612,7 @@ module oph_lane
     .i_rst_n    (i_rst_n),
     .i_clear    (i_clear_write),
     .i_update   (write_r),
-    .i_data     (write_data_r[write_bank_r]),
+    .i_data     (written_word),
     .o_signature(write_signature)
   );
 
@@ -601,6 +658,7 @@ module oph_lane
       logic walk_or_load;
       logic ram_write;
       logic [NODE_ADDR_W-1:0] ram_address;
+      node_word_t ram_write_data;
 
       assign scrub_here = gen_level[k].gen_bank[b].sweep_here
           || gen_level[k].gen_bank[b].inject_here;
@@ -609,6 +667,7 @@ module oph_lane
       assign ram_write = gen_level[k].gen_bank[b].ram_enable_r
           && gen_level[k].gen_bank[b].ram_write_r;
       assign ram_address = NODE_ADDR_W'(gen_level[k].gen_bank[b].ram_addr_r);
+      assign ram_write_data = gen_level[k].gen_bank[b].ram_write_data;
 
       // Scrub and injection commands keep off the RAMs that the walk and the loader use
       a_scrub_free_ram :
@@ -631,7 +690,7 @@ module oph_lane
 
       a_writeback_word :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          i_rst_n && writeback_grant[b][k] |=> write_data_r[b] == $past(
+          i_rst_n && writeback_grant[b][k] |=> ram_write_data == $past(
           writeback_head[b].word
       ))
       else $error("oph_lane: write-back to level %0d bank %0d off its word", k, b);
@@ -641,7 +700,8 @@ module oph_lane
   for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_scrub_check
     logic push;
     logic flush;
-    logic [COUNT_W-1:0] count;
+    logic full;
+    logic queued;
     writeback_entry_t pushed;
     node_word_t read_word;
     node_data_t corrected;
@@ -649,7 +709,8 @@ module oph_lane
 
     assign push = gen_scrub[b].push;
     assign flush = gen_scrub[b].flush;
-    assign count = gen_scrub[b].count_r;
+    assign full = gen_scrub[b].queue_full;
+    assign queued = gen_scrub[b].queued;
     assign pushed = gen_scrub[b].entry_new;
     assign read_word = scrub_word2_r[b];
     assign corrected = gen_scrub[b].corrected;
@@ -696,17 +757,11 @@ module oph_lane
     else $error("oph_lane: bank %0d queued a word that is no single-bit repair", b);
 
     a_push_not_full :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_rst_n && push |-> count < COUNT_W'(WRITEBACK_DEPTH))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && push |-> !full)
     else $error("oph_lane: bank %0d write-back queue pushed while full", b);
 
-    a_count_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_rst_n |-> count <= COUNT_W'(WRITEBACK_DEPTH))
-    else $error("oph_lane: bank %0d write-back queue past its depth", b);
-
     a_flush_empties :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_r |-> count == '0)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_r |-> !queued)
     else $error("oph_lane: bank %0d write-back queue kept an entry over a flush", b);
 
     a_one_grant :
@@ -742,6 +797,14 @@ module oph_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && i_node_read |-> i_node_level < LEVEL_W'(DEPTH))
   else $error("oph_lane: node read of level %0d", i_node_level);
+
+  // The load bank is set a cycle before every node write or read, so that its copies are current
+  a_load_bank_steady :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && (i_node_write || i_node_read) |-> i_load_bank == $past(
+      i_load_bank
+  ))
+  else $error("oph_lane: load bank changed under a load command");
 `endif
 
 endmodule

@@ -15,9 +15,9 @@ module oph_leaf
   input  memory_t                            i_walk_memory,
   input  ecc_check_t                         i_walk_syndrome,
   input  region_t                            i_region,
-  input  logic                               i_accumulate,
+  input  logic                               i_accumulate_next,
   input  logic                               i_first_next,
-  input  logic                               i_result_load,
+  input  logic                               i_result_next,
   output lane_sums_t                         o_sums,
   output logic                               o_uncorrectable,
   output logic                               o_corrected,
@@ -46,9 +46,17 @@ module oph_leaf
   localparam int TAG_TABLE_W = NUM_SLOTS * $bits(slot_tag_t);
   localparam int LOW_W = LANE_SUM_W / 2;
   localparam int HIGH_W = LANE_SUM_W - LOW_W;
-  localparam int COUNT_W = $clog2(WRITEBACK_DEPTH + 1);
-  localparam int POINTER_W = (WRITEBACK_DEPTH > 1) ? $clog2(WRITEBACK_DEPTH) : 1;
-  localparam logic [POINTER_W-1:0] LAST_ENTRY = POINTER_W'(WRITEBACK_DEPTH - 1);
+  // Copies of the walk's bank select, each steering a slice of the word
+  localparam int SELECT_COPIES = 3;
+  localparam int SELECT_SLICE = (LEAF_WORD_W + SELECT_COPIES - 1) / SELECT_COPIES;
+  // Copies of the load bank, each steering a slice of a word or of the tag table
+  localparam int WORD_SLICE = 8;
+  localparam int WORD_COPIES = (LEAF_WORD_W + WORD_SLICE - 1) / WORD_SLICE;
+  localparam int TAG_SLICE = 12;
+  localparam int TAG_COPIES = (TAG_TABLE_W + TAG_SLICE - 1) / TAG_SLICE;
+  // Copies of the result strobe per class, each loading a slice of the sum
+  localparam int RESULT_SLICE = LOW_W;
+  localparam int RESULT_COPIES = (LANE_SUM_W + RESULT_SLICE - 1) / RESULT_SLICE;
 
   // Corrected leaf word waiting for a free cycle of its RAM
   typedef struct packed {
@@ -58,13 +66,22 @@ module oph_leaf
 
   // Slot tags, one table per bank
   slot_tag_t [NUM_SLOTS-1:0] tag_r[NUM_BANKS];
+  logic [NUM_BANKS-1:0][TAG_TABLE_W-1:0] tag_bits;
+  logic [TAG_TABLE_W-1:0] tag_read_data;
+
+  // Load bank copies
+  bank_t command_bank_r;
+  bank_t [NUM_BANKS-1:0] data_bank_r;
+  bank_t [WORD_COPIES-1:0] readback_bank_r;
+  bank_t [TAG_COPIES-1:0] tag_bank_r;
 
   // RAM ports
   logic load_select;
   leaf_word_t load_word;
   leaf_word_t [NUM_BANKS-1:0] write_data_r;
   logic write_r;
-  bank_t write_bank_r;
+  bank_t [WORD_COPIES-1:0] write_bank_r;
+  leaf_word_t written_word;
   leaf_word_t read_data[NUM_BANKS];
 
   // Injection
@@ -87,7 +104,8 @@ module oph_leaf
   memory_t walk_memory0_r;
   ecc_check_t walk_syndrome0_r;
   model_addr_t addr1_r;
-  bank_t bank1_r;
+  bank_t [SELECT_COPIES-1:0] bank1_r;
+  bank_t tag_walk_bank_r;
   logic walk_ue1_r;
   logic walk_ce1_r;
   memory_t walk_memory1_r;
@@ -118,6 +136,8 @@ module oph_leaf
   ecc_check_t syndrome3_r;
   lane_sums_t addend;
   logic [NUM_CLASSES-1:0] first3_r;
+  logic [NUM_CLASSES-1:0][1:0] accumulate_r;
+  logic flag_accumulate_r;
   logic [NUM_CLASSES-1:0][LOW_W-1:0] low_r;
   logic [NUM_CLASSES-1:0][HIGH_W-1:0] high_r;
   logic [NUM_CLASSES-1:0] carry_r;
@@ -126,6 +146,8 @@ module oph_leaf
 
   // Report and result
   slot_report_t slot_report_r;
+  logic [NUM_CLASSES-1:0][RESULT_COPIES-1:0] result_load_r;
+  lane_sums_t result_sum;
   lane_sums_t result_r;
   logic result_uncorrectable_r;
   logic result_corrected_r;
@@ -134,6 +156,7 @@ module oph_leaf
   logic readback_r;
   logic readback_data_valid_r;
   logic readback_word_valid_r;
+  leaf_word_t readback_word;
   leaf_word_t readback_word_r;
   ecc_check_t readback_syndrome;
   logic readback_ecc_r;
@@ -143,10 +166,28 @@ module oph_leaf
   logic [SIGNATURE_W-1:0] tag_write_signature;
   logic [SIGNATURE_W-1:0] tag_read_signature;
 
+  // Copy the load bank, which holds still while load commands are in flight
+  always_ff @(posedge i_clk) begin
+    command_bank_r <= i_load_bank;
+    data_bank_r <= {NUM_BANKS{i_load_bank}};
+    readback_bank_r <= {WORD_COPIES{i_load_bank}};
+    tag_bank_r <= {TAG_COPIES{i_load_bank}};
+  end
+
   // Write the slot tags of the loaded bank
   always_ff @(posedge i_clk) begin
     if (i_tag_write) begin
-      tag_r[i_load_bank] <= i_tag_data;
+      tag_r[command_bank_r] <= i_tag_data;
+    end
+  end
+
+  // Read the loaded bank's tags for their signature, one copy of the bank per slice
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      tag_bits[b] = tag_r[b];
+    end
+    for (int i = 0; i < TAG_TABLE_W; i++) begin
+      tag_read_data[i] = tag_bits[tag_bank_r[i/TAG_SLICE]][i];
     end
   end
 
@@ -159,7 +200,7 @@ module oph_leaf
       && (i_inject.memory == memory_t'(MEMORY_LEAF));
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_bank_command
-    assign load_write_bank[b]   = i_leaf_write && (i_load_bank == bank_t'(b));
+    assign load_write_bank[b]   = i_leaf_write && (data_bank_r[b] == bank_t'(b));
     assign inject_read_bank[b]  = inject_match && i_inject.read && (i_inject.bank == bank_t'(b));
     assign inject_write_bank[b] = inject_match && i_inject.write && (i_inject.bank == bank_t'(b));
   end
@@ -180,7 +221,7 @@ module oph_leaf
   end
 
   always_ff @(posedge i_clk) begin
-    write_bank_r <= i_load_bank;
+    write_bank_r <= {WORD_COPIES{i_load_bank}};
   end
 
   // Fill each bank's write word from the load, the injection or the queue head
@@ -240,14 +281,13 @@ module oph_leaf
     logic push;
     ecc_status_e scrub_status3_r;
     ecc_check_t scrub_syndrome3_r;
-    logic [COUNT_W-1:0] count_r;
-    logic [POINTER_W-1:0] write_pointer_r;
-    logic [POINTER_W-1:0] read_pointer_r;
-    writeback_entry_t [WRITEBACK_DEPTH-1:0] entry_r;
+    logic queue_empty;
+    logic queue_full;
+    logic queued;
 
     // Find the commands for this RAM
     assign walk_here = i_read_next && (i_read_bank == bank_t'(b));
-    assign load_here = load_select && (i_load_bank == bank_t'(b));
+    assign load_here = load_select && (command_bank_r == bank_t'(b));
     assign sweep_here = i_scrub[b].leaf_read;
     assign inject_here = inject_match && (i_inject.bank == bank_t'(b));
     assign command_here = walk_here || load_here || sweep_here || inject_here;
@@ -256,7 +296,7 @@ module oph_leaf
     // Give the queue head a cycle that no command takes
     // The bank's write-data register also serves loads and injections, so a write-back waits
     // while either writes this bank.
-    assign writeback_grant = (count_r != '0) && !command_here && !flush && !load_write_bank[b]
+    assign writeback_grant = queued && !command_here && !flush && !load_write_bank[b]
         && !inject_write_bank[b];
 
     // Pick the port command, walk first, then load, scrub, injection and write-back
@@ -265,13 +305,13 @@ module oph_leaf
         write_nxt = 1'b0;
         addr_nxt  = i_walk_addr;
       end else if (load_here) begin
-        write_nxt = i_leaf_write;
+        write_nxt = load_write_bank[b];
         addr_nxt  = i_leaf_addr;
       end else if (sweep_here) begin
         write_nxt = 1'b0;
         addr_nxt  = i_scrub[b].leaf_address;
       end else if (inject_here) begin
-        write_nxt = i_inject.write;
+        write_nxt = inject_write_bank[b];
         addr_nxt  = i_inject.address;
       end else begin
         write_nxt = writeback_grant;
@@ -359,34 +399,25 @@ module oph_leaf
         };
 
     // Queue a corrected word unless the queue is full, and drop everything on a flush
-    assign push = sweep2_r && (scrub_status == ECC_CORRECTED)
-        && (count_r != COUNT_W'(WRITEBACK_DEPTH));
+    assign push = sweep2_r && (scrub_status == ECC_CORRECTED) && !queue_full;
 
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n || flush) begin
-        count_r <= '0;
-        write_pointer_r <= '0;
-        read_pointer_r <= '0;
-      end else begin
-        count_r <= count_r + COUNT_W'(push) - COUNT_W'(writeback_grant);
-        if (push) begin
-          write_pointer_r <= (write_pointer_r == LAST_ENTRY) ? '0 : write_pointer_r + 1'b1;
-        end
-        if (writeback_grant) begin
-          read_pointer_r <= (read_pointer_r == LAST_ENTRY) ? '0 : read_pointer_r + 1'b1;
-        end
-      end
-    end
+    oph_fifo #(
+      .DEPTH(WRITEBACK_DEPTH),
+      .WIDTH($bits(writeback_entry_t))
+    ) u_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(flush),
+      .i_push (push),
+      .i_data (entry_new),
+      .i_pop  (writeback_grant),
+      .o_data (writeback_head[b]),
+      .o_empty(queue_empty),
+      .o_full (queue_full)
+    );
 
-    // Write entries in place, so that a write-back in the same cycle does not steer a push
-    always_ff @(posedge i_clk) begin
-      if (push) begin
-        entry_r[write_pointer_r] <= entry_new;
-      end
-    end
-
-    assign writeback_head[b]   = entry_r[read_pointer_r];
-    assign o_writeback_busy[b] = i_node_writeback_busy[b] || (count_r != '0);
+    assign queued = !queue_empty;
+    assign o_writeback_busy[b] = i_node_writeback_busy[b] || queued;
   end
 
   // Carry the walk and its report beside the RAM read
@@ -399,7 +430,8 @@ module oph_leaf
     walk_syndrome0_r <= i_walk_syndrome;
 
     addr1_r <= addr0_r;
-    bank1_r <= bank0_r;
+    bank1_r <= {SELECT_COPIES{bank0_r}};
+    tag_walk_bank_r <= bank0_r;
     walk_ue1_r <= walk_ue0_r;
     walk_ce1_r <= walk_ce0_r;
     walk_memory1_r <= walk_memory0_r;
@@ -407,12 +439,16 @@ module oph_leaf
   end
 
   // Select the walk's bank with the syndrome beside it, and look up the slot's tag
-  assign selected = read_data[bank1_r];
+  always_comb begin
+    for (int i = 0; i < LEAF_WORD_W; i++) begin
+      selected[i] = read_data[bank1_r[i/SELECT_SLICE]][i];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     value2_r <= selected.value;
     syndrome2_r <= leaf_syndrome(selected);
-    tag2_r <= tag_r[bank1_r][addr1_r[LEAF_ADDR_W-1-:SLOT_W]];
+    tag2_r <= tag_r[tag_walk_bank_r][addr1_r[LEAF_ADDR_W-1-:SLOT_W]];
     addr2_r <= addr1_r;
     walk_ue2_r <= walk_ue1_r;
     walk_ce2_r <= walk_ce1_r;
@@ -436,13 +472,20 @@ module oph_leaf
     syndrome3_r <= take_walk ? walk_syndrome2_r : syndrome2_r;
   end
 
-  // Copy the first-slot flag once per class, a cycle ahead, so that no single register drives
-  // every accumulator bit of the lane group in front of the carry chain
+  // Copy the first-slot strobe once per class, the accumulate strobe twice per class and once
+  // for the error flags, and the result strobe twice per class, a cycle ahead, so that no
+  // single register drives every accumulator or result bit of the lane
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       first3_r <= '0;
+      accumulate_r <= '0;
+      flag_accumulate_r <= 1'b0;
+      result_load_r <= '0;
     end else begin
       first3_r <= {NUM_CLASSES{i_first_next}};
+      accumulate_r <= {(NUM_CLASSES * 2) {i_accumulate_next}};
+      flag_accumulate_r <= i_accumulate_next;
+      result_load_r <= {(NUM_CLASSES * RESULT_COPIES) {i_result_next}};
     end
   end
 
@@ -459,17 +502,23 @@ module oph_leaf
     assign addend[c]  = class_hit3_r[c] ? LANE_SUM_W'(gated3_r) : '0;
     assign low_total  = {1'b0, low_r[c]} + {1'b0, addend[c][LOW_W-1:0]};
     assign high_total = high_r[c] + addend[c][LANE_SUM_W-1:LOW_W] + HIGH_W'(carry_r[c]);
+    assign result_sum[c] = {high_r[c] + HIGH_W'(carry_r[c]), low_r[c]};
 
     always_ff @(posedge i_clk) begin
-      if (i_accumulate) begin
+      if (accumulate_r[c][0]) begin
         if (first3_r[c]) begin
           low_r[c]   <= addend[c][LOW_W-1:0];
-          high_r[c]  <= addend[c][LANE_SUM_W-1:LOW_W];
           carry_r[c] <= 1'b0;
         end else begin
           low_r[c]   <= low_total[LOW_W-1:0];
-          high_r[c]  <= high_total;
           carry_r[c] <= low_total[LOW_W];
+        end
+      end
+      if (accumulate_r[c][1]) begin
+        if (first3_r[c]) begin
+          high_r[c] <= addend[c][LANE_SUM_W-1:LOW_W];
+        end else begin
+          high_r[c] <= high_total;
         end
       end
     end
@@ -477,7 +526,7 @@ module oph_leaf
 
   // Collect the event's error flags over its slots
   always_ff @(posedge i_clk) begin
-    if (i_accumulate) begin
+    if (flag_accumulate_r) begin
       uncorrectable_r <= ue3_r || (uncorrectable_r && !first3_r[0]);
       corrected_r <= ce3_r || (corrected_r && !first3_r[0]);
     end
@@ -498,10 +547,14 @@ module oph_leaf
 
   // Hold the event's sums after its last slot, with the last carry added
   always_ff @(posedge i_clk) begin
-    if (i_result_load) begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        result_r[c] <= {high_r[c] + HIGH_W'(carry_r[c]), low_r[c]};
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      for (int i = 0; i < LANE_SUM_W; i++) begin
+        if (result_load_r[c][i/RESULT_SLICE]) begin
+          result_r[c][i] <= result_sum[c][i];
+        end
       end
+    end
+    if (result_load_r[0][0]) begin
       result_uncorrectable_r <= uncorrectable_r;
       result_corrected_r <= corrected_r;
     end
@@ -511,9 +564,16 @@ module oph_leaf
   assign o_uncorrectable = result_uncorrectable_r;
   assign o_corrected = result_corrected_r;
 
-  // Capture the word read back from the loaded bank
+  // Capture the word read back from the loaded bank, one copy of the bank per slice
+  always_comb begin
+    for (int i = 0; i < LEAF_WORD_W; i++) begin
+      readback_word[i] = read_data[readback_bank_r[i/WORD_SLICE]][i];
+      written_word[i] = write_data_r[write_bank_r[i/WORD_SLICE]][i];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    readback_word_r <= read_data[i_load_bank];
+    readback_word_r <= readback_word;
   end
 
   // Signatures of the stored leaf words and the tags
@@ -524,7 +584,7 @@ module oph_leaf
     .i_rst_n    (i_rst_n),
     .i_clear    (i_clear_write),
     .i_update   (write_r),
-    .i_data     (write_data_r[write_bank_r]),
+    .i_data     (written_word),
     .o_signature(write_signature)
   );
 
@@ -557,7 +617,7 @@ module oph_leaf
     .i_rst_n    (i_rst_n),
     .i_clear    (i_clear_read),
     .i_update   (i_tag_read),
-    .i_data     (tag_r[i_load_bank]),
+    .i_data     (tag_read_data),
     .o_signature(tag_read_signature)
   );
 
@@ -600,7 +660,8 @@ module oph_leaf
     logic ram_write;
     logic push;
     logic flush;
-    logic [COUNT_W-1:0] count;
+    logic full;
+    logic queued;
     writeback_entry_t pushed;
     leaf_word_t read_word;
     logic signed [LEAF_W-1:0] corrected;
@@ -614,7 +675,8 @@ module oph_leaf
     assign ram_write = gen_bank[b].ram_enable_r && gen_bank[b].ram_write_r;
     assign push = gen_bank[b].push;
     assign flush = gen_bank[b].flush;
-    assign count = gen_bank[b].count_r;
+    assign full = gen_bank[b].queue_full;
+    assign queued = gen_bank[b].queued;
     assign pushed = gen_bank[b].entry_new;
     assign read_word = scrub_word2_r[b];
     assign corrected = gen_bank[b].corrected;
@@ -681,17 +743,11 @@ module oph_leaf
     else $error("oph_leaf: bank %0d queued a word that is no single-bit repair", b);
 
     a_push_not_full :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_rst_n && push |-> count < COUNT_W'(WRITEBACK_DEPTH))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && push |-> !full)
     else $error("oph_leaf: bank %0d write-back queue pushed while full", b);
 
-    a_count_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_rst_n |-> count <= COUNT_W'(WRITEBACK_DEPTH))
-    else $error("oph_leaf: bank %0d write-back queue past its depth", b);
-
     a_flush_empties :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_r |-> count == '0)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_r |-> !queued)
     else $error("oph_leaf: bank %0d write-back queue kept an entry over a flush", b);
 
     // The bank's read pipeline carries one read, so an injection read stands alone
@@ -716,14 +772,24 @@ module oph_leaf
   else $error("oph_leaf: leaf write and read in one cycle");
 
   a_first_accumulates :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_first_next |=> i_accumulate)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && i_first_next |-> i_accumulate_next)
   else $error("oph_leaf: first slot flag without an accumulate");
 
   a_result_after_accumulate :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_result_load |-> $past(
-      i_accumulate
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_result_next |-> $past(
+      i_accumulate_next
   ))
   else $error("oph_leaf: result load without a last slot before it");
+
+  // The load bank is set a cycle before every leaf or tag write or read, so that its copies
+  // are current
+  a_load_bank_steady :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && (i_leaf_write || i_leaf_read || i_tag_write || i_tag_read) |-> i_load_bank == $past(
+      i_load_bank
+  ))
+  else $error("oph_leaf: load bank changed under a load command");
 `endif
 
 endmodule

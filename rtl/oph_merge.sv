@@ -41,9 +41,11 @@ module oph_merge
   end
 
   // Results are at least an event slot apart, so at most one engine reports at a time
+  // An engine holds its result at zero while its valid is low, so an OR joins the two and no
+  // valid bit steers the whole result.
   assign result_any = |i_result_valid;
   assign result_engine = i_result_valid[1];
-  assign result = result_engine ? i_result[1] : i_result[0];
+  assign result = i_result[0] | i_result[1];
 
   oph_fifo #(
     .DEPTH(META_QUEUE_DEPTH),
@@ -51,6 +53,7 @@ module oph_merge
   ) u_meta_queue (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
+    .i_flush(1'b0),
     .i_push (i_meta_valid),
     .i_data (i_meta),
     .i_pop  (result_any),
@@ -97,6 +100,12 @@ module oph_merge
   result_onehot_a :
   assert property ($onehot0(i_result_valid))
   else $error("oph_merge: results from both engines in one cycle");
+
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : gen_idle_check
+    result_idle_a :
+    assert property (!i_result_valid[e] |-> i_result[e] == '0)
+    else $error("oph_merge: engine %0d result not zero while not valid", e);
+  end
 
   result_spacing_a :
   assert property (i_rst_n && result_any |=> !result_any [* (EVENT_SLOT_CYCLES - 1)])

@@ -37,6 +37,9 @@ module oph_ram_sp #(
   localparam int TILE_ADDR_W = $clog2(TILE_WORDS);
   localparam int ROWS = (WORDS + TILE_WORDS - 1) / TILE_WORDS;
   localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  // Copies of the read row, each steering a slice of the word
+  localparam int ROW_SLICE = 8;
+  localparam int ROW_COPIES = (WIDTH + ROW_SLICE - 1) / ROW_SLICE;
 
   if (WORDS < 2) begin : gen_size_check
     $error("oph_ram_sp: WORDS must be at least 2, got %0d", WORDS);
@@ -60,17 +63,21 @@ module oph_ram_sp #(
 
   // Register the row of a read so that the select follows the macro output
   if (ROWS > 1) begin : gen_row_select
-    logic [ROW_W-1:0] read_row_r;
+    logic [ROW_COPIES-1:0][ROW_W-1:0] read_row_r;
 
     assign row = i_address[TILE_ADDR_W+:ROW_W];
 
     always_ff @(posedge i_clk) begin
       if (i_enable && !i_write) begin
-        read_row_r <= row;
+        read_row_r <= {ROW_COPIES{row}};
       end
     end
 
-    assign o_read_data = tile_read_data[read_row_r][WIDTH-1:0];
+    always_comb begin
+      for (int i = 0; i < WIDTH; i++) begin
+        o_read_data[i] = tile_read_data[read_row_r[i/ROW_SLICE]][i];
+      end
+    end
   end else begin : gen_row_select
     assign row = '0;
     assign o_read_data = tile_read_data[0][WIDTH-1:0];

@@ -21,6 +21,7 @@ module oph_readback
   input  logic                   i_lanes_ecc_err,
   output logic                   o_busy,
   output logic                   o_node_read,
+  output logic                   o_node_select,
   output logic [    LEVEL_W-1:0] o_node_level,
   output logic [NODE_ADDR_W-1:0] o_node_addr,
   output logic                   o_tag_read,
@@ -47,6 +48,7 @@ module oph_readback
   // Sequencer
   logic readback_busy_r;
   logic node_active_r;
+  logic node_select_r;
   logic [LEVEL_W-1:0] readback_level_r;
   logic [NODE_ADDR_W-1:0] readback_node_addr_r;
   logic tag_pending_r;
@@ -66,7 +68,9 @@ module oph_readback
   logic readback_mismatch_r;
   logic readback_ecc_r;
 
-  // Sequence the readback: nodes by level and address, tags then leaves, bias beats
+  // Sequence the readback: nodes by level and address, tags then leaves, bias beats. A copy of
+  // the node strobe selects the node level and address on the load bus, to keep each of the
+  // two registers within 32 loads.
   assign sequencing = node_active_r || tag_pending_r || leaf_active_r || bias_active_r;
   assign node_level_done = readback_node_addr_r
       == NODE_ADDR_W'((NUM_SLOTS << readback_level_r) - 1);
@@ -75,6 +79,7 @@ module oph_readback
     if (!i_rst_n) begin
       readback_busy_r <= 1'b0;
       node_active_r <= 1'b0;
+      node_select_r <= 1'b0;
       tag_pending_r <= 1'b0;
       leaf_active_r <= 1'b0;
       bias_active_r <= 1'b0;
@@ -89,6 +94,7 @@ module oph_readback
       if (i_start) begin
         readback_busy_r <= 1'b1;
         node_active_r <= 1'b1;
+        node_select_r <= 1'b1;
         tag_pending_r <= 1'b1;
         bias_active_r <= 1'b1;
         readback_level_r <= '0;
@@ -102,6 +108,7 @@ module oph_readback
             readback_node_addr_r <= '0;
             readback_level_r <= readback_level_r + 1'b1;
             node_active_r <= readback_level_r != LAST_LEVEL;
+            node_select_r <= readback_level_r != LAST_LEVEL;
           end else begin
             readback_node_addr_r <= readback_node_addr_r + 1'b1;
           end
@@ -135,6 +142,7 @@ module oph_readback
 
   assign o_busy = readback_busy_r;
   assign o_node_read = node_active_r;
+  assign o_node_select = node_select_r;
   assign o_node_level = readback_level_r;
   assign o_node_addr = readback_node_addr_r;
   assign o_tag_read = tag_pending_r;
@@ -202,6 +210,10 @@ module oph_readback
   else $error("oph_readback: readback still running after 2100 cycles");
 
   // Test the sampled reset too, because disable iff sees the current value
+  a_node_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_node_select == o_node_read)
+  else $error("oph_readback: node select copy differs from the node strobe");
+
   a_readback_done_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_done |=> !o_done)
   else $error("oph_readback: readback done held for two cycles");

@@ -34,8 +34,22 @@ module oph_reduce
   localparam int TREE_LEVELS = $clog2(MAX_LANES);
   localparam int STAGES = TREE_LEVELS + 2;
 
+  // Register loads. The bias of a class is picked in slices of BIAS_SLICE_W bits, each by its
+  // own copy of the bank and region, because a select bit takes up to eight loads per bias
+  // bit. The result register is cleared in slices of RESULT_SLICE_W bits while no result is
+  // due, each by its own copy of the valid bit.
+  localparam int BIAS_SLICE_W = 3;
+  localparam int BIAS_SLICES = (SCORE_W + BIAS_SLICE_W - 1) / BIAS_SLICE_W;
+  localparam int RESULT_W = $bits(engine_result_t);
+  localparam int RESULT_SLICE_W = 16;
+  localparam int RESULT_SLICES = (RESULT_W + RESULT_SLICE_W - 1) / RESULT_SLICE_W;
+
   if (STAGES != REDUCE_STAGES) begin : gen_stage_check
     $error("oph_reduce: %0d stages built, REDUCE_STAGES is %0d", STAGES, REDUCE_STAGES);
+  end
+
+  if (TREE_LEVELS < 4) begin : gen_depth_check
+    $error("oph_reduce: the bank and region copies need four tree levels");
   end
 
   // Bias table per bank, entry 8r + c
@@ -49,18 +63,25 @@ module oph_reduce
 
   // Event beside the trees, stage s holds the event s cycles after the input
   logic [STAGES:1] valid_r;
-  bank_t bank_r[1:STAGES];
-  region_t region_r[1:STAGES];
-  seq_t seq_r[1:STAGES];
+  bank_t bank_r[1:STAGES-1];
+  region_t region_r[1:STAGES-1];
+  seq_t seq_r[1:STAGES-1];
   flags_t lane_flags[NUM_LANES];
-  flags_t flags_r[TREE_LEVELS+1:STAGES];
+  flags_t flags_r[TREE_LEVELS+1:STAGES-1];
 
-  // Bias, sum and score stages
+  // Bias and sum stages
   bank_t class_bank_r[NUM_CLASSES];
   region_t class_region_r[NUM_CLASSES];
+  bank_t [BIAS_SLICES-1:0] slice_bank_r[NUM_CLASSES];
+  region_t [BIAS_SLICES-1:0] slice_region_r[NUM_CLASSES];
   score_t bias_select_r[NUM_CLASSES];
   logic signed [SCORE_SUM_W-1:0] total_r[NUM_CLASSES];
-  scores_t score_r;
+
+  // Result stage
+  scores_t score;
+  engine_result_t result;
+  logic [RESULT_SLICES-1:0] result_valid_r;
+  logic [RESULT_W-1:0] result_r;
 
   // Write four bias fields per beat into the loaded bank
   always_ff @(posedge i_clk) begin
@@ -78,15 +99,17 @@ module oph_reduce
         bias_r[i_load_bank][BIAS_FIELDS_PER_BEAT*i_bias_read_beat+f];
   end
 
-  // Carry the event down the stages
+  // Carry the event down the stages, with copies of the valid bit for the result register
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
+      result_valid_r <= '0;
     end else begin
       valid_r[1] <= i_valid;
       for (int s = 2; s <= STAGES; s++) begin
         valid_r[s] <= valid_r[s-1];
       end
+      result_valid_r <= {RESULT_SLICES{valid_r[STAGES-2]}};
     end
   end
 
@@ -94,7 +117,7 @@ module oph_reduce
     bank_r[1] <= i_bank;
     region_r[1] <= i_region;
     seq_r[1] <= i_seq;
-    for (int s = 2; s <= STAGES; s++) begin
+    for (int s = 2; s < STAGES; s++) begin
       bank_r[s] <= bank_r[s-1];
       region_r[s] <= region_r[s-1];
       seq_r[s] <= seq_r[s-1];
@@ -131,7 +154,7 @@ module oph_reduce
 
   always_ff @(posedge i_clk) begin
     flags_r[TREE_LEVELS+1] <= gen_flag_tree[TREE_LEVELS].node_r[0];
-    for (int s = TREE_LEVELS + 2; s <= STAGES; s++) begin
+    for (int s = TREE_LEVELS + 2; s < STAGES; s++) begin
       flags_r[s] <= flags_r[s-1];
     end
   end
@@ -163,12 +186,23 @@ module oph_reduce
       end
     end
 
-    // Copy the event's bank and region once per class, so that no register selects the bias of
-    // every class, then pick the bias during the last tree level
+    // Copy the event's bank and region once per class, then once per bias slice, and pick the
+    // bias during the last tree level
     always_ff @(posedge i_clk) begin
-      class_bank_r[c]   <= bank_r[TREE_LEVELS-2];
-      class_region_r[c] <= region_r[TREE_LEVELS-2];
-      bias_select_r[c]  <= bias_r[class_bank_r[c]][NUM_CLASSES*class_region_r[c]+c];
+      class_bank_r[c]   <= bank_r[TREE_LEVELS-3];
+      class_region_r[c] <= region_r[TREE_LEVELS-3];
+      slice_bank_r[c]   <= {BIAS_SLICES{class_bank_r[c]}};
+      slice_region_r[c] <= {BIAS_SLICES{class_region_r[c]}};
+    end
+
+    for (genvar i = 0; i < BIAS_SLICES; i++) begin : gen_bias_slice
+      localparam int LSB = i * BIAS_SLICE_W;
+      localparam int BITS = (LSB + BIAS_SLICE_W <= SCORE_W) ? BIAS_SLICE_W : SCORE_W - LSB;
+
+      always_ff @(posedge i_clk) begin
+        bias_select_r[c][LSB+:BITS] <=
+            bias_r[slice_bank_r[c][i]][NUM_CLASSES*slice_region_r[c][i]+c][LSB+:BITS];
+      end
     end
 
     // Add the bias wide enough that it cannot wrap
@@ -177,25 +211,44 @@ module oph_reduce
     end
 
     // Saturate to the score range
-    always_ff @(posedge i_clk) begin
+    always_comb begin
       if (total_r[c] > SCORE_SUM_W'(SCORE_MAX)) begin
-        score_r[c] <= score_t'(SCORE_MAX);
+        score[c] = score_t'(SCORE_MAX);
       end else if (total_r[c] < SCORE_SUM_W'(SCORE_MIN)) begin
-        score_r[c] <= score_t'(SCORE_MIN);
+        score[c] = score_t'(SCORE_MIN);
       end else begin
-        score_r[c] <= score_t'(total_r[c]);
+        score[c] = score_t'(total_r[c]);
+      end
+    end
+  end
+
+  // Register the result, cleared in reset and while none is due, so that the results of both
+  // engines can be ORed together
+  assign result = '{
+      uncorrectable: flags_r[STAGES-1].uncorrectable,
+      corrected: flags_r[STAGES-1].corrected,
+      bank: bank_r[STAGES-1],
+      region: region_r[STAGES-1],
+      seq: seq_r[STAGES-1],
+      scores: score
+    };
+
+  for (genvar i = 0; i < RESULT_SLICES; i++) begin : gen_result_slice
+    localparam int LSB = i * RESULT_SLICE_W;
+    localparam int BITS = (LSB + RESULT_SLICE_W <= RESULT_W) ? RESULT_SLICE_W : RESULT_W - LSB;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        result_r[LSB+:BITS] <= '0;
+      end else begin
+        result_r[LSB+:BITS] <= result[LSB+:BITS] & {BITS{result_valid_r[i]}};
       end
     end
   end
 
   // Result
-  assign o_valid = valid_r[STAGES];
-  assign o_result.uncorrectable = flags_r[STAGES].uncorrectable;
-  assign o_result.corrected = flags_r[STAGES].corrected;
-  assign o_result.bank = bank_r[STAGES];
-  assign o_result.region = region_r[STAGES];
-  assign o_result.seq = seq_r[STAGES];
-  assign o_result.scores = score_r;
+  assign o_valid  = valid_r[STAGES];
+  assign o_result = result_r;
 
   // Checks
 `ifndef SYNTHESIS
@@ -215,18 +268,36 @@ module oph_reduce
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : gen_copy_check
     a_class_copy :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_rst_n && valid_r[TREE_LEVELS-1] |-> class_bank_r[c] == bank_r[TREE_LEVELS-1]
-        && class_region_r[c] == region_r[TREE_LEVELS-1])
+        i_rst_n && valid_r[TREE_LEVELS-2] |-> class_bank_r[c] == bank_r[TREE_LEVELS-2]
+        && class_region_r[c] == region_r[TREE_LEVELS-2])
     else $error("oph_reduce: bank or region copy of class %0d differs from the event's", c);
+
+    a_slice_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rst_n && valid_r[TREE_LEVELS-1]
+        |-> slice_bank_r[c] == {BIAS_SLICES{bank_r[TREE_LEVELS-1]}}
+        && slice_region_r[c] == {BIAS_SLICES{region_r[TREE_LEVELS-1]}})
+    else $error("oph_reduce: bank or region slice copy of class %0d differs from the event's", c);
   end
+
+  a_result_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && !o_valid |-> o_result == '0)
+  else $error("oph_reduce: result not cleared while none is due");
+
+  a_result_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      result_valid_r == {RESULT_SLICES{valid_r[STAGES-1]}})
+  else $error("oph_reduce: result valid copies differ from the valid bit");
 
   logic [STAGES:0] load_bank_in_trees;
 
   always_comb begin
     load_bank_in_trees[0] = i_valid && (i_bank == i_load_bank);
-    for (int s = 1; s <= STAGES; s++) begin
+    for (int s = 1; s < STAGES; s++) begin
       load_bank_in_trees[s] = valid_r[s] && (bank_r[s] == i_load_bank);
     end
+    load_bank_in_trees[STAGES] = valid_r[STAGES] && (o_result.bank == i_load_bank);
   end
 
   a_no_bias_write_in_flight :

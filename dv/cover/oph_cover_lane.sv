@@ -148,5 +148,5 @@ bind oph_lane oph_cover_lane u_cover (
   .i_writeback_ready(writeback_ready),
   .i_writeback_grant({|writeback_grant[1], |writeback_grant[0]}),
   .i_flush({gen_scrub[1].flush, gen_scrub[0].flush}),
-  .i_queued({gen_scrub[1].count_r != '0, gen_scrub[0].count_r != '0})
+  .i_queued({gen_scrub[1].queued, gen_scrub[0].queued})
 );

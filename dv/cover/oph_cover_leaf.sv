@@ -64,7 +64,7 @@ bind oph_leaf oph_cover_leaf u_cover (
     gen_bank[0].sweep2_r && gen_bank[0].scrub_status == ECC_CORRECTED
   }),
   .i_push({gen_bank[1].push, gen_bank[0].push}),
-  .i_queued({gen_bank[1].count_r != '0, gen_bank[0].count_r != '0}),
+  .i_queued({gen_bank[1].queued, gen_bank[0].queued}),
   .i_writeback_grant({gen_bank[1].writeback_grant, gen_bank[0].writeback_grant}),
   .i_walk({gen_bank[1].walk_here, gen_bank[0].walk_here}),
   .i_flush({gen_bank[1].flush, gen_bank[0].flush}),

@@ -1,6 +1,7 @@
 [tasks]
 prove_depth3 prove depth3
 prove_depth4 prove depth4
+prove_wide3 prove wide3
 cover_depth4 cover depth4
 
 [options]
@@ -16,6 +17,7 @@ smtbmc yices
 [script]
 depth3: read_slang -D SYNTHESIS -D FORMAL -G DEPTH=3 -G WIDTH=4 oph_fifo.sv oph_formal_storage.sv oph_formal_fifo.sv --top oph_formal_fifo
 depth4: read_slang -D SYNTHESIS -D FORMAL -G DEPTH=4 -G WIDTH=4 oph_fifo.sv oph_formal_storage.sv oph_formal_fifo.sv --top oph_formal_fifo
+wide3: read_slang -D SYNTHESIS -D FORMAL -G DEPTH=3 -G WIDTH=34 oph_fifo.sv oph_formal_storage.sv oph_formal_fifo.sv --top oph_formal_fifo
 prep -top oph_formal_fifo
 
 [files]

@@ -6,6 +6,7 @@ module oph_formal_fifo #(
 ) (
   input  logic             i_clk,
   input  logic             i_rst_n,
+  input  logic             i_flush,
   input  logic             i_push,
   input  logic [WIDTH-1:0] i_data,
   input  logic             i_pop,
@@ -27,6 +28,7 @@ module oph_formal_fifo #(
   ) u_fifo (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
+    .i_flush(i_flush),
     .i_push (i_push),
     .i_data (i_data),
     .i_pop  (i_pop),
@@ -35,14 +37,14 @@ module oph_formal_fifo #(
     .o_full (o_full)
   );
 
-  assign push = i_push && !o_full;
-  assign pop  = i_pop && !o_empty;
+  assign push = i_push && !o_full && !i_flush;
+  assign pop  = i_pop && !o_empty && !i_flush;
 
-  // Count entries as an ideal queue would
+  // Count entries as an ideal queue would, none after a flush
   logic [COUNT_W-1:0] count_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       count_r <= '0;
     end else begin
       count_r <= count_r + COUNT_W'(push) - COUNT_W'(pop);
@@ -60,7 +62,7 @@ module oph_formal_fifo #(
   assign watch_leave = watch_armed_r && pop && (watch_ahead_r == '0);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       watch_armed_r <= 1'b0;
       watch_ahead_r <= '0;
     end else if (watch_start) begin
@@ -142,9 +144,23 @@ module oph_formal_fifo #(
   count_range_p :
   assert property (@(posedge i_clk) !i_rst_n || 32'(count_r) <= DEPTH);
 
+  // A flush leaves the queue empty with its pointers at the start
+  logic flush_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    flush_r <= i_rst_n && i_flush;
+  end
+
+  flush_p :
+  assert property (@(posedge i_clk) !i_rst_n || !flush_r ||
+                   (o_empty && u_fifo.write_addr_r == '0 && u_fifo.read_addr_r == '0));
+
   // Reachability of the checked events
   watch_leave_c :
   cover property (@(posedge i_clk) i_rst_n && watch_leave && count_r == COUNT_W'(DEPTH));
+
+  flush_full_c :
+  cover property (@(posedge i_clk) i_rst_n && i_flush && i_push && count_r == COUNT_W'(DEPTH - 1));
 `else
   default clocking @(posedge i_clk);
   endclocking
@@ -176,13 +192,17 @@ module oph_formal_fifo #(
   else $error("oph_formal_fifo: watched entry lost, %0d ahead of %0d", watch_ahead_r, count_r);
 
   watch_kept_p :
-  assert property (i_rst_n && (watch_armed_r && !watch_leave) |=> watch_armed_r)
+  assert property (i_rst_n && (watch_armed_r && !watch_leave && !i_flush) |=> watch_armed_r)
   else $error("oph_formal_fifo: watched entry left out of turn");
 
   // Flags of an ideal queue
   empty_p :
   assert property (i_rst_n && (push && !pop) |=> !o_empty)
   else $error("oph_formal_fifo: empty after a push");
+
+  flush_p :
+  assert property (i_rst_n && i_flush |=> o_empty)
+  else $error("oph_formal_fifo: entries kept over a flush");
 
   flags_p :
   assert property (o_empty == (count_r == '0) && o_full == (count_r == COUNT_W'(DEPTH)))

@@ -237,6 +237,11 @@ module oph_formal_merge
   assume property (@(posedge i_clk) !i_rst_n || !o_result_due ||
                    i_result[o_result_engine].seq == result_seq_r);
 
+  // Engines: a result is zero while its valid is low
+  result_idle_m :
+  assume property (@(posedge i_clk) !i_rst_n || ((i_result_valid[0] || i_result[0] == '0)
+                   && (i_result_valid[1] || i_result[1] == '0)));
+
   // Engines: a result carries the bank of its start
   result_bank_m :
   assume property (@(posedge i_clk) !i_rst_n || !o_result_due ||
@@ -328,6 +333,11 @@ module oph_formal_merge
 
   result_only_m :
   assume property (|i_result_valid |-> o_result_due && $onehot(i_result_valid));
+
+  // Engines: a result is zero while its valid is low
+  result_idle_m :
+  assume property ((i_result_valid[0] || i_result[0] == '0)
+                   && (i_result_valid[1] || i_result[1] == '0));
 
   // Engines: a result carries the bank of its start
   result_bank_m :

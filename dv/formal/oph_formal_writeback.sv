@@ -155,9 +155,9 @@ module oph_formal_writeback
     .i_walk_memory        (walk_memory),
     .i_walk_syndrome      (walk_syndrome),
     .i_region             ('0),
-    .i_accumulate         (1'b0),
+    .i_accumulate_next    (1'b0),
     .i_first_next         (1'b0),
-    .i_result_load        (1'b0),
+    .i_result_next        (1'b0),
     .o_sums               (sums),
     .o_uncorrectable      (uncorrectable),
     .o_corrected          (corrected),
@@ -580,6 +580,18 @@ module oph_formal_writeback
   inject_one_m :
   assume property (@(posedge i_clk) !(i_inject.read && i_inject.write));
 
+  // The load bank holds still into every load command
+  bank_t load_bank_r;
+
+  always_ff @(posedge i_clk) begin
+    load_bank_r <= i_load_bank;
+  end
+
+  load_bank_m :
+  assume property (@(posedge i_clk) init_r ||
+                   !(i_node_write || i_node_read || i_leaf_write || i_leaf_read) ||
+                   i_load_bank == load_bank_r);
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_bank_environment
     sweep_level_m :
     assume property (@(posedge i_clk) !i_scrub[b].node_read ||
@@ -639,7 +651,8 @@ module oph_formal_writeback
       assert property (@(posedge i_clk) !i_rst_n || !node_writeback[k][b] ||
                        (node_count_r[b] != '0 && node_queue_r[b][0].level == LEVEL_W'(k) &&
                         node_port_address[k][b] == node_queue_r[b][0].address &&
-                        u_lane.write_data_r[b] == node_queue_r[b][0].word));
+                        u_lane.gen_level[k].gen_bank[b].ram_write_data ==
+                        node_queue_r[b][0].word));
     end
 
     leaf_walk_p :
@@ -679,22 +692,22 @@ module oph_formal_writeback
     // Strengthen the induction: the units' queues hold the pending reference entries
     node_count_s :
     assert property (@(posedge i_clk) !i_rst_n ||
-                     (u_lane.gen_scrub[b].count_r == node_pending[b] &&
+                     (u_lane.gen_scrub[b].u_queue.count_r == node_pending[b] &&
                       node_count_r[b] <= count_t'(WRITEBACK_DEPTH) &&
-                      32'(u_lane.gen_scrub[b].write_pointer_r) ==
-                      slot_of(32'(u_lane.gen_scrub[b].read_pointer_r),
-                              32'(u_lane.gen_scrub[b].count_r)) &&
-                      32'(u_lane.gen_scrub[b].read_pointer_r) < WRITEBACK_DEPTH &&
+                      32'(u_lane.gen_scrub[b].u_queue.write_addr_r) ==
+                      slot_of(32'(u_lane.gen_scrub[b].u_queue.read_addr_r),
+                              32'(u_lane.gen_scrub[b].u_queue.count_r)) &&
+                      32'(u_lane.gen_scrub[b].u_queue.read_addr_r) < WRITEBACK_DEPTH &&
                       (!node_flushed_r[b] || node_count_r[b] == '0)));
 
     leaf_count_s :
     assert property (@(posedge i_clk) !i_rst_n ||
-                     (u_leaf.gen_bank[b].count_r == leaf_pending[b] &&
+                     (u_leaf.gen_bank[b].u_queue.count_r == leaf_pending[b] &&
                       leaf_count_r[b] <= count_t'(WRITEBACK_DEPTH) &&
-                      32'(u_leaf.gen_bank[b].write_pointer_r) ==
-                      slot_of(32'(u_leaf.gen_bank[b].read_pointer_r),
-                              32'(u_leaf.gen_bank[b].count_r)) &&
-                      32'(u_leaf.gen_bank[b].read_pointer_r) < WRITEBACK_DEPTH &&
+                      32'(u_leaf.gen_bank[b].u_queue.write_addr_r) ==
+                      slot_of(32'(u_leaf.gen_bank[b].u_queue.read_addr_r),
+                              32'(u_leaf.gen_bank[b].u_queue.count_r)) &&
+                      32'(u_leaf.gen_bank[b].u_queue.read_addr_r) < WRITEBACK_DEPTH &&
                       (!leaf_flushed_r[b] || leaf_count_r[b] == '0)));
 
     // The units' sweep pipelines hold the reads that the wrapper follows
@@ -742,14 +755,16 @@ module oph_formal_writeback
 
       node_entry_s :
       assert property (@(posedge i_clk) !i_rst_n || 32'(node_pending[b]) <= i ||
-                       node_entry_t'(u_lane.gen_scrub[b].entry_r[
-                           slot_of(32'(u_lane.gen_scrub[b].read_pointer_r), i)]) ==
+                       node_entry_t'(u_lane.gen_scrub[b].u_queue.u_formal_view.flat[
+                           slot_of(32'(u_lane.gen_scrub[b].u_queue.read_addr_r), i) *
+                           $bits(node_entry_t)+:$bits(node_entry_t)]) ==
                        node_queue_r[b][32'(node_writeback_any[b]) + i]);
 
       leaf_entry_s :
       assert property (@(posedge i_clk) !i_rst_n || 32'(leaf_pending[b]) <= i ||
-                       leaf_entry_t'(u_leaf.gen_bank[b].entry_r[
-                           slot_of(32'(u_leaf.gen_bank[b].read_pointer_r), i)]) ==
+                       leaf_entry_t'(u_leaf.gen_bank[b].u_queue.u_formal_view.flat[
+                           slot_of(32'(u_leaf.gen_bank[b].u_queue.read_addr_r), i) *
+                           $bits(leaf_entry_t)+:$bits(leaf_entry_t)]) ==
                        leaf_queue_r[b][32'(leaf_writeback[b]) + i]);
     end
   end

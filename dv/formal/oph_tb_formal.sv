@@ -55,12 +55,14 @@ module oph_tb_formal
   endfunction
 
   // FIFO, at the two proof depths
+  logic fifo3_flush;
   logic fifo3_push;
   logic fifo3_pop;
   logic fifo3_watch;
   logic [FIFO_WIDTH-1:0] fifo3_data;
   logic fifo3_empty;
   logic fifo3_full;
+  logic fifo4_flush;
   logic fifo4_push;
   logic fifo4_pop;
   logic fifo4_watch;
@@ -74,6 +76,7 @@ module oph_tb_formal
   ) u_fifo3 (
     .i_clk  (clk),
     .i_rst_n(rst_n && run_fifo),
+    .i_flush(fifo3_flush),
     .i_push (fifo3_push),
     .i_data (fifo3_data),
     .i_pop  (fifo3_pop),
@@ -88,6 +91,7 @@ module oph_tb_formal
   ) u_fifo4 (
     .i_clk  (clk),
     .i_rst_n(rst_n && run_fifo),
+    .i_flush(fifo4_flush),
     .i_push (fifo4_push),
     .i_data (fifo4_data),
     .i_pop  (fifo4_pop),
@@ -499,11 +503,14 @@ module oph_tb_formal
 
   // Drive every input after the falling edge
   always @(negedge clk) begin
-    // FIFO, within its push and pop rules
+    // FIFO, within its push and pop rules, with a rare flush drawn only in the FIFO test so
+    // that the other units keep their random streams
+    fifo3_flush = run_fifo && chance(1);
     fifo3_push = chance(50) && !fifo3_full;
     fifo3_pop = chance(45) && !fifo3_empty;
     fifo3_data = FIFO_WIDTH'($urandom());
     fifo3_watch = chance(25);
+    fifo4_flush = run_fifo && chance(1);
     fifo4_push = chance(55) && !fifo4_full;
     fifo4_pop = chance(45) && !fifo4_empty;
     fifo4_data = FIFO_WIDTH'($urandom());
@@ -526,6 +533,11 @@ module oph_tb_formal
       merge_result[engine].seq = seq_t'($urandom());
       merge_result[engine].region = region_t'($urandom());
       merge_result[engine].bank = bank_t'($urandom());
+    end
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      if (!merge_due || engine != merge_engine) begin
+        merge_result[engine] = '0;
+      end
     end
     if (merge_due) begin
       merge_result_valid[merge_engine] = 1'b1;
@@ -956,6 +968,7 @@ module oph_tb_formal
   int wb_walk_percent;
   bank_t wb_walk_bank;
   logic wb_claimed;
+  logic wb_claim_fresh;
   bank_t wb_claim_bank;
   int wb_claim_left;
   int wb_inject_step;
@@ -1006,9 +1019,12 @@ module oph_tb_formal
         // A reset drops the injection and the claim with the lane's state
         wb_inject_step = 0;
         wb_claimed = 1'b0;
+      end else if (wb_fill < NUM_BANKS * LEAF_WORDS &&
+                   wb_load_bank !== bank_t'(wb_fill / LEAF_WORDS)) begin
+        // Set each bank a cycle ahead of its first write
+        wb_load_bank = bank_t'(wb_fill / LEAF_WORDS);
       end else if (wb_fill < NUM_BANKS * LEAF_WORDS) begin
         // Fill both banks first, one leaf word and one node word per cycle
-        wb_load_bank = bank_t'(wb_fill / LEAF_WORDS);
         wb_leaf_write = 1'b1;
         wb_leaf_addr = model_addr_t'(wb_fill % LEAF_WORDS);
         if (wb_fill % LEAF_WORDS < NODE_WORDS_TOTAL) begin
@@ -1035,7 +1051,9 @@ module oph_tb_formal
         wb_leaf_read_bank = bank_t'(wb_pick % NUM_BANKS);
         wb_fill++;
       end else begin
-        // Claim a bank for a while, flush it and load it, as a load start does
+        // Claim a bank for a while, flush it and load it, as a load start does, with the bank
+        // set a cycle ahead of the first command
+        wb_claim_fresh = 1'b0;
         if (wb_claimed) begin
           wb_claim_left--;
           wb_claimed = (wb_claim_left > 0);
@@ -1043,12 +1061,15 @@ module oph_tb_formal
           wb_claim_bank = bank_t'($urandom());
           if (!(wb_inject_step != 0 && wb_inject_target.bank == wb_claim_bank)) begin
             wb_claimed = 1'b1;
+            wb_claim_fresh = 1'b1;
             wb_claim_left = $urandom_range(20, 200);
             wb_scrub[wb_claim_bank].flush = 1'b1;
           end
         end
         if (wb_claimed) begin
           wb_load_bank = wb_claim_bank;
+        end
+        if (wb_claimed && !wb_claim_fresh) begin
           if (chance(50)) begin
             wb_leaf_write = 1'b1;
           end else if (chance(10)) begin

@@ -167,7 +167,10 @@ module oph_miter_lane
   // Load and readback pipeline
   `OPH_MITER_SAME(write_bank, write_bank_r, 1'b1)
   `OPH_MITER_SAME(readback_level, readback_level_r, 1'b1)
-  `OPH_MITER_SAME(readback_data_level, readback_data_level_r, 1'b1)
+  `OPH_MITER_SAME(readback_select, readback_select_r, since_reset >= 2'd1)
+  `OPH_MITER_SAME(command_bank, command_bank_r, 1'b1)
+  `OPH_MITER_SAME(data_bank, data_bank_r, 1'b1)
+  `OPH_MITER_SAME(readback_bank, readback_bank_r, 1'b1)
   `OPH_MITER_SAME(readback_word, readback_word_r, 1'b1)
   `OPH_MITER_SAME(write, write_r, since_reset >= 2'd1)
   `OPH_MITER_SAME(readback, readback_r, since_reset >= 2'd1)
@@ -232,6 +235,7 @@ module oph_miter_lane
       `OPH_MITER_SAME(ram_enable, gen_level[k].gen_bank[b].ram_enable_r, 1'b1)
       `OPH_MITER_SAME(ram_write, gen_level[k].gen_bank[b].ram_write_r, 1'b1)
       `OPH_MITER_SAME(ram_addr, gen_level[k].gen_bank[b].ram_addr_r, 1'b1)
+      `OPH_MITER_SAME(ram_write_data, gen_level[k].gen_bank[b].ram_write_data, 1'b1)
 
       read_data_m :
       assume property (@(posedge i_clk) u_gold.read_data[k][b] == u_gate.read_data[k][b]);
@@ -256,13 +260,12 @@ module oph_miter_lane
     `OPH_MITER_SAME(syndrome2, gen_scrub[b].syndrome2_r, 1'b1)
     `OPH_MITER_SAME(status3, gen_scrub[b].status3_r, 1'b1)
     `OPH_MITER_SAME(syndrome3, gen_scrub[b].syndrome3_r, 1'b1)
-    `OPH_MITER_SAME(count, gen_scrub[b].count_r, 1'b1)
-    `OPH_MITER_SAME(write_pointer, gen_scrub[b].write_pointer_r, 1'b1)
-    `OPH_MITER_SAME(read_pointer, gen_scrub[b].read_pointer_r, 1'b1)
+    `OPH_MITER_SAME(count, gen_scrub[b].u_queue.count_r, 1'b1)
+    `OPH_MITER_SAME(write_pointer, gen_scrub[b].u_queue.write_addr_r, 1'b1)
+    `OPH_MITER_SAME(read_pointer, gen_scrub[b].u_queue.read_addr_r, 1'b1)
+    `OPH_MITER_SAME(read_select, gen_scrub[b].u_queue.gen_head.read_select_r, 1'b1)
 
-    for (genvar i = 0; i < WRITEBACK_DEPTH; i++) begin : gen_entry
-      `OPH_MITER_SAME(entry, gen_scrub[b].entry_r[i], 1'b1)
-    end
+    `OPH_MITER_SAME(entry, gen_scrub[b].u_queue.u_formal_view.flat, 1'b1)
   end
 `endif
 

@@ -18,9 +18,9 @@ module oph_miter_leaf
   input memory_t                            i_walk_memory,
   input ecc_check_t                         i_walk_syndrome,
   input region_t                            i_region,
-  input logic                               i_accumulate,
+  input logic                               i_accumulate_next,
   input logic                               i_first_next,
-  input logic                               i_result_load,
+  input logic                               i_result_next,
   input bank_t                              i_load_bank,
   input logic                               i_leaf_write,
   input logic                               i_leaf_read,
@@ -73,9 +73,9 @@ module oph_miter_leaf
     .i_walk_memory        (i_walk_memory),
     .i_walk_syndrome      (i_walk_syndrome),
     .i_region             (i_region),
-    .i_accumulate         (i_accumulate),
+    .i_accumulate_next    (i_accumulate_next),
     .i_first_next         (i_first_next),
-    .i_result_load        (i_result_load),
+    .i_result_next        (i_result_next),
     .o_sums               (gold_sums),
     .o_uncorrectable      (gold_uncorrectable),
     .o_corrected          (gold_corrected),
@@ -111,9 +111,9 @@ module oph_miter_leaf
     .i_walk_memory        (i_walk_memory),
     .i_walk_syndrome      (i_walk_syndrome),
     .i_region             (i_region),
-    .i_accumulate         (i_accumulate),
+    .i_accumulate_next    (i_accumulate_next),
     .i_first_next         (i_first_next),
-    .i_result_load        (i_result_load),
+    .i_result_next        (i_result_next),
     .o_sums               (gate_sums),
     .o_uncorrectable      (gate_uncorrectable),
     .o_corrected          (gate_corrected),
@@ -237,6 +237,14 @@ module oph_miter_leaf
   `OPH_MITER_SAME(memory3, memory3_r, 1'b1)
   `OPH_MITER_SAME(syndrome3, syndrome3_r, 1'b1)
   `OPH_MITER_SAME(first3, first3_r, 1'b1)
+  `OPH_MITER_SAME(accumulate, accumulate_r, 1'b1)
+  `OPH_MITER_SAME(flag_accumulate, flag_accumulate_r, 1'b1)
+  `OPH_MITER_SAME(result_load, result_load_r, 1'b1)
+  `OPH_MITER_SAME(command_bank, command_bank_r, 1'b1)
+  `OPH_MITER_SAME(data_bank, data_bank_r, 1'b1)
+  `OPH_MITER_SAME(readback_bank, readback_bank_r, 1'b1)
+  `OPH_MITER_SAME(tag_bank, tag_bank_r, 1'b1)
+  `OPH_MITER_SAME(tag_walk_bank, tag_walk_bank_r, 1'b1)
   `OPH_MITER_SAME(low, low_r, 1'b1)
   `OPH_MITER_SAME(high, high_r, 1'b1)
   `OPH_MITER_SAME(carry, carry_r, 1'b1)
@@ -266,13 +274,12 @@ module oph_miter_leaf
     `OPH_MITER_SAME(scrub_syndrome2, gen_bank[b].scrub_syndrome2_r, 1'b1)
     `OPH_MITER_SAME(scrub_status3, gen_bank[b].scrub_status3_r, 1'b1)
     `OPH_MITER_SAME(scrub_syndrome3, gen_bank[b].scrub_syndrome3_r, 1'b1)
-    `OPH_MITER_SAME(count, gen_bank[b].count_r, 1'b1)
-    `OPH_MITER_SAME(write_pointer, gen_bank[b].write_pointer_r, 1'b1)
-    `OPH_MITER_SAME(read_pointer, gen_bank[b].read_pointer_r, 1'b1)
+    `OPH_MITER_SAME(count, gen_bank[b].u_queue.count_r, 1'b1)
+    `OPH_MITER_SAME(write_pointer, gen_bank[b].u_queue.write_addr_r, 1'b1)
+    `OPH_MITER_SAME(read_pointer, gen_bank[b].u_queue.read_addr_r, 1'b1)
+    `OPH_MITER_SAME(read_select, gen_bank[b].u_queue.gen_head.read_select_r, 1'b1)
 
-    for (genvar i = 0; i < WRITEBACK_DEPTH; i++) begin : gen_entry
-      `OPH_MITER_SAME(entry, gen_bank[b].entry_r[i], 1'b1)
-    end
+    `OPH_MITER_SAME(entry, gen_bank[b].u_queue.u_formal_view.flat, 1'b1)
 
     read_data_m :
     assume property (@(posedge i_clk) u_gold.read_data[b] == u_gate.read_data[b]);
