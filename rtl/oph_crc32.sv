@@ -15,6 +15,10 @@ module oph_crc32
   localparam logic [CRC_W-1:0] CRC_POLY = 32'hEDB8_8320;
   localparam logic [CRC_W-1:0] CRC_INIT = 32'hFFFF_FFFF;
 
+  // State slices, each updated under its own copy of the term valid
+  localparam int SLICES = 4;
+  localparam int SLICE_W = CRC_W / SLICES;
+
   // Advance a reflected CRC over one beat, bit 0 first
   function automatic logic [CRC_W-1:0] crc_beat(input logic [CRC_W-1:0] state,
                                                 input logic [AXI_DATA_W-1:0] data);
@@ -58,11 +62,11 @@ module oph_crc32
   localparam logic [CRC_W-1:0][AXI_DATA_W-1:0] DATA_MASKS = data_masks();
   localparam logic [CRC_W-1:0][CRC_W-1:0] STATE_MASKS = state_masks();
 
-  logic [CRC_W-1:0] term_nxt;
-  logic [CRC_W-1:0] term_r;
-  logic             term_valid_r;
-  logic [CRC_W-1:0] state_nxt;
-  logic [CRC_W-1:0] state_r;
+  logic [ CRC_W-1:0] term_nxt;
+  logic [ CRC_W-1:0] term_r;
+  logic [SLICES-1:0] term_valid_r;
+  logic [ CRC_W-1:0] state_nxt;
+  logic [ CRC_W-1:0] state_r;
 
   // The CRC is linear, so the data term is computed a stage ahead and only the
   // 32-bit state update stays in the feedback loop.
@@ -74,8 +78,8 @@ module oph_crc32
 
   always_comb begin
     state_nxt = state_r;
-    if (term_valid_r) begin
-      for (int out_bit = 0; out_bit < CRC_W; out_bit++) begin
+    for (int out_bit = 0; out_bit < CRC_W; out_bit++) begin
+      if (term_valid_r[out_bit/SLICE_W]) begin
         state_nxt[out_bit] = (^(state_r & STATE_MASKS[out_bit])) ^ term_r[out_bit];
       end
     end
@@ -84,9 +88,9 @@ module oph_crc32
   // Register the data term
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      term_valid_r <= 1'b0;
+      term_valid_r <= '0;
     end else begin
-      term_valid_r <= i_valid;
+      term_valid_r <= {SLICES{i_valid}};
     end
   end
 
@@ -109,7 +113,17 @@ module oph_crc32
   state_known_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(state_r));
   term_known_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) term_valid_r |-> !$isunknown(term_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) term_valid_r[0] |-> !$isunknown(term_r));
+
+  // Every slice's copy follows the first
+  term_copies_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      term_valid_r == {SLICES{term_valid_r[0]}})
+  else $error("oph_crc32: term valid copies differ");
+`endif
+`ifdef FORMAL
+  term_copies_p :
+  assert property (@(posedge i_clk) !i_rst_n || term_valid_r == {SLICES{term_valid_r[0]}});
 `endif
 
 endmodule

@@ -92,14 +92,17 @@ module oph_csr
   logic write;
   csr_addr_t write_address;
   csr_data_t write_data;
-  csr_strb_t write_strobe;
+  group_strobes_t write_strobe;
+  thresh_strobes_t thresh_strobe;
+  thresh_data_t thresh_data;
   logic write_decision;
   bank_t write_bank;
   logic write_held;
 
   // Read address, and each group's value of it
   logic read;
-  csr_addr_t read_address;
+  group_slices_t group_read;
+  group_addresses_t read_address;
   csr_data_t read_control;
   csr_data_t read_decision;
   csr_data_t read_counters;
@@ -113,35 +116,38 @@ module oph_csr
 
   // Bus slave
   oph_csr_bus u_bus (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_csr_awvalid   (i_csr_awvalid),
-    .o_csr_awready   (o_csr_awready),
-    .i_csr_awaddr    (i_csr_awaddr),
-    .i_csr_wvalid    (i_csr_wvalid),
-    .o_csr_wready    (o_csr_wready),
-    .i_csr_wdata     (i_csr_wdata),
-    .i_csr_wstrb     (i_csr_wstrb),
-    .o_csr_bvalid    (o_csr_bvalid),
-    .i_csr_bready    (i_csr_bready),
-    .o_csr_bresp     (o_csr_bresp),
-    .i_csr_arvalid   (i_csr_arvalid),
-    .o_csr_arready   (o_csr_arready),
-    .i_csr_araddr    (i_csr_araddr),
-    .o_csr_rvalid    (o_csr_rvalid),
-    .i_csr_rready    (i_csr_rready),
-    .o_csr_rdata     (o_csr_rdata),
-    .o_csr_rresp     (o_csr_rresp),
-    .o_write         (write),
-    .o_write_address (write_address),
-    .o_write_data    (write_data),
-    .o_write_strobe  (write_strobe),
-    .o_write_decision(write_decision),
-    .o_write_bank    (write_bank),
-    .i_write_held    (write_held),
-    .o_read          (read),
-    .o_read_address  (read_address),
-    .i_read_data     (read_data)
+    .i_clk               (i_clk),
+    .i_rst_n             (i_rst_n),
+    .i_csr_awvalid       (i_csr_awvalid),
+    .o_csr_awready       (o_csr_awready),
+    .i_csr_awaddr        (i_csr_awaddr),
+    .i_csr_wvalid        (i_csr_wvalid),
+    .o_csr_wready        (o_csr_wready),
+    .i_csr_wdata         (i_csr_wdata),
+    .i_csr_wstrb         (i_csr_wstrb),
+    .o_csr_bvalid        (o_csr_bvalid),
+    .i_csr_bready        (i_csr_bready),
+    .o_csr_bresp         (o_csr_bresp),
+    .i_csr_arvalid       (i_csr_arvalid),
+    .o_csr_arready       (o_csr_arready),
+    .i_csr_araddr        (i_csr_araddr),
+    .o_csr_rvalid        (o_csr_rvalid),
+    .i_csr_rready        (i_csr_rready),
+    .o_csr_rdata         (o_csr_rdata),
+    .o_csr_rresp         (o_csr_rresp),
+    .o_write             (write),
+    .o_write_address     (write_address),
+    .o_write_data        (write_data),
+    .o_group_strobe      (write_strobe),
+    .o_thresh_strobe     (thresh_strobe),
+    .o_thresh_data       (thresh_data),
+    .o_write_decision    (write_decision),
+    .o_write_bank        (write_bank),
+    .i_write_held        (write_held),
+    .o_read              (read),
+    .o_group_read        (group_read),
+    .o_group_read_address(read_address),
+    .i_read_data         (read_data)
   );
 
   // Each group reads 0 outside its own registers
@@ -156,9 +162,9 @@ module oph_csr
     .i_write             (write),
     .i_write_address     (write_address),
     .i_write_data        (write_data),
-    .i_write_strobe      (write_strobe),
-    .i_read              (read),
-    .i_read_address      (read_address),
+    .i_write_strobe      (write_strobe[GROUP_CONTROL]),
+    .i_read              (group_read[GROUP_CONTROL]),
+    .i_read_address      (read_address[GROUP_CONTROL]),
     .o_read_data         (read_control),
     .o_hold              (o_hold),
     .o_load_start        (o_load_start),
@@ -195,12 +201,14 @@ module oph_csr
     .i_write         (write),
     .i_write_address (write_address),
     .i_write_data    (write_data),
-    .i_write_strobe  (write_strobe),
+    .i_write_strobe  (write_strobe[GROUP_DECISION]),
+    .i_thresh_strobe (thresh_strobe),
+    .i_thresh_data   (thresh_data),
     .i_write_decision(write_decision),
     .i_write_bank    (write_bank),
     .o_write_held    (write_held),
-    .i_read          (read),
-    .i_read_address  (read_address),
+    .i_read          (group_read[GROUP_DECISION]),
+    .i_read_address  (read_address[GROUP_DECISION]),
     .o_read_data     (read_decision),
     .i_bank_busy     (i_bank_busy),
     .i_active_bank   (i_active_bank),
@@ -226,9 +234,9 @@ module oph_csr
     .i_write        (write),
     .i_write_address(write_address),
     .i_write_data   (write_data),
-    .i_write_strobe (write_strobe),
-    .i_read         (read),
-    .i_read_address (read_address),
+    .i_write_strobe (write_strobe[GROUP_COUNTERS]),
+    .i_read         (group_read[GROUP_COUNTERS]),
+    .i_read_address (read_address[GROUP_COUNTERS]),
     .o_read_data    (read_counters),
     .i_events       (events),
     .i_scrub_ce     (i_scrub_count_ce),
@@ -242,9 +250,9 @@ module oph_csr
     .i_write             (write),
     .i_write_address     (write_address),
     .i_write_data        (write_data),
-    .i_write_strobe      (write_strobe),
-    .i_read              (read),
-    .i_read_address      (read_address),
+    .i_write_strobe      (write_strobe[GROUP_LOGS]),
+    .i_read              (group_read[GROUP_LOGS]),
+    .i_read_address      (read_address[GROUP_LOGS]),
     .o_read_data         (read_logs),
     .i_ue_valid          (i_ue_valid),
     .i_ue                (i_ue),
@@ -275,9 +283,9 @@ module oph_csr
     .i_write         (write),
     .i_write_address (write_address),
     .i_write_data    (write_data),
-    .i_write_strobe  (write_strobe),
-    .i_read          (read),
-    .i_read_address  (read_address),
+    .i_write_strobe  (write_strobe[GROUP_SCRUB]),
+    .i_read          (group_read[GROUP_SCRUB]),
+    .i_read_address  (read_address[GROUP_SCRUB]),
     .o_read_data     (read_scrub),
     .i_scrub_position(i_scrub_position),
     .i_scrub_sweeps  (i_scrub_sweeps),

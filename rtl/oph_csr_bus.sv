@@ -4,41 +4,44 @@ module oph_csr_bus
   import oph_pkg::*;
   import oph_csr_pkg::*;
 (
-  input  logic            i_clk,
-  input  logic            i_rst_n,
-  input  logic            i_csr_awvalid,
-  output logic            o_csr_awready,
+  input  logic                   i_clk,
+  input  logic                   i_rst_n,
+  input  logic                   i_csr_awvalid,
+  output logic                   o_csr_awready,
   /* verilator lint_off UNUSEDSIGNAL */
   // Address bits 1:0 are ignored, as every register is a whole word.
-  input  csr_addr_t       i_csr_awaddr,
+  input  csr_addr_t              i_csr_awaddr,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic            i_csr_wvalid,
-  output logic            o_csr_wready,
-  input  csr_data_t       i_csr_wdata,
-  input  csr_strb_t       i_csr_wstrb,
-  output logic            o_csr_bvalid,
-  input  logic            i_csr_bready,
-  output logic      [1:0] o_csr_bresp,
-  input  logic            i_csr_arvalid,
-  output logic            o_csr_arready,
+  input  logic                   i_csr_wvalid,
+  output logic                   o_csr_wready,
+  input  csr_data_t              i_csr_wdata,
+  input  csr_strb_t              i_csr_wstrb,
+  output logic                   o_csr_bvalid,
+  input  logic                   i_csr_bready,
+  output logic             [1:0] o_csr_bresp,
+  input  logic                   i_csr_arvalid,
+  output logic                   o_csr_arready,
   /* verilator lint_off UNUSEDSIGNAL */
   // Address bits 1:0 are ignored, as every register is a whole word.
-  input  csr_addr_t       i_csr_araddr,
+  input  csr_addr_t              i_csr_araddr,
   /* verilator lint_on UNUSEDSIGNAL */
-  output logic            o_csr_rvalid,
-  input  logic            i_csr_rready,
-  output csr_data_t       o_csr_rdata,
-  output logic      [1:0] o_csr_rresp,
-  output logic            o_write,
-  output csr_addr_t       o_write_address,
-  output csr_data_t       o_write_data,
-  output csr_strb_t       o_write_strobe,
-  output logic            o_write_decision,
-  output bank_t           o_write_bank,
-  input  logic            i_write_held,
-  output logic            o_read,
-  output csr_addr_t       o_read_address,
-  input  csr_data_t       i_read_data
+  output logic                   o_csr_rvalid,
+  input  logic                   i_csr_rready,
+  output csr_data_t              o_csr_rdata,
+  output logic             [1:0] o_csr_rresp,
+  output logic                   o_write,
+  output csr_addr_t              o_write_address,
+  output csr_data_t              o_write_data,
+  output group_strobes_t         o_group_strobe,
+  output thresh_strobes_t        o_thresh_strobe,
+  output thresh_data_t           o_thresh_data,
+  output logic                   o_write_decision,
+  output bank_t                  o_write_bank,
+  input  logic                   i_write_held,
+  output logic                   o_read,
+  output group_slices_t          o_group_read,
+  output group_addresses_t       o_group_read_address,
+  input  csr_data_t              i_read_data
 );
 
   // Bus state
@@ -56,6 +59,9 @@ module oph_csr_bus
   logic w_full_r;
   csr_data_t w_data_r;
   csr_strb_t w_strb_r;
+  group_strobes_t group_strb_r;
+  thresh_strobes_t thresh_strb_r;
+  thresh_data_t thresh_data_r;
   logic commit;
   logic bvalid_r;
   logic [1:0] bresp_r;
@@ -64,9 +70,13 @@ module oph_csr_bus
   logic read_busy_r;
   logic read_step1_r;
   logic read_step2_r;
+  csr_slices_t rdata_load_r;
+  group_slices_t group_read_r;
   logic [CSR_ADDR_W-1:2] read_word_r;
+  logic [CSR_ADDR_W-1:2] group_word_r[NUM_GROUPS];
   csr_addr_t read_address;
   logic read_hit_r;
+  csr_slices_t rdata_hit_r;
   logic rvalid_r;
   csr_data_t rdata_r;
   logic [1:0] rresp_r;
@@ -141,6 +151,17 @@ module oph_csr_bus
     end
   end
 
+  // Copy the strobes for each group, and the data and strobes for each bank and region of
+  // thresholds
+  // The threshold registers take most of the write loads, so each copy serves eight of them.
+  always_ff @(posedge i_clk) begin
+    if (w_fire) begin
+      group_strb_r  <= {NUM_GROUPS{i_csr_wstrb}};
+      thresh_strb_r <= {NUM_BANKS * NUM_REGIONS{i_csr_wstrb}};
+      thresh_data_r <= {NUM_BANKS * NUM_REGIONS{i_csr_wdata}};
+    end
+  end
+
   assign aw_address = {aw_word_r, 2'b00};
 
   // Read step 1, take the address
@@ -148,7 +169,9 @@ module oph_csr_bus
     if (!i_rst_n) begin
       read_busy_r <= 1'b0;
       read_step1_r <= 1'b0;
+      group_read_r <= '0;
       read_step2_r <= 1'b0;
+      rdata_load_r <= '0;
       rvalid_r <= 1'b0;
       rresp_r <= RESP_OKAY;
     end else begin
@@ -158,7 +181,9 @@ module oph_csr_bus
         read_busy_r <= 1'b0;
       end
       read_step1_r <= ar_fire;
+      group_read_r <= {NUM_GROUPS * NUM_SLICES{ar_fire}};
       read_step2_r <= read_step1_r;
+      rdata_load_r <= {NUM_SLICES{read_step1_r}};
       if (read_step2_r) begin
         rvalid_r <= 1'b1;
         rresp_r  <= read_hit_r ? RESP_OKAY : RESP_SLVERR;
@@ -168,9 +193,13 @@ module oph_csr_bus
     end
   end
 
+  // Take the address for the map decode, and a copy for each group's decode
   always_ff @(posedge i_clk) begin
     if (ar_fire) begin
       read_word_r <= i_csr_araddr[CSR_ADDR_W-1:2];
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        group_word_r[g] <= i_csr_araddr[CSR_ADDR_W-1:2];
+      end
     end
   end
 
@@ -179,14 +208,17 @@ module oph_csr_bus
 
   always_ff @(posedge i_clk) begin
     if (read_step1_r) begin
-      read_hit_r <= is_mapped(read_address);
+      read_hit_r  <= is_mapped(read_address);
+      rdata_hit_r <= {NUM_SLICES{is_mapped(read_address)}};
     end
   end
 
-  // Read step 3, merge the groups and hold the response
-  always_ff @(posedge i_clk) begin
-    if (read_step2_r) begin
-      rdata_r <= read_hit_r ? i_read_data : '0;
+  // Read step 3, merge the groups and hold the response, a slice per copy of step 2
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : gen_rdata_slice
+    always_ff @(posedge i_clk) begin
+      if (rdata_load_r[s]) begin
+        rdata_r[s*SLICE_W+:SLICE_W] <= rdata_hit_r[s] ? i_read_data[s*SLICE_W+:SLICE_W] : '0;
+      end
     end
   end
 
@@ -199,11 +231,17 @@ module oph_csr_bus
   assign o_write = commit;
   assign o_write_address = aw_address;
   assign o_write_data = w_data_r;
-  assign o_write_strobe = w_strb_r;
+  assign o_group_strobe = group_strb_r;
+  assign o_thresh_strobe = thresh_strb_r;
+  assign o_thresh_data = thresh_data_r;
   assign o_write_decision = aw_decision_r;
   assign o_write_bank = aw_bank_r;
   assign o_read = read_step1_r;
-  assign o_read_address = read_address;
+  assign o_group_read = group_read_r;
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : gen_group_address
+    assign o_group_read_address[g] = {group_word_r[g], 2'b00};
+  end
 
   // Assertions
 `ifndef SYNTHESIS
@@ -286,11 +324,54 @@ module oph_csr_bus
   ) && aw_bank_r == aw_address[BANK_BIT])
   else $error("oph_csr_bus: held write decoded from another address");
 
+  // Every copy follows its original
+  a_read_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      group_read_r == {NUM_GROUPS * NUM_SLICES{read_step1_r}}
+      && rdata_load_r == {NUM_SLICES{read_step2_r}}
+      && (!read_step2_r || rdata_hit_r == {NUM_SLICES{read_hit_r}}))
+  else $error("oph_csr_bus: read copies differ from their originals");
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : gen_address_check
+    a_address_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !read_busy_r || group_word_r[g] == read_word_r)
+    else $error("oph_csr_bus: read address copy of group %0d differs", g);
+  end
+
+  a_strobe_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!w_full_r && !bvalid_r) || (group_strb_r == {NUM_GROUPS{w_strb_r}} &&
+      thresh_strb_r == {NUM_BANKS * NUM_REGIONS{w_strb_r}} &&
+      thresh_data_r == {NUM_BANKS * NUM_REGIONS{w_data_r}}))
+  else $error("oph_csr_bus: write strobe copies differ from their original");
+
   a_reset_quiet :
   assert property (@(posedge i_clk) !i_rst_n |=>
       !o_csr_awready && !o_csr_wready && !o_csr_arready && !o_csr_bvalid && !o_csr_rvalid &&
       !o_write && !o_read)
   else $error("oph_csr_bus: port active after reset");
+`endif
+`ifdef FORMAL
+  logic address_copies;
+
+  always_comb begin
+    address_copies = 1'b1;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      address_copies &= group_word_r[g] == read_word_r;
+    end
+  end
+
+  copies_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   (group_read_r == {NUM_GROUPS * NUM_SLICES{read_step1_r}} &&
+                    rdata_load_r == {NUM_SLICES{read_step2_r}} &&
+                    (!read_step2_r || rdata_hit_r == {NUM_SLICES{read_hit_r}}) &&
+                    (!read_busy_r || address_copies) &&
+                    ((!w_full_r && !bvalid_r) ||
+                     (group_strb_r == {NUM_GROUPS{w_strb_r}} &&
+                      thresh_strb_r == {NUM_BANKS * NUM_REGIONS{w_strb_r}} &&
+                      thresh_data_r == {NUM_BANKS * NUM_REGIONS{w_data_r}}))));
 `endif
 
 endmodule

@@ -13,7 +13,7 @@ module oph_csr_counters
   // table reads by block and word index.
   input  csr_data_t                              i_write_data,
   input  csr_strb_t                              i_write_strobe,
-  input  logic                                   i_read,
+  input  csr_slices_t                            i_read,
   input  csr_addr_t                              i_read_address,
   /* verilator lint_on UNUSEDSIGNAL */
   output csr_data_t                              o_read_data,
@@ -100,9 +100,12 @@ module oph_csr_counters
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_read) begin
-      read_data_r <= read_value;
+  // Register the read value, a slice per read enable copy
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : gen_read_slice
+    always_ff @(posedge i_clk) begin
+      if (i_read[s]) begin
+        read_data_r[s*SLICE_W+:SLICE_W] <= read_value[s*SLICE_W+:SLICE_W];
+      end
     end
   end
 

@@ -4,21 +4,23 @@ module oph_csr_decision
   import oph_pkg::*;
   import oph_csr_pkg::*;
 (
-  input  logic                      i_clk,
-  input  logic                      i_rst_n,
-  input  logic                      i_write,
-  input  csr_addr_t                 i_write_address,
-  input  csr_data_t                 i_write_data,
-  input  csr_strb_t                 i_write_strobe,
-  input  logic                      i_write_decision,
-  input  bank_t                     i_write_bank,
-  output logic                      o_write_held,
-  input  logic                      i_read,
-  input  csr_addr_t                 i_read_address,
-  output csr_data_t                 o_read_data,
-  input  logic      [NUM_BANKS-1:0] i_bank_busy,
-  input  bank_t                     i_active_bank,
-  input  logic                      i_swap_may_come,
+  input  logic                            i_clk,
+  input  logic                            i_rst_n,
+  input  logic                            i_write,
+  input  csr_addr_t                       i_write_address,
+  input  csr_data_t                       i_write_data,
+  input  csr_strb_t                       i_write_strobe,
+  input  thresh_strobes_t                 i_thresh_strobe,
+  input  thresh_data_t                    i_thresh_data,
+  input  logic                            i_write_decision,
+  input  bank_t                           i_write_bank,
+  output logic                            o_write_held,
+  input  csr_slices_t                     i_read,
+  input  csr_addr_t                       i_read_address,
+  output csr_data_t                       o_read_data,
+  input  logic            [NUM_BANKS-1:0] i_bank_busy,
+  input  bank_t                           i_active_bank,
+  input  logic                            i_swap_may_come,
 
   // Registers of both banks
   output logic   [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] o_class_en,
@@ -82,8 +84,9 @@ module oph_csr_decision
           end
           for (int c = 0; c < NUM_CLASSES; c++) begin
             if (select_thresh[b][r][c]) begin
-              thresh_r[b][r][c] <= SCORE_W
-                  '(merge_bytes(CSR_DATA_W'(thresh_r[b][r][c]), i_write_data, i_write_strobe));
+              thresh_r[b][r][c] <=
+                  SCORE_W'(merge_bytes(CSR_DATA_W'(thresh_r[b][r][c]), i_thresh_data[b][r],
+                                       i_thresh_strobe[b][r]));
             end
           end
         end
@@ -119,9 +122,12 @@ module oph_csr_decision
     endcase
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_read) begin
-      read_data_r <= read_value;
+  // Register the read value, a slice per read enable copy
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : gen_read_slice
+    always_ff @(posedge i_clk) begin
+      if (i_read[s]) begin
+        read_data_r[s*SLICE_W+:SLICE_W] <= read_value[s*SLICE_W+:SLICE_W];
+      end
     end
   end
 

@@ -152,6 +152,25 @@ package oph_csr_pkg;
     INJECT_ABORTED = 3'd4
   } inject_state_e;
 
+  // Register groups, each served by its own copies of the bus controls
+  localparam int NUM_GROUPS = 5;
+  localparam int GROUP_CONTROL = 0;
+  localparam int GROUP_DECISION = 1;
+  localparam int GROUP_COUNTERS = 2;
+  localparam int GROUP_LOGS = 3;
+  localparam int GROUP_SCRUB = 4;
+
+  // Read data slices, each registered under its own copy of the read enable
+  localparam int NUM_SLICES = 8;
+  localparam int SLICE_W = CSR_DATA_W / NUM_SLICES;
+  typedef logic [NUM_SLICES-1:0] csr_slices_t;
+
+  typedef csr_slices_t [NUM_GROUPS-1:0] group_slices_t;
+  typedef csr_addr_t [NUM_GROUPS-1:0] group_addresses_t;
+  typedef csr_strb_t [NUM_GROUPS-1:0] group_strobes_t;
+  typedef csr_strb_t [NUM_BANKS-1:0][NUM_REGIONS-1:0] thresh_strobes_t;
+  typedef csr_data_t [NUM_BANKS-1:0][NUM_REGIONS-1:0] thresh_data_t;
+
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 

@@ -48,6 +48,14 @@ module oph_decide
     return lower;
   endfunction
 
+  // Decision register groups, each loaded by its own copy of the stage 5 valid bit, and
+  // stage 4 copies that drive up to GROUPS_PER_COPY of them
+  localparam int DECISION_W = $bits(decision_t);
+  localparam int GROUP_W = 8;
+  localparam int DECISION_GROUPS = (DECISION_W + GROUP_W - 1) / GROUP_W;
+  localparam int GROUPS_PER_COPY = 16;
+  localparam int STAGE4_COPIES = (DECISION_GROUPS + GROUPS_PER_COPY - 1) / GROUPS_PER_COPY;
+
   // Stage 1, configuration of the event's bank and region
   logic s1_valid_r;
   payload_t s1_payload_r;
@@ -65,6 +73,7 @@ module oph_decide
   payload_t s3_payload_r;
   candidate_t [HALF_CLASSES-1:0] s3_candidate_r;
   logic s4_valid_r;
+  logic [STAGE4_COPIES-1:0] s4_load_r;
   payload_t s4_payload_r;
   candidate_t [QUARTER_CLASSES-1:0] s4_candidate_r;
   logic s5_valid_r;
@@ -73,7 +82,10 @@ module oph_decide
 
   // Stage 6, trigger register
   logic decision_valid_r;
-  decision_t decision_r;
+  logic [DECISION_GROUPS-1:0] decision_load_r;
+  decision_t decision_nxt;
+  logic [DECISION_W-1:0] decision_bits;
+  logic [DECISION_W-1:0] decision_r;
 
   // Stage count that this unit implements
   if (DECIDE_STAGES != PIPE_STAGES) begin : gen_stage_check
@@ -92,6 +104,8 @@ module oph_decide
       s3_valid_r <= 1'b0;
       s4_valid_r <= 1'b0;
       s5_valid_r <= 1'b0;
+      s4_load_r <= '0;
+      decision_load_r <= '0;
       decision_valid_r <= 1'b0;
     end else begin
       s1_valid_r <= i_event_valid;
@@ -99,85 +113,93 @@ module oph_decide
       s3_valid_r <= s2_valid_r;
       s4_valid_r <= s3_valid_r;
       s5_valid_r <= s4_valid_r;
+      s4_load_r <= {STAGE4_COPIES{s3_valid_r}};
+      for (int g = 0; g < DECISION_GROUPS; g++) begin
+        decision_load_r[g] <= s4_load_r[g/GROUPS_PER_COPY];
+      end
       decision_valid_r <= s5_valid_r;
     end
   end
 
   // Sample the enables, thresholds and codes of the bank and region in one cycle
+  // Stages 1 to 5 load in every cycle and are read only under their valid bits. Only the
+  // decision register holds, so that the trigger port keeps the last decision.
   always_ff @(posedge i_clk) begin
-    if (i_event_valid) begin
-      s1_payload_r.corrected <= i_event.corrected;
-      s1_payload_r.uncorrectable <= i_event.uncorrectable;
-      s1_payload_r.bank <= i_event.meta.bank;
-      s1_payload_r.region <= i_event.meta.region;
-      s1_payload_r.coord <= i_event.meta.coord;
-      s1_payload_r.seq <= i_event.meta.seq;
-      s1_payload_r.scores <= i_event.scores;
-      s1_class_en_r <= i_class_en[i_event.meta.bank][i_event.meta.region];
-      s1_thresh_r <= i_thresh[i_event.meta.bank][i_event.meta.region];
-      s1_code_r <= i_code[i_event.meta.bank][i_event.meta.region];
-    end
+    s1_payload_r.corrected <= i_event.corrected;
+    s1_payload_r.uncorrectable <= i_event.uncorrectable;
+    s1_payload_r.bank <= i_event.meta.bank;
+    s1_payload_r.region <= i_event.meta.region;
+    s1_payload_r.coord <= i_event.meta.coord;
+    s1_payload_r.seq <= i_event.meta.seq;
+    s1_payload_r.scores <= i_event.scores;
+    s1_class_en_r <= i_class_en[i_event.meta.bank][i_event.meta.region];
+    s1_thresh_r <= i_thresh[i_event.meta.bank][i_event.meta.region];
+    s1_code_r <= i_code[i_event.meta.bank][i_event.meta.region];
   end
 
   // Compare every class with its threshold
   always_ff @(posedge i_clk) begin
-    if (s1_valid_r) begin
-      s2_payload_r <= s1_payload_r;
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        s2_candidate_r[c].enable <= s1_class_en_r[c];
-        s2_candidate_r[c].pass   <= $signed(s1_payload_r.scores[c]) >= $signed(s1_thresh_r[c]);
-        s2_candidate_r[c].code   <= s1_code_r[c];
-        s2_candidate_r[c].index  <= CLASS_W'(c);
-        s2_candidate_r[c].score  <= s1_payload_r.scores[c];
-      end
+    s2_payload_r <= s1_payload_r;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      s2_candidate_r[c].enable <= s1_class_en_r[c];
+      s2_candidate_r[c].pass   <= $signed(s1_payload_r.scores[c]) >= $signed(s1_thresh_r[c]);
+      s2_candidate_r[c].code   <= s1_code_r[c];
+      s2_candidate_r[c].index  <= CLASS_W'(c);
+      s2_candidate_r[c].score  <= s1_payload_r.scores[c];
     end
   end
 
   // Argmax, one compare level per stage
   always_ff @(posedge i_clk) begin
-    if (s2_valid_r) begin
-      s3_payload_r <= s2_payload_r;
-      for (int i = 0; i < HALF_CLASSES; i++) begin
-        s3_candidate_r[i] <= pick(s2_candidate_r[2*i], s2_candidate_r[2*i+1]);
-      end
+    s3_payload_r <= s2_payload_r;
+    for (int i = 0; i < HALF_CLASSES; i++) begin
+      s3_candidate_r[i] <= pick(s2_candidate_r[2*i], s2_candidate_r[2*i+1]);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (s3_valid_r) begin
-      s4_payload_r <= s3_payload_r;
-      for (int i = 0; i < QUARTER_CLASSES; i++) begin
-        s4_candidate_r[i] <= pick(s3_candidate_r[2*i], s3_candidate_r[2*i+1]);
-      end
+    s4_payload_r <= s3_payload_r;
+    for (int i = 0; i < QUARTER_CLASSES; i++) begin
+      s4_candidate_r[i] <= pick(s3_candidate_r[2*i], s3_candidate_r[2*i+1]);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (s4_valid_r) begin
-      s5_payload_r <= s4_payload_r;
-      s5_winner_r  <= pick(s4_candidate_r[0], s4_candidate_r[1]);
-    end
+    s5_payload_r <= s4_payload_r;
+    s5_winner_r  <= pick(s4_candidate_r[0], s4_candidate_r[1]);
   end
 
   // Form the decision, class 0 and score 0 when no class is enabled
-  always_ff @(posedge i_clk) begin
-    if (s5_valid_r) begin
-      decision_r.corrected <= s5_payload_r.corrected;
-      decision_r.uncorrectable <= s5_payload_r.uncorrectable;
-      decision_r.bank <= s5_payload_r.bank;
-      decision_r.pass <= s5_winner_r.enable && s5_winner_r.pass;
-      decision_r.code <= (s5_winner_r.enable && s5_winner_r.pass) ? s5_winner_r.code : '0;
-      decision_r.score <= s5_winner_r.enable ? s5_winner_r.score : '0;
-      decision_r.class_index <= s5_winner_r.enable ? s5_winner_r.index : '0;
-      decision_r.region <= s5_payload_r.region;
-      decision_r.coord <= s5_payload_r.coord;
-      decision_r.seq <= s5_payload_r.seq;
-      decision_r.scores <= s5_payload_r.scores;
+  always_comb begin
+    decision_nxt.corrected = s5_payload_r.corrected;
+    decision_nxt.uncorrectable = s5_payload_r.uncorrectable;
+    decision_nxt.bank = s5_payload_r.bank;
+    decision_nxt.pass = s5_winner_r.enable && s5_winner_r.pass;
+    decision_nxt.code = (s5_winner_r.enable && s5_winner_r.pass) ? s5_winner_r.code : '0;
+    decision_nxt.score = s5_winner_r.enable ? s5_winner_r.score : '0;
+    decision_nxt.class_index = s5_winner_r.enable ? s5_winner_r.index : '0;
+    decision_nxt.region = s5_payload_r.region;
+    decision_nxt.coord = s5_payload_r.coord;
+    decision_nxt.seq = s5_payload_r.seq;
+    decision_nxt.scores = s5_payload_r.scores;
+  end
+
+  assign decision_bits = decision_nxt;
+
+  // Load each group of the decision under its own valid copy
+  for (genvar g = 0; g < DECISION_GROUPS; g++) begin : gen_decision_group
+    localparam int LSB = g * GROUP_W;
+    localparam int WIDTH = (DECISION_W - LSB < GROUP_W) ? DECISION_W - LSB : GROUP_W;
+
+    always_ff @(posedge i_clk) begin
+      if (decision_load_r[g]) begin
+        decision_r[LSB+:WIDTH] <= decision_bits[LSB+:WIDTH];
+      end
     end
   end
 
   assign o_decision_valid = decision_valid_r;
-  assign o_decision = decision_r;
+  assign o_decision = decision_t'(decision_r);
   assign o_idle = !(s1_valid_r || s2_valid_r || s3_valid_r || s4_valid_r || s5_valid_r
                     || decision_valid_r);
 
@@ -213,6 +235,17 @@ module oph_decide
   idle_a :
   assert property (o_idle |-> !o_decision_valid)
   else $error("oph_decide: idle with a decision leaving");
+
+  // Every copy of the load enable follows stage 5
+  decision_load_a :
+  assert property (s4_load_r == {STAGE4_COPIES{s4_valid_r}}
+                   && decision_load_r == {DECISION_GROUPS{s5_valid_r}})
+  else $error("oph_decide: decision load copies differ from the stage 5 valid bit");
+
+  // The trigger port holds between decisions
+  decision_held_a :
+  assert property (i_rst_n && !s5_valid_r |=> $stable(o_decision))
+  else $error("oph_decide: decision changed without a valid stage 5");
 `endif
 
 endmodule

@@ -321,10 +321,10 @@ module oph_ingest
     end
   end
 
+  // Take the data in every cycle, because it is used only in the cycle after a write and a
+  // write enable here would load 32 bits from one register
   always_ff @(posedge i_clk) begin
-    if (i_swap_seq_write) begin
-      seq_data_r <= i_swap_seq_data;
-    end
+    seq_data_r <= i_swap_seq_data;
   end
 
   // Bank and swap state

@@ -61,6 +61,14 @@ module oph_load
   localparam int VECTOR_W = NODE_PARTS * AXI_DATA_W;
   localparam int PART_W = 3;
 
+  // Load data field groups, one lane field each, with their own section selects
+  localparam int FIELD_W = IMAGE_NODE_W;
+  localparam int FIELD_GROUPS = (LOAD_DATA_W + FIELD_W - 1) / FIELD_W;
+
+  // Vector part slices, each loaded by its own copy of the part enable
+  localparam int SLICE_W = 8;
+  localparam int PART_SLICES = AXI_DATA_W / SLICE_W;
+
   // Read master
   localparam int BURST_COUNT_W = $clog2(IMAGE_BURSTS + 1);
   localparam int OUTSTANDING_W = $clog2(AXI_MAX_OUTSTANDING + 1);
@@ -182,6 +190,7 @@ module oph_load
   logic                                              crc_done_r;
 
   // Vector assembly
+  logic          [   NODE_PARTS-1:0][PART_SLICES-1:0] part_load_r;
   logic          [   NODE_PARTS-1:0][AXI_DATA_W-1:0] vector_r;
   logic          [     VECTOR_W-1:0]                 vector_flat;
   logic                                              write_valid_r;
@@ -190,6 +199,12 @@ module oph_load
   model_addr_t                                       write_addr_r;
 
   // Load bus
+  logic          [ FIELD_GROUPS-1:0]                 select_node_r;
+  logic          [ FIELD_GROUPS-1:0]                 select_leaf_r;
+  logic          [ FIELD_GROUPS-1:0]                 select_word_r;
+  logic          [  LOAD_DATA_W-1:0]                 node_field;
+  logic          [  LOAD_DATA_W-1:0]                 leaf_field;
+  logic          [  LOAD_DATA_W-1:0]                 word_field;
   logic          [  LOAD_DATA_W-1:0]                 load_data_nxt;
   logic                                              load_we_r;
   load_section_e                                     load_section_r;
@@ -632,10 +647,25 @@ module oph_load
   end
 
   // Assemble vectors
+  // The part enables are decoded a cycle early from the beat and part that the intake and
+  // the parser take next, so each slice of a part has a registered enable of its own.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      part_load_r <= '0;
+    end else begin
+      for (int part = 0; part < NODE_PARTS; part++) begin
+        part_load_r[part] <= {PART_SLICES{i_dram_rvalid && o_dram_rready && !start_accept
+                                          && (part_nxt == PART_W'(part))}};
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int part = 0; part < NODE_PARTS; part++) begin
-      if (beat_valid_r && (part_r == PART_W'(part))) begin
-        vector_r[part] <= beat_data_r;
+      for (int slice = 0; slice < PART_SLICES; slice++) begin
+        if (part_load_r[part][slice]) begin
+          vector_r[part][slice*SLICE_W+:SLICE_W] <= beat_data_r[slice*SLICE_W+:SLICE_W];
+        end
       end
     end
   end
@@ -654,25 +684,37 @@ module oph_load
     write_addr_r    <= index_r;
   end
 
+  // Decode the section for every field group
+  // Each group takes its own copy of the decoded section, so a select register drives no
+  // more than one lane field.
+  always_ff @(posedge i_clk) begin
+    select_node_r <= {FIELD_GROUPS{write_section == SECTION_NODE}};
+    select_leaf_r <= {FIELD_GROUPS{write_section == SECTION_LEAF}};
+    select_word_r <= {FIELD_GROUPS{write_section inside {SECTION_BIAS, SECTION_TAG}}};
+  end
+
   // Place each lane's data at the start of its 24-bit field, upper bits zero
   assign vector_flat = vector_r;
 
   always_comb begin
-    load_data_nxt = '0;
-    case (write_section_r)
-      SECTION_NODE: begin
-        for (int lane = 0; lane < NUM_LANES; lane++) begin
-          load_data_nxt[lane*IMAGE_NODE_W+:NODE_DATA_W] =
-              vector_flat[lane*IMAGE_NODE_W+:NODE_DATA_W];
-        end
-      end
-      SECTION_LEAF: begin
-        for (int lane = 0; lane < NUM_LANES; lane++) begin
-          load_data_nxt[lane*IMAGE_NODE_W+:LEAF_W] = vector_flat[lane*LEAF_W+:LEAF_W];
-        end
-      end
-      default: load_data_nxt[AXI_DATA_W-1:0] = vector_r[0];
-    endcase
+    node_field = '0;
+    leaf_field = '0;
+    word_field = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      node_field[lane*IMAGE_NODE_W+:NODE_DATA_W] = vector_flat[lane*IMAGE_NODE_W+:NODE_DATA_W];
+      leaf_field[lane*IMAGE_NODE_W+:LEAF_W] = vector_flat[lane*LEAF_W+:LEAF_W];
+    end
+    word_field[AXI_DATA_W-1:0] = vector_r[0];
+  end
+
+  for (genvar g = 0; g < FIELD_GROUPS; g++) begin : gen_field_group
+    localparam int LSB = g * FIELD_W;
+    localparam int WIDTH = (LOAD_DATA_W - LSB < FIELD_W) ? LOAD_DATA_W - LSB : FIELD_W;
+
+    assign load_data_nxt[LSB+:WIDTH] =
+        ({WIDTH{select_node_r[g]}} & node_field[LSB+:WIDTH])
+        | ({WIDTH{select_leaf_r[g]}} & leaf_field[LSB+:WIDTH])
+        | ({WIDTH{select_word_r[g]}} & word_field[LSB+:WIDTH]);
   end
 
   always_ff @(posedge i_clk) begin
@@ -777,8 +819,25 @@ module oph_load
   release_held_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rst_n && released && busy_r |=> !busy_r || i_scrub_released[load_bank_r]);
+
+  // The load bank settles at least two cycles before each command and holds through it
+  load_bank_settled_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_load_clear || o_load_we || o_readback_start |->
+      o_load_bank == $past(o_load_bank) && o_load_bank == $past(o_load_bank, 2));
+  select_copies_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    select_node_r == {FIELD_GROUPS{write_section_r == SECTION_NODE}}
+      && select_leaf_r == {FIELD_GROUPS{write_section_r == SECTION_LEAF}}
+      && select_word_r == {FIELD_GROUPS{write_section_r inside {SECTION_BIAS, SECTION_TAG}}});
   clear_before_fetch_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(fetch_r) |-> o_load_clear);
+
+  for (genvar part = 0; part < NODE_PARTS; part++) begin : gen_part_check
+    part_load_copies_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      part_load_r[part] == {PART_SLICES{beat_valid_r && (part_r == PART_W'(part))}});
+  end
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_bank_check
     bank_raised_at_end_a :

@@ -112,12 +112,26 @@ module oph_formal_decide
 
   assign verdict_due = verdict_line_r[DECIDE_STAGES-1];
 
+  // Keep the last decision to check that the trigger port holds between decisions
+  decision_t decision_past_r;
+  logic running_r;
+
+  always_ff @(posedge i_clk) begin
+    decision_past_r <= decision;
+  end
+
 `ifdef FORMAL
   // Start in reset
   logic init_r = 1'b1;
 
   always_ff @(posedge i_clk) begin
     init_r <= 1'b0;
+  end
+
+  initial running_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    running_r <= i_rst_n;
   end
 
   reset_first_m :
@@ -144,6 +158,11 @@ module oph_formal_decide
 
   idle_p :
   assert property (@(posedge i_clk) !i_rst_n || idle == (valid_line_r == '0));
+
+  // The decision changes only with a new decision
+  hold_p :
+  assert property (@(posedge i_clk) !i_rst_n || !running_r || decision_valid ||
+                   decision == decision_past_r);
 
   // Reachability of the checked events
   decision_c :
@@ -196,6 +215,15 @@ module oph_formal_decide
   idle_p :
   assert property (idle == (valid_line_r == '0))
   else $error("oph_formal_decide: idle flag wrong");
+
+  always_ff @(posedge i_clk) begin
+    running_r <= i_rst_n;
+  end
+
+  // The decision changes only with a new decision
+  hold_p :
+  assert property (running_r && !decision_valid |-> decision === decision_past_r)
+  else $error("oph_formal_decide: decision changed between decisions");
 `endif
 
 endmodule

@@ -287,6 +287,16 @@ module oph_formal_load
     assign bank_raised[bank] = bank_valid[bank] && !bank_valid_r[bank];
   end
 
+  // Load bank over the last two cycles
+  bank_t [1:0] bank_past_r;
+  logic fetching;
+
+  always_ff @(posedge i_clk) begin
+    bank_past_r <= {bank_past_r[0], load_bank};
+  end
+
+  assign fetching = (state == STATE_FETCH) || (state == STATE_READBACK);
+
 `ifdef FORMAL
   // Start in reset
   logic init_r = 1'b1;
@@ -360,6 +370,11 @@ module oph_formal_load
   load_end_p :
   assert property (@(posedge i_clk) !i_rst_n || !busy_r || busy || done || error);
 
+  // The load bank is set at least two cycles before each command and holds through it
+  bank_settled_p :
+  assert property (@(posedge i_clk) !i_rst_n || !(load_we || load_clear || readback_start) ||
+                   (load_bank == bank_past_r[0] && load_bank == bank_past_r[1]));
+
   // Read requests hold until taken and stay within the outstanding limit
   ar_held_p :
   assert property (@(posedge i_clk) !i_rst_n || !ar_stalled_r ||
@@ -369,6 +384,11 @@ module oph_formal_load
   assert property (@(posedge i_clk) !i_rst_n || 32'(open_r) <= AXI_MAX_OUTSTANDING);
 
   // Strengthen the induction
+  bank_history_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   ((!(u_load.busy_r && u_load.release_armed_r) || load_bank == bank_past_r[0]) &&
+                    (!fetching || (load_bank == bank_past_r[0] && load_bank == bank_past_r[1]))));
+
   release_match_p :
   assert property (@(posedge i_clk) !i_rst_n ||
                    ((fresh_r & ~released_r) == '0 &&
@@ -487,6 +507,13 @@ module oph_formal_load
   load_end_p :
   assert property (i_rst_n && busy && !i_start |=> busy || done || error)
   else $error("oph_formal_load: load ended without a pulse");
+
+  // The load bank is set at least two cycles before each command and holds through it
+  bank_settled_p :
+  assert property (load_we || load_clear || readback_start |->
+                   load_bank == bank_past_r[0] && load_bank == bank_past_r[1])
+  else $error("oph_formal_load: load bank %0d, %0d and %0d over the last three cycles",
+              load_bank, bank_past_r[0], bank_past_r[1]);
 
   // Read requests hold until taken and stay within the outstanding limit
   ar_held_p :
