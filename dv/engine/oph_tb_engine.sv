@@ -16,6 +16,8 @@ module oph_tb_engine
   localparam int WRITEBACK_TIME = 32;
   localparam int SCRUB_SETTLE = 64;
   localparam int FLIP_MARGIN = 4;
+  localparam int FLIP_HOLD = ENGINE_STAGES + 2;
+  localparam int LEVEL_READ_CYCLE = 2;
   localparam int DRAIN_LIMIT = ENGINE_STAGES + 32;
   localparam int ERROR_PRINT_LIMIT = 40;
   localparam int PROGRESS_EVENTS = 200;
@@ -189,6 +191,17 @@ module oph_tb_engine
   } word_ref_t;
 
   localparam logic [31:0] NO_BIT = '1;
+
+  // A node-word injection with its outcome from the reference model
+  typedef struct packed {
+    word_ref_t word;
+    logic [NODE_BITS-1:0] data;
+    logic [NODE_W-1:0] stored;
+    logic [NODE_W-1:0] injected;
+    logic [CHECK_BITS-1:0] syndrome;
+    logic uncorrectable;
+    logic [NODE_W-1:0] repaired;
+  } reference_t;
 
   // One model per bank; the version 1.0 tests work through model, the bank under test
   oph_tb_engine_model models[NUM_BANKS];
@@ -793,27 +806,37 @@ module oph_tb_engine
     flip.address = address;
     flip.bit_index = bit_index;
     for (int pass = 0; pass < 2; pass++) begin
-      flip.cycle = plan[index].start + ((pass == 0) ? 0 : ENGINE_STAGES + 2);
+      flip.cycle = plan[index].start + ((pass == 0) ? 0 : FLIP_HOLD);
       position   = 0;
       while (position < flip_queue.size() && flip_queue[position].cycle <= flip.cycle) position++;
       flip_queue.insert(position, flip);
     end
   endtask
 
-  // Tell whether no other event of the bank near the target reads a word of that bank
+  // Cycle after i_start in which the read of a memory and slot reaches the lanes
+  function automatic int read_cycle(input int memory, input int slot);
+    return LEVEL_READ_CYCLE + LEVEL_STAGES * ((memory == MEMORY_LEAF) ? DEPTH : memory) + slot;
+  endfunction
+
+  // Tell whether no other event of the bank reads a word of that bank while the target's flip
+  // holds it. Judge each event by the cycle of its own read of that level and slot, because a
+  // neighbour at full rate reads a deep level long before or after the flip.
   function automatic bit word_private_in(input int index, input int bank, input int lane,
                                          input int memory, input int address);
-    longint distance;
+    int slot;
+    longint flip_first;
+    longint flip_last;
+    longint read_first;
+    longint read_last;
+    slot = (memory == MEMORY_LEAF) ? address / LEAVES_PER_TREE : address >> memory;
+    flip_first = longint'(plan[index].start) - FLIP_MARGIN;
+    flip_last = longint'(plan[index].start) + FLIP_HOLD + FLIP_MARGIN;
     for (int other = 0; other < plan.size(); other++) begin
-      distance = longint'(plan[other].start) - longint'(plan[index].start);
-      if (distance < 0) distance = -distance;
-      if (other != index && int'(plan[other].bank) == bank
-          && distance <= ENGINE_STAGES + FLIP_MARGIN
-          && models[bank].reads_word(
-          plan[other].data, lane, memory, address
-        )) begin
-        return 1'b0;
-      end
+      if (other == index || int'(plan[other].bank) != bank) continue;
+      read_first = longint'(plan[other].start) + read_cycle(memory, slot);
+      read_last = read_first + LEVEL_STAGES;
+      if (read_last < flip_first || read_first > flip_last) continue;
+      if (models[bank].reads_word(plan[other].data, lane, memory, address)) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -2058,8 +2081,92 @@ module oph_tb_engine
     end
   endtask
 
-  // Compare the scrub reports and counts with the planted errors
-  task automatic check_scrub(input int bank, input word_ref_t words[$], input string label);
+  // Read the node-word injections that the reference model drew for this run
+  task automatic read_references(ref reference_t references[$]);
+    string path;
+    string directory;
+    int file;
+    int count;
+    int fields;
+    int lane;
+    int memory;
+    int address;
+    int first_bit;
+    int second_bit;
+    int uncorrectable;
+    logic [NODE_BITS-1:0] data;
+    logic [NODE_W-1:0] stored;
+    logic [NODE_W-1:0] injected;
+    logic [CHECK_BITS-1:0] syndrome;
+    logic [NODE_W-1:0] repaired;
+    reference_t entry;
+    references.delete();
+    if (!$value$plusargs("DIR=%s", directory)) directory = ".";
+    path = {directory, "/scrub_inject.txt"};
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      fail($sformatf("scrub: cannot open %s, written by dv/engine/gen.py", path));
+      return;
+    end
+    if ($fscanf(file, "%d", count) != 1 || count <= 0) begin
+      fail($sformatf("scrub: %s has no injection count", path));
+      $fclose(file);
+      return;
+    end
+    for (int index = 0; index < count; index++) begin
+      fields = $fscanf(
+        file,
+        "%d %d %d %d %d %h %h %h %h %d %h",
+        lane,
+        memory,
+        address,
+        first_bit,
+        second_bit,
+        data,
+        stored,
+        injected,
+        syndrome,
+        uncorrectable,
+        repaired
+      );
+      if (fields != 11 || lane >= NUM_LANES || memory >= DEPTH
+          || address >= level_words(memory)) begin
+        fail($sformatf("scrub: line %0d of %s is not a node injection of this build", index + 2,
+                       path));
+        break;
+      end
+      entry.word.lane = lane;
+      entry.word.memory = memory;
+      entry.word.address = address;
+      entry.word.first_bit = first_bit;
+      entry.word.second_bit = (second_bit < 0) ? NO_BIT : second_bit;
+      entry.data = data;
+      entry.stored = stored;
+      entry.injected = injected;
+      entry.syndrome = syndrome;
+      entry.uncorrectable = uncorrectable[0];
+      entry.repaired = repaired;
+      references.push_back(entry);
+    end
+    $fclose(file);
+    $display("scrub: %0d node-word injections read from %s", references.size(), path);
+  endtask
+
+  function automatic scrub_report_t reference_report(input int bank, input reference_t entry);
+    scrub_report_t report;
+    report.engine = ENGINE_ID;
+    report.bank = bank_t'(bank);
+    report.lane = lane_index_t'(entry.word.lane);
+    report.memory = memory_t'(entry.word.memory);
+    report.address = model_addr_t'(entry.word.address);
+    report.syndrome = entry.syndrome;
+    report.uncorrectable = entry.uncorrectable;
+    return report;
+  endfunction
+
+  // Compare the scrub reports and counts with the expected findings
+  task automatic check_scrub(input int bank, input scrub_report_t expected[$],
+                             input string label);
     int found;
     int corrected;
     int uncorrectable;
@@ -2068,8 +2175,8 @@ module oph_tb_engine
     leftover = scrub_seen;
     corrected = 0;
     uncorrectable = 0;
-    foreach (words[word]) begin
-      report = scrub_expected(bank, words[word]);
+    foreach (expected[index]) begin
+      report = expected[index];
       if (report.uncorrectable) uncorrectable++;
       else corrected++;
       found = -1;
@@ -2132,6 +2239,30 @@ module oph_tb_engine
     end
   endtask
 
+  // Compare injected words with the reference model's word after the sweep
+  task automatic check_references(input int bank, input reference_t references[$],
+                                  input string label);
+    logic [NODE_W-1:0] stored;
+    foreach (references[index]) begin
+      backdoor_read(bank, references[index].word.lane, references[index].word.memory,
+                    references[index].word.address, stored);
+      $display("scrub %s: injected lane %0d memory %0d address %0d holds 0x%08h, reference 0x%08h",
+               label, references[index].word.lane, references[index].word.memory,
+               references[index].word.address, stored, references[index].repaired);
+      if (stored !== references[index].repaired) begin
+        fail($sformatf(
+             "scrub %s: injected lane %0d memory %0d address %0d holds 0x%08h, reference 0x%08h",
+             label,
+             references[index].word.lane,
+             references[index].word.memory,
+             references[index].word.address,
+             stored,
+             references[index].repaired
+             ));
+      end
+    end
+  endtask
+
   // Plant CEs and a UE in one bank, sweep it while events of the other bank run, and find the
   // CEs repaired and the UE left
   task automatic test_scrub();
@@ -2140,18 +2271,38 @@ module oph_tb_engine
     word_ref_t planted[$];
     word_ref_t errors_left[$];
     word_ref_t word;
+    reference_t references[$];
+    reference_t references_left[$];
+    scrub_report_t expected[$];
+    logic [NODE_W-1:0] stored;
     int writebacks;
     watchdog_limit = cycle + 300_000;
     start_sequence_numbers();
     bank = 1 - test_bank;
     models[0].make_random_model(85, 50, 4);
     models[1].make_random_model(85, 50, 4);
+
+    // Put the reference model's node words into the swept bank before it is loaded
+    read_references(references);
+    foreach (references[index]) begin
+      models[bank].node_table[references[index].word.lane][references[index].word.memory]
+          [references[index].word.address] = node_data_t'(references[index].data);
+      if (node_stored(node_data_t'(references[index].data)) !== references[index].stored) begin
+        fail($sformatf("scrub: check bits of node data 0x%06h are 0x%02h, reference word 0x%08h",
+                       references[index].data, check_of(references[index].data),
+                       references[index].stored));
+      end
+    end
     load_and_verify(0, "first model", 0);
     load_and_verify(1, "second model", 0);
 
     // Plant CEs in the leaf, a flop level and a macro level, and a UE anywhere. The first
     // positions stay clear, which a sweep may start before the scrub stops.
     used = '{0, 1, 2, 3};
+    foreach (references[index]) begin
+      used.push_back(sweep_position(references[index].word.memory,
+                                    references[index].word.address));
+    end
     for (int index = 0; index < 4; index++) begin
       case (index)
         0: word = scrub_error(MEMORY_LEAF, 1'b0, used);
@@ -2173,6 +2324,19 @@ module oph_tb_engine
     planted.push_back(word);
     writebacks = 4;
 
+    // Inject the node words of the reference model, level 0 and a RAM level in each lane
+    foreach (references[index]) begin
+      inject(bank, references[index].word);
+      backdoor_read(bank, references[index].word.lane, references[index].word.memory,
+                    references[index].word.address, stored);
+      if (stored !== references[index].injected) begin
+        fail($sformatf("inject: lane %0d memory %0d address %0d holds 0x%08h, reference 0x%08h",
+                       references[index].word.lane, references[index].word.memory,
+                       references[index].word.address, stored, references[index].injected));
+      end
+      if (!references[index].uncorrectable) writebacks++;
+    end
+
     // Sweep while events of the other bank run
     plan_clear();
     plan_bank_stream(120, test_bank, 50);
@@ -2184,8 +2348,12 @@ module oph_tb_engine
       run_stream("beside the sweep", -1);
       sweep_once(bank, writebacks, "with planted errors");
     join
-    check_scrub(bank, planted, "first sweep");
+    expected.delete();
+    foreach (planted[index]) expected.push_back(scrub_expected(bank, planted[index]));
+    foreach (references[index]) expected.push_back(reference_report(bank, references[index]));
+    check_scrub(bank, expected, "first sweep");
     check_words(bank, planted, "after the first sweep");
+    check_references(bank, references, "after the first sweep");
 
     // The next sweep finds the UE alone
     errors_left.delete();
@@ -2194,8 +2362,16 @@ module oph_tb_engine
         errors_left.push_back(planted[index]);
       end
     end
+    foreach (references[index]) begin
+      if (references[index].uncorrectable) references_left.push_back(references[index]);
+    end
     sweep_once(bank, 0, "with the UE left");
-    check_scrub(bank, errors_left, "second sweep");
+    expected.delete();
+    foreach (errors_left[index]) expected.push_back(scrub_expected(bank, errors_left[index]));
+    foreach (references_left[index]) begin
+      expected.push_back(reference_report(bank, references_left[index]));
+    end
+    check_scrub(bank, expected, "second sweep");
 
     // Mend the UE, then decide events of both banks with both banks swept
     foreach (errors_left[index]) begin
@@ -2204,7 +2380,14 @@ module oph_tb_engine
       flip_now(bank, errors_left[index].lane, errors_left[index].memory, errors_left[index].address,
                errors_left[index].second_bit);
     end
+    foreach (references_left[index]) begin
+      flip_now(bank, references_left[index].word.lane, references_left[index].word.memory,
+               references_left[index].word.address, references_left[index].word.first_bit);
+      flip_now(bank, references_left[index].word.lane, references_left[index].word.memory,
+               references_left[index].word.address, references_left[index].word.second_bit);
+    end
     errors_left.delete();
+    expected.delete();
     plan_clear();
     plan_bank_stream(200, -1, 60);
     plan_schedule(1'b1, 10);
@@ -2213,7 +2396,7 @@ module oph_tb_engine
     run_stream("both banks swept", -1);
     i_scrub_enable = 1'b0;
     repeat (SCRUB_SETTLE) @(negedge i_clk);
-    check_scrub(bank, errors_left, "clean banks");
+    check_scrub(bank, expected, "clean banks");
     backdoor_compare(0);
     backdoor_compare(1);
 

@@ -1,6 +1,7 @@
 rtl/oph_pkg.sv
 rtl/oph_ram_flops.sv
 rtl/oph_ram_sp.sv
+rtl/oph_fifo.sv
 rtl/oph_signature.sv
 rtl/oph_distribute.sv
 rtl/oph_lowest.sv
