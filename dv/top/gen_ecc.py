@@ -480,6 +480,43 @@ def ecc_log_races(g, inputs):
 
 
 # ---------------------------------------------------------------------------
+# A background load under full-rate traffic with a CE injected into the active bank
+
+
+def load_bank_hold(g, inputs):
+    sizes = {"before": 450, "during": 900, "after": 60}
+    _, _, events = two_banks(g, inputs, sum(sizes.values()))
+    segments = Segments(g, inputs, events)
+    for name, count in sizes.items():
+        gaps = 0.3 if name == "after" else 0.0
+        segment, first = segments.add(count, gap_fraction=gaps)
+        inputs.manifest[f"hold_{name}_segment"] = segment
+        inputs.manifest[f"hold_{name}_first"] = first
+
+    # Level-0 words are read by every event of their engine and sit at sweep positions 0 to 15
+    rng = inputs.rng
+    engine = int(rng.integers(0, 2))
+    lane = int(rng.integers(0, inputs.lanes))
+    address = int(rng.integers(0, 16))
+    bit = int(rng.integers(0, NODE_DATA_BITS))
+    put_word(inputs, "hold_word", engine, 0, lane, 0, address, [bit])
+    first = inputs.manifest["hold_during_first"]
+    last = first + sizes["during"] - 1
+    plan_word(inputs, "hold_word", first, last)
+    readers = 0
+    for i in range(first, last + 1):
+        if i % 2 == engine:
+            add_flag(inputs, i, FLAG_CORRECTED)
+            readers += 1
+    inputs.manifest["hold_word_readers"] = readers
+    inputs.manifest["hold_word_first_reader"] = first + (engine - first) % 2
+    inputs.manifest["hold_load_event"] = 40
+    inputs.manifest["hold_inject_event"] = 120
+    g.progress(f"load_bank_hold: CE in bit {bit} of engine {engine} lane {lane} level-0 word "
+               f"{address}, read by {readers} events")
+
+
+# ---------------------------------------------------------------------------
 # Single-bit cases added to the tests that plant errors through the RAM backdoor
 
 
@@ -563,6 +600,7 @@ def tests(g):
         "ecc_inject_limits": lambda inputs: ecc_inject_limits(g, inputs),
         "ecc_ue_bookkeeping": lambda inputs: ecc_ue_bookkeeping(g, inputs),
         "ecc_log_races": lambda inputs: ecc_log_races(g, inputs),
+        "load_bank_hold": lambda inputs: load_bank_hold(g, inputs),
         "parity": with_parity(g),
         "parity_5": with_parity(g),
         "swap_parity": with_swap_parity(g),

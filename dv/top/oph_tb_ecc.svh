@@ -513,14 +513,11 @@
     swap_seq = next + segment_events(int'(mf("ue_last_segment")));
     u_sb.set_variant_seq(0, swap_seq);
     swap_arm_quiet("arm back to bank 0 after the UE event", swap_seq);
-    fork
-      play(int'(mf("ue_last_segment")));
-      begin
-        // Queue the next segment while the first plays, so that it follows at once
-        @(posedge clk);
-        play(int'(mf("ue_back_segment")));
-      end
-    join
+    // Play both segments as one run of the stream, so that the swapping event follows the last
+    // bank 1 event at once. A second request queued behind a playing segment is taken up in the
+    // time step of that segment's last edge, where the Verilator model resumes the stream at
+    // that same edge again and loses the first beat of the second segment.
+    play_run(int'(mf("ue_last_segment")), int'(mf("ue_back_segment")));
     wait_idle();
     swap_wait(swap_seq, 0, unused_cycle);
     first = segment_first(int'(mf("ue_back_segment")));
@@ -846,6 +843,175 @@
   endtask
 
   // -------------------------------------------------------------------------
+  // A background load under full-rate traffic with a CE injected into the active bank
+
+  // Sweep positions of the active bank at which the traffic may freeze its sweep, far enough
+  // past the level-0 words (positions 0 to 15) that the gaps of the test cannot bring the sweep
+  // round to the injected word before the events have read it
+  localparam int HOLD_POSITION_LOW = 128;
+  localparam int HOLD_POSITION_HIGH = 800;
+  localparam int HOLD_GAP_LIMIT = 600;
+
+  task automatic test_load_bank_hold();
+    longint started;
+    longint ended;
+    longint corrected;
+    longint uncorrectable;
+    longint waited;
+    longint seq;
+    longint value;
+    logic [31:0] data;
+    logic [31:0] cycles;
+    int engine;
+    int first;
+    int readers;
+    int position;
+    int frozen;
+    int state;
+    int segment;
+    scrub_site_t site;
+    bringup();
+    program_config(0);
+    load(0);
+    decision_write(1, 1);
+    engine = int'(mf("hold_word_engine"));
+    readers = int'(mf("hold_word_readers"));
+    site = '{engine, 0, int'(mf("hold_word_lane")), 0, int'(mf("hold_word_address"))};
+    u_host.max_delay = 0;
+
+    // Enable the scrub and wait for the active bank's sweep to pass the level-0 words
+    scrub_quiet = 0;
+    reg_write("SCRUB_CTRL", field("SCRUB_CTRL.ENABLE"));
+    waited = 0;
+    do begin
+      wait_cycles(8);
+      waited += 8;
+      scrub_position(engine, 0, position);
+    end while ((position < HOLD_POSITION_LOW || position > HOLD_POSITION_HIGH)
+               && waited < 4 * SCRUB_SWEEP_BOUND);
+    if (waited >= 4 * SCRUB_SWEEP_BOUND) fail("the sweep of bank 0 did not move with no traffic");
+    $display("tb: bank 0 sweep of engine %0d at position %0d before the traffic", engine,
+             position);
+
+    // Start a background load under full-rate traffic, then inject a CE into the active bank
+    segment = int'(mf("hold_before_segment"));
+    first = segment_first(segment);
+    fork
+      play(segment);
+      begin
+        wait_index(first + 30);
+        scrub_position(engine, 0, frozen);
+        $display("tb: bank 0 sweep of engine %0d stands at position %0d under traffic", engine,
+                 frozen);
+        if (frozen < 16 || frozen > SCRUB_NODE_POSITIONS - HOLD_GAP_LIMIT) begin
+          fail($sformatf("bank 0 sweep froze at position %0d, outside the planned range", frozen));
+        end
+        wait_index(first + int'(mf("hold_load_event")));
+        shadow_start(1, started);
+        reg_read("STATUS", data);
+        if (field_get(data, "STATUS.LOAD_BUSY") != 1 || field_get(data, "STATUS.INGEST_CLOSED") != 0
+            || field_get(data, "STATUS.BANK_VALID") != 1) begin
+          fail($sformatf("right after the background load start STATUS is 0x%08h", data));
+        end
+        wait_index(first + int'(mf("hold_inject_event")));
+        scrub_position(engine, 0, position);
+        if (position != frozen) begin
+          fail($sformatf("bank 0 sweep moved from %0d to %0d under full-rate traffic", frozen,
+                         position));
+        end
+        inject_request(engine, 0, site.lane, 0, site.address, int'(mf("hold_word_first")), -1, 0,
+                       state);
+        $display("tb: CE injection into %s during the load: %s", scrub_site_name(site),
+                 inject_state_name(state));
+        if (state != INJECT_PENDING) begin
+          fail($sformatf("injection under full-rate traffic is %s", inject_state_name(state)));
+        end
+        wait_index(first + segment_events(segment) - 20);
+        inject_state_expect("injection at the end of the full-rate traffic", INJECT_PENDING);
+        scrub_require_traffic("injection held");
+      end
+    join
+
+    // Let the injection write in the gap after the traffic, while the load still runs
+    inject_wait("injection in the gap after the traffic", INJECT_DONE);
+    $display("tb: injection DONE at cycle %0d, the traffic ended at cycle %0d", last_rvalid,
+             u_sb.first_cycle_of(first + segment_events(segment) - 1) + BEATS_PER_EVENT - 1);
+    reg_read("STATUS", data);
+    if (field_get(data, "STATUS.LOAD_BUSY") != 1) begin
+      fail($sformatf("the load ended before the injection was written, STATUS 0x%08h", data));
+    end
+    scrub_position(engine, 0, position);
+    $display("tb: bank 0 sweep of engine %0d at position %0d after the gap", engine, position);
+    if (position < frozen) fail("the sweep came round to the level-0 words in the gap");
+    counters_now(corrected, uncorrectable);
+
+    // Read the CE with full-rate traffic through the end of the load
+    segment = int'(mf("hold_during_segment"));
+    fork
+      play(segment);
+      begin
+        shadow_wait(1, 0, 0, 2'b11, ended);
+        reg_read("LOAD_CYCLES", cycles);
+        $display("tb: background load under full-rate traffic took %0d cycles to o_irq", ended
+                 - started);
+        if (cycles > LOAD_TIME_LIMIT) begin
+          fail($sformatf("LOAD_CYCLES %0d exceeds %0d", cycles, LOAD_TIME_LIMIT));
+        end
+        if (cycles == 0 || cycles > ended - started) begin
+          fail($sformatf("LOAD_CYCLES %0d against %0d cycles from BVALID to o_irq", cycles, ended
+                         - started));
+        end
+        scrub_require_traffic("end of the background load");
+      end
+    join
+    wait_idle();
+
+    // Check the walk reports of the CE
+    first = int'(mf("hold_word_first_reader"));
+    seq = u_sb.seq_of(first);
+    if (seq != first) fail($sformatf("event %0d carries seq %0d", first, seq));
+    log_expect("CE read during the load", "CE", 1, readers > 1, word_where("hold_word", engine),
+               word_syndrome("hold_word"), seq);
+    log_expect("CE read during the load", "UE", 0, 0);
+    cause_expect("CE read during the load", 0, 1);
+    counter_delta_expect("CE read during the load, CORRECTED", COUNTER_CORRECTED, corrected,
+                         readers);
+    counter_delta_expect("CE read during the load, UNCORRECTABLE", COUNTER_UNCORRECTABLE,
+                         uncorrectable, 0);
+    bank_ue_expect("CE read during the load", 2'b00);
+    reg_read("LOAD_STATUS", data);
+    if (field_get(data, "LOAD_STATUS.BANK") != 1 || field_get(data, "LOAD_STATUS.DONE") != 1) begin
+      fail($sformatf("after the traffic LOAD_STATUS is 0x%08h", data));
+    end
+    ecc_clear();
+
+    // Let the idle sweep find the CE once and write it back
+    scrub_wait_sweeps("repair of the injected CE", 0, 2, 3 * SCRUB_SWEEP_BOUND
+                      + SCRUB_WRITEBACK_COST);
+    scrub_counter(COUNTER_SCRUB_CE, value);
+    if (value != 1) fail($sformatf("SCRUB_CE reads %0d after two sweeps, expected 1", value));
+    scrub_counter_expect("repair of the injected CE", COUNTER_SCRUB_UE, 0);
+    scrub_log_expect("repair of the injected CE", 1'b1, 1'b0, 1'b0, int'(word_syndrome(
+                     "hold_word")), site);
+    log_expect("scrub finding", "CE", 0, 0);
+    cause_expect("scrub finding", 0, 0);
+    bank_ue_expect("scrub finding", 2'b00);
+
+    // Check that events after the repair read the word clean
+    counters_now(corrected, uncorrectable);
+    play(int'(mf("hold_after_segment")));
+    wait_idle();
+    counter_delta_expect("after the repair, CORRECTED", COUNTER_CORRECTED, corrected, 0);
+    log_expect("after the repair", "CE", 0, 0);
+    status_expect("after the test", 0, 2'b11);
+    final_checks();
+    check_no_loss();
+    if (u_sb.accepted_in_bank(1) != 0) fail("an event was decided in the loaded bank");
+    $display("tb: %0d events in bank 0, %0d of them with the injected CE", u_sb.accepted_in_bank(
+             0), readers);
+  endtask
+
+  // -------------------------------------------------------------------------
   // Dispatch
 
   task automatic run_ecc_test(input string name, output bit found);
@@ -855,6 +1021,7 @@
       "ecc_inject_limits": test_ecc_inject_limits();
       "ecc_ue_bookkeeping": test_ecc_ue_bookkeeping();
       "ecc_log_races": test_ecc_log_races();
+      "load_bank_hold": test_load_bank_hold();
       default: found = 1'b0;
     endcase
   endtask

@@ -108,12 +108,15 @@ module oph_tb_stream
     o_beat   <= -1;
   endtask
 
-  // Play every line of one segment, the first beat at start_cycle when given
-  task automatic do_play(input int segment, input longint start_cycle);
+  // Play every line of segments first_segment to last_segment, the first beat at start_cycle
+  // when given
+  task automatic do_play(input int first_segment, input int last_segment,
+                         input longint start_cycle);
     bit first;
     first   = 1;
     playing = 1;
-    while (have_line && line_segment == segment && !abort_request) begin
+    while (have_line && line_segment >= first_segment && line_segment <= last_segment
+           && !abort_request) begin
       for (int b = 0; b < line_beats && !abort_request; b++) begin
         if (first && start_cycle >= 0) begin
           while (i_cycle < start_cycle - 1) begin
@@ -146,9 +149,11 @@ module oph_tb_stream
       read_line();
     end
 
-    // Drop the rest of an aborted segment
+    // Drop the rest of an aborted run
     if (abort_request) begin
-      while (have_line && line_segment == segment) read_line();
+      while (have_line && line_segment >= first_segment && line_segment <= last_segment) begin
+        read_line();
+      end
     end
     idle();
     playing = 0;
@@ -158,6 +163,7 @@ module oph_tb_stream
   int play_posted = 0;
   int play_served = 0;
   int play_segment_q[$];
+  int play_last_q[$];
   longint play_start_q[$];
   event play_done;
 
@@ -165,10 +171,13 @@ module oph_tb_stream
     return playing || play_posted > play_served;
   endfunction
 
-  task automatic play_segment(input int segment, input longint start_cycle = -1);
+  // Play one segment, or segments up to last_segment as one run with no hand-over between them
+  task automatic play_segment(input int segment, input longint start_cycle = -1,
+                              input int last_segment = -1);
     int ticket;
     ticket = play_posted;
     play_segment_q.push_back(segment);
+    play_last_q.push_back((last_segment < 0) ? segment : last_segment);
     play_start_q.push_back(start_cycle);
     play_posted++;
     while (play_served <= ticket) @(play_done);
@@ -177,7 +186,7 @@ module oph_tb_stream
   initial begin
     forever begin
       wait (play_posted > play_served);
-      do_play(play_segment_q.pop_front(), play_start_q.pop_front());
+      do_play(play_segment_q.pop_front(), play_last_q.pop_front(), play_start_q.pop_front());
       play_served++;
       ->play_done;
     end

@@ -1189,6 +1189,14 @@ module oph_tb_top
     u_stream.play_segment(segment);
   endtask
 
+  // Consecutive segments played back to back as one run
+  task automatic play_run(input int first_segment, input int last_segment);
+    $display("tb: segments %0d to %0d, %0d events from event %0d, cycle %0d", first_segment,
+             last_segment, segment_first(last_segment) + segment_events(last_segment)
+             - segment_first(first_segment), segment_first(first_segment), cycle);
+    u_stream.play_segment(first_segment, -1, last_segment);
+  endtask
+
   // Counters over AXI4-Lite against the scoreboard
   task automatic check_counters();
     longint value[COUNTERS];
