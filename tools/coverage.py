@@ -22,6 +22,7 @@ COVER_LABEL = re.compile(r"\b(c_\w+)\s*:\s*cover\s+property\b")
 DATA_LINE = re.compile(r"^C '(.*)' (\d+)$")
 
 OUTPUT_LOCK = threading.Lock()
+RUNNING = set()
 
 
 def progress(message):
@@ -90,6 +91,7 @@ def run_step(command, log_path, timeout):
         except OSError as error:
             log.write(f"\n{error}\n")
             return str(error)
+        RUNNING.add(process)
         try:
             returncode = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -97,7 +99,20 @@ def run_step(command, log_path, timeout):
             process.wait()
             log.write(f"\ntime-out after {timeout} s\n")
             return "time-out"
+        finally:
+            RUNNING.discard(process)
     return None if returncode == 0 else f"exit code {returncode}"
+
+
+def stop(number, frame):
+    """Stop every build and run in its own process group, which a signal to this one misses."""
+    for process in list(RUNNING):
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    progress(f"FAIL  stopped by signal {number}")
+    os._exit(1)
 
 
 def model_dir(build, bench, lanes):
@@ -515,6 +530,8 @@ def main():
     parser.add_argument("--report-only", action="store_true", help="merge and report the last runs again")
     args = parser.parse_args()
     wall_start = time.monotonic()
+    signal.signal(signal.SIGTERM, stop)
+    signal.signal(signal.SIGINT, stop)
 
     tests = [test for test in read_registry(args.list) if test["ci"]]
     if not tests:

@@ -12,11 +12,17 @@ SYNTH_DIR := $(BUILD)/synth
 TB_LINT_WAIVERS := dv/lint.vlt
 TB_BENCHES := top engine load formal scrub ecc
 
+TB_LINTS := $(foreach bench,$(TB_BENCHES),$(addprefix lint-tb-$(bench)-,$(SHIPPED_LANES)))
+
 .PHONY: $(addprefix lint-,$(SHIPPED_LANES)) $(addprefix elab-,$(SHIPPED_LANES)) \
-	$(addprefix lint-tb-,$(TB_BENCHES))
+	$(addprefix lint-tb-,$(TB_BENCHES)) $(TB_LINTS)
 
 # Lint with Verilator and slang, one shipped build at a time, then every testbench
-lint: $(addprefix lint-,$(SHIPPED_LANES)) $(addprefix lint-tb-,$(TB_BENCHES))
+# Each build and each testbench at each lane count is a target of its own, so that make -j
+# spreads them over the cores, largest first. Verilator's lint pass takes the design through
+# code generation, which at 32 lanes is most of the time of the step.
+lint: $(filter %-$(firstword $(SHIPPED_LANES)),$(TB_LINTS)) $(addprefix lint-,$(SHIPPED_LANES)) \
+	$(filter-out %-$(firstword $(SHIPPED_LANES)),$(TB_LINTS))
 
 $(addprefix lint-,$(SHIPPED_LANES)): lint-%:
 	@echo "lint: Verilator -Wall, NUM_LANES=$*"
@@ -26,14 +32,14 @@ $(addprefix lint-,$(SHIPPED_LANES)): lint-%:
 	slang -q -Werror -f $(RTL_LIST) -f $(MACRO_LIST) --top $(TOP) -G NUM_LANES=$*
 
 # Any warning that the testbench waivers do not name fails, at every shipped lane count
-$(addprefix lint-tb-,$(TB_BENCHES)): lint-tb-%:
-	@for lanes in $(SHIPPED_LANES); do \
-		echo "lint: Verilator -Wall, testbench dv/$*, NUM_LANES=$$lanes"; \
-		verilator --lint-only --quiet-stats -Wall --timing --timescale 1ps/1ps \
-			$(LINT_WAIVERS) $(TB_LINT_WAIVERS) \
-			-f dv/$*/tb.f $(wildcard dv/$*/*.c) --top-module oph_tb_$* -GNUM_LANES=$$lanes \
-			|| exit 1; \
-	done
+$(addprefix lint-tb-,$(TB_BENCHES)): lint-tb-%: $(addprefix lint-tb-%-,$(SHIPPED_LANES))
+
+$(TB_LINTS): lint-tb-%:
+	@echo "lint: Verilator -Wall, testbench dv/$(firstword $(subst -, ,$*)), NUM_LANES=$(lastword $(subst -, ,$*))"
+	verilator --lint-only --quiet-stats -Wall --timing --timescale 1ps/1ps \
+		$(LINT_WAIVERS) $(TB_LINT_WAIVERS) \
+		-f dv/$(firstword $(subst -, ,$*))/tb.f $(wildcard dv/$(firstword $(subst -, ,$*))/*.c) \
+		--top-module oph_tb_$(firstword $(subst -, ,$*)) -GNUM_LANES=$(lastword $(subst -, ,$*))
 
 # Check drivers, loops and latches with gatesyn, macros as black boxes
 elab: $(addprefix elab-,$(SHIPPED_LANES))
@@ -53,7 +59,7 @@ $(addprefix elab-,$(SHIPPED_LANES)): elab-%:
 # Run the registered tests in Poppy
 simulation:
 	python3 tools/run_tests.py --list $(TEST_LIST) --seed $(SEED) --build $(BUILD)/test \
-		$(if $(TEST),--test $(TEST))
+		$(addprefix --test ,$(TEST))
 
 # Synthesize the full-size design at the slow corner
 synth:
@@ -303,13 +309,15 @@ pnr:
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_WAIVERS := dv/coverage_waivers.txt
 COVERAGE_JOBS ?= $(shell nproc)
+COVERAGE_BUILD_JOBS ?= 2
 COVERAGE_LANES ?= top:2
 COVERAGE_TIMEOUT ?= 3600
 
 .PHONY: coverage
 
 coverage:
-	@echo "coverage: Verilator models of the CI tests, $(COVERAGE_JOBS) jobs, results in $(COVERAGE_DIR)"
+	@echo "coverage: Verilator models of the CI tests, $(COVERAGE_JOBS) jobs of $(COVERAGE_BUILD_JOBS) compilers each, results in $(COVERAGE_DIR)"
 	python3 tools/coverage.py --list $(TEST_LIST) --seed $(SEED) --build $(COVERAGE_DIR) \
-		--waivers $(COVERAGE_WAIVERS) --jobs $(COVERAGE_JOBS) --timeout $(COVERAGE_TIMEOUT) \
+		--waivers $(COVERAGE_WAIVERS) --jobs $(COVERAGE_JOBS) --build-jobs $(COVERAGE_BUILD_JOBS) \
+		--timeout $(COVERAGE_TIMEOUT) \
 		$(addprefix --lanes ,$(COVERAGE_LANES))

@@ -102,7 +102,8 @@ def run_test(test, seed, build, timeout, echo=False):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--list", default="dv/tests.list")
-    parser.add_argument("--test", default="", help="run this test only, whether marked for CI or not")
+    parser.add_argument("--test", action="append", default=[],
+                        help="run this test, whether marked for CI or not; give it again for more")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--timeout", type=int, default=1200, help="seconds for each step of a test")
@@ -112,9 +113,10 @@ def main():
 
     tests = read_registry(args.list)
     if args.test:
-        selected = [test for test in tests if test["name"] == args.test]
-        if not selected:
-            sys.exit(f"FAIL  {args.test}: not in {args.list}")
+        missing = [name for name in args.test if name not in {test["name"] for test in tests}]
+        if missing:
+            sys.exit(f"FAIL  {' '.join(missing)}: not in {args.list}")
+        selected = [test for test in tests if test["name"] in args.test]
     else:
         selected = [test for test in tests if test["ci"]]
         if not selected:
@@ -130,7 +132,7 @@ def main():
         with lock:
             print(f"RUN   {label}", flush=True)
         start = time.monotonic()
-        failure = run_test(test, args.seed, args.build, args.timeout, echo=bool(args.test))
+        failure = run_test(test, args.seed, args.build, args.timeout, echo=len(args.test) == 1)
         seconds = time.monotonic() - start
         with lock:
             if failure:
