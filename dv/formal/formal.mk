@@ -18,9 +18,7 @@ $(addprefix formal-,$(FORMAL_UNITS)): formal-%:
 	@mkdir -p $(FORMAL_DIR)
 	cd $(FORMAL_SRC) && sby --sequential -f oph_formal_$*.sby --prefix $(CURDIR)/$(FORMAL_DIR)/$*
 
-# Run the same properties as concurrent assertions in the simulator
+# Run the same properties as concurrent assertions in the simulator, TEST_JOBS at a time
 formal-simulation:
-	@set -e; for test in $(FORMAL_TESTS); do \
-		echo "formal: simulation test $$test"; \
-		$(MAKE) --no-print-directory simulation TEST=$$test SEED=$(SEED); \
-	done
+	@echo "formal: simulation tests $(FORMAL_TESTS)"
+	$(MAKE) --no-print-directory simulation TEST="$(FORMAL_TESTS)" SEED=$(SEED)

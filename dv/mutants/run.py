@@ -26,6 +26,7 @@ COMPILE_ERROR = re.compile(r"^\S+:\d+: error:")
 RUNTIME_FAILURE = re.compile(r"^(\[\d+\] )?(ERROR[: ]|FATAL:|TEST FAILED)")
 
 print_lock = threading.Lock()
+running = set()
 
 
 def say(text):
@@ -124,6 +125,7 @@ def run_make(copy, test, seed, timeout, log_path):
         log.flush()
         process = subprocess.Popen(command, cwd=copy, stdout=log, stderr=subprocess.STDOUT,
                                    env=clean_environment(), start_new_session=True)
+        running.add(process)
         try:
             return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -131,6 +133,8 @@ def run_make(copy, test, seed, timeout, log_path):
             process.wait()
             log.write(f"\nrun: wall-clock limit of {timeout} s reached\n")
             return None
+        finally:
+            running.discard(process)
 
 
 def verdict(copy, code):
@@ -157,7 +161,7 @@ def verdict(copy, code):
     return "error", f"make exited {code} without a test failure in the simulator log"
 
 
-def run_baseline(tests, seed, timeout, build):
+def run_baseline(tests, seed, timeout, build, jobs):
     """Run each named test once on an unchanged copy, so that a failing test kills nothing."""
 
     def one(test):
@@ -170,7 +174,7 @@ def run_baseline(tests, seed, timeout, build):
         say(f"baseline  {test:24} {status} ({seconds:.0f} s)")
         return test, status
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=MAX_JOBS) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         return dict(pool.map(one, tests))
 
 
@@ -197,12 +201,15 @@ def run_logged(command, cwd, log_path, deadline):
     with open(log_path, "w") as log:
         process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
                                    start_new_session=True)
+        running.add(process)
         try:
             return process.wait(timeout=max(1.0, deadline - time.monotonic()))
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             return None
+        finally:
+            running.discard(process)
 
 
 def elaborate(work, name, root, module, lanes, deadline):
@@ -477,16 +484,30 @@ def prove_miter(copy, row, timeout):
     with open(log_path, "w") as log:
         process = subprocess.Popen(command, cwd=work, stdout=log, stderr=subprocess.STDOUT,
                                    start_new_session=True)
+        running.add(process)
         try:
             code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             return "survived", f"the miter found no answer within {timeout} s"
+        finally:
+            running.discard(process)
     if code == 0:
         return "protocol equivalent", (f"the miter proved {module} equal to the product under "
                                        f"its input protocol, see {log_path}")
     return "survived", f"the miter exited {code}, see {log_path}"
+
+
+def stop(number, frame):
+    """Stop every run in its own process group, which a signal to this one misses."""
+    for process in list(running):
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    say(f"run: FAIL, stopped by signal {number}")
+    os._exit(1)
 
 
 def run_mutant(row, seed, timeout, build):
@@ -523,6 +544,8 @@ def main():
     parser.add_argument("--no-baseline", action="store_true",
                         help="skip the check that every named test passes without a fault")
     args = parser.parse_args()
+    signal.signal(signal.SIGTERM, stop)
+    signal.signal(signal.SIGINT, stop)
 
     rows = read_table(args.table)
     waivers = [row for row in rows if row["waived"]]
@@ -546,7 +569,7 @@ def main():
     tests = sorted({row["test"] for row in rows} & registered)
     baseline = {test: "not run" for test in tests}
     if not args.no_baseline:
-        baseline = run_baseline(tests, args.seed, args.timeout, args.build)
+        baseline = run_baseline(tests, args.seed, args.timeout, args.build, jobs)
     for test in sorted({row["test"] for row in rows} - registered):
         say(f"baseline  {test:24} not in dv/tests.list")
         baseline[test] = "unregistered"
