@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""List the nets of a flat gate netlist with the most loads, clock, reset and ties left out."""
+"""List the nets and the cells of a flat gate netlist with the most loads, clock, reset and ties
+left out. A cell's loads are those of every net it reaches through buffers and inverters."""
 
 import argparse
 import collections
@@ -80,6 +81,23 @@ def main():
     if shown == 0:
         print("fanout: no driven net found", file=sys.stderr)
         return 1
+
+    # Add up the loads of each cell across the nets it reaches through buffers and inverters
+    # Buffer and inverter inputs are counted on the way, so subtract one per such net.
+    totals = collections.Counter()
+    for net, count in loads.items():
+        if net not in driver:
+            continue
+        origin = source(net, driver, single_input)
+        if origin in args.exclude or net in args.exclude or origin.startswith(TIE_CELLS):
+            continue
+        totals[origin] += count
+        if f"{driver[net][0]} {driver[net][1]}" != origin:
+            totals[origin] -= 1
+    print()
+    print("loads cell (through buffers and inverters)")
+    for origin, count in totals.most_common(args.top):
+        print(f"{count:5d} {origin}")
     return 0
 
 
