@@ -2,7 +2,7 @@ Mutation testing
 ================
 
 The mutation run checks that the tests notice a broken design. It plants at
-least 30 one-line faults in the RTL (40 at present), one at a time, each in a
+least 30 one-line faults in the RTL (44 at present), one at a time, each in a
 copy of the project, and runs the one test that is expected to catch it. A
 fault that makes its test fail is killed. A fault that lets its test pass has
 survived, and it either gets a test that kills it or is shown to change
@@ -141,8 +141,10 @@ candidate when it is logic (an assignment, a condition, a ``case`` or
 ``return`` expression, a port expression, or the continuation of one of these)
 and one of the operators below applies to it. Comments, the module header,
 declarations, ``localparam`` and ``parameter`` lines, loop headers, generate
-conditions with a named block, elaboration checks and everything between
-```ifndef SYNTHESIS`` and ```endif`` are left out. Only the right-hand side of
+conditions with a named block, elaboration checks, lines that name only
+upper-case constants (such as the continued condition of an elaboration check)
+and everything between ```ifndef SYNTHESIS`` or ```ifdef FORMAL`` and
+```endif`` are left out. Only the right-hand side of
 an assignment is changed, and operators inside a bit or part select are left
 alone, except for a bank name.
 
@@ -205,6 +207,8 @@ sorted by operator, in the order of the table, and then by position. The line
 number modulo the number of offers picks the fault. A bank name is a name
 whose last word is ``bank`` (``i_load_bank``, ``read_bank_r[g]``,
 ``i_event.meta.bank``), taken with the members and selects in front of it.
+The key of an assignment pattern (``bank:``) names a field, not a value, and
+is not offered.
 The bank operator exists because the bank selects of the engine and of decide
 are plain transfers and selects, which no other operator reaches.
 
@@ -748,12 +752,158 @@ The draw gave M57 ``engine_random``, which sets no error flag. Its test is
 ``engine_ecc``, and the word ``flags`` now points engine lines to that test.
 M53 was drawn with ``engine_scrub`` and survived it, see the results.
 
+Changes for the fan-out copies
+------------------------------
+
+The fan-out copies changed most files drawn from again. Every row whose old
+text is still on exactly one line of its file moved to that line.
+
+.. list-table:: Rows that moved
+   :header-rows: 1
+
+   * - Row
+     - File
+     - Old line
+     - New line
+   * - M03
+     - ``oph_fbuf.sv``
+     - 56
+     - 70
+   * - M04, M34, M44, M53
+     - ``oph_lane.sv``
+     - 98, 396, 351, 84
+     - 118, 448, 398, 104
+   * - M37, M42, M51
+     - ``oph_leaf.sv``
+     - 170, 468, 191
+     - 211, 511, 232
+   * - M10, M11, M12, M57
+     - ``oph_reduce.sv``
+     - 83, 153, 181, 119
+     - 104, 176, 215, 142
+   * - M18
+     - ``oph_merge.sv``
+     - 66
+     - 69
+   * - M19, M39, M48
+     - ``oph_decide.sv``
+     - 95, 116, 111
+     - 109, 135, 130
+   * - M23, M24, M25, M36, M47
+     - ``oph_load.sv``
+     - 98, 317, 434, 328, 279
+     - 106, 332, 449, 343, 294
+   * - M45
+     - ``oph_engine.sv``
+     - 405
+     - 429
+   * - M50, M55
+     - ``oph_csr_bus.sv``, ``oph_csr_decision.sv``
+     - 90, 63
+     - 100, 65
+
+Five rows left the table.
+
+.. list-table:: Rows that left
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Reason
+   * - M17
+     - ``oph_merge.sv`` 46
+     - Gone. The merge ORs the two engines' results, which are zero while not
+       valid.
+   * - M20, M21
+     - ``oph_decide.sv`` 168, 170
+     - Gone. The decision is formed in ``decision_nxt`` and loaded in groups.
+   * - M41
+     - ``oph_reduce.sv`` 195
+     - Gone. The result is one assignment pattern, cleared while no result is
+       due.
+   * - M56
+     - ``oph_leaf.sv`` 162
+     - Gone. The leaf's write decode compares a registered copy of the load
+       bank.
+
+Before this draw ``draw.py`` learned to leave out the assertions under
+```ifdef FORMAL``, lines of constants only and the keys of assignment
+patterns, because a first draw on the new RTL offered all three. The new rows
+were drawn from the lines changed since commit ``fd6c474``, the last before
+the copies, with:
+
+.. code-block:: shell
+
+   python3 dv/mutants/draw.py --add --changed-since fd6c474 --per-class 22
+
+It added M59 to M67, 2 control and 7 data rows, so the table holds 22 of each.
+
+.. list-table:: Rows drawn on the fan-out copies
+   :header-rows: 1
+
+   * - Row
+     - Unit, class
+     - Line
+     - Fault
+     - Test
+   * - M59
+     - leaf, control
+     - ``oph_leaf.sv`` 420
+     - The leaf reports write-back busy only when the lane's node queue is
+       busy too
+     - ``scrub_repair``
+   * - M60
+     - load, control
+     - ``oph_load.sv`` 653
+     - The part-enable copies of the vector assembly hold at 0 outside reset
+     - ``load_good_2``
+   * - M61
+     - leaf, data
+     - ``oph_leaf.sv`` 190
+     - The tag readback reads the other bank's tag table
+     - ``engine_banks``
+   * - M62
+     - engine, data
+     - ``oph_collect.sv`` 266
+     - The CE report names the other bank
+     - ``engine_ecc``
+   * - M63
+     - lane, data
+     - ``oph_lane.sv`` 95
+     - The write-data copies of the load bank take the other bank
+     - ``engine_banks``
+   * - M64
+     - load, data
+     - ``oph_load.sv`` 691
+     - The node select copies of the load data are inverted
+     - ``load_good_2``
+   * - M65
+     - reduce, data
+     - ``oph_reduce.sv`` 194
+     - The bias slice copies of a class take the other bank
+     - ``engine_banks``
+   * - M66
+     - merge, data
+     - ``oph_merge.sv`` 56
+     - The metadata queue is flushed in every cycle
+     - ``smoke``
+   * - M67
+     - csr, data
+     - ``oph_csr_bus.sv`` 220
+     - A register read returns 0 on a hit and the data on a miss
+     - ``smoke``
+
+The draw gave M59 ``engine_scrub``, whose sweep ends before its check, so a
+leaf write-back that the faulty busy flag lets the sweep hold off still lands
+in time, and the row survived it. Its test is ``scrub_repair``, which checks
+that every corrected word is repaired within the sweep time.
+
 Results
 -------
 
 The first run used the 30 drawn rows on the RTL they were drawn from: 25 were
 killed and 5 survived. The table as it stands now was run at seed 1 on the RTL
-with error correction and the scrubber, and ``make mutants`` passes.
+with the fan-out copies, and ``make mutants`` passes.
 
 .. list-table:: Results of the current table, seed 1
    :header-rows: 1
@@ -761,8 +911,8 @@ with error correction and the scrubber, and ``make mutants`` passes.
    * - Verdict
      - Rows
    * - killed
-     - 36: M02, M03, M10, M11, M17 to M25, M33, M34, M36, M38, M39, M41 to
-       M58
+     - 40: M02, M03, M10, M11, M18, M19, M22 to M25, M33, M34, M36, M38, M39,
+       M42 to M55, M57 to M67
    * - equivalent
      - 1: M12
    * - protocol equivalent
@@ -823,10 +973,11 @@ first.
        ``scrub_repair``, ``engine_scrub17`` and ``engine_scrub32`` kill the
        fault at seed 1 as well.
 
-The run takes 7 minutes on four jobs, on a machine of eight cores that other
-work shares. The baseline takes 2 minutes, most of it ``swap_full_rate`` at
-about 110 seconds. The longest faults are M48 and M39 on ``swap_full_rate``,
-at two to five minutes each, and the miters of M04 and M37 at three to four
-minutes with their tests. The proof of M12 takes 7 seconds. The other faults
-take under a minute each. On a more heavily loaded machine the same run took
-11 minutes.
+The run of the current table took 13 minutes on two jobs, on a machine of
+eight cores that synthesis, layout and coverage shared at the time, and the
+table before the copies took 7 minutes on four jobs. The baseline takes about
+2 minutes, most of it ``swap_full_rate``. The longest faults are M48 and M39
+on ``swap_full_rate``, at two to five minutes each, and the miters of M04 and
+M37 at two to four minutes with their tests. M12 takes 12 seconds with its
+test and proof. The other faults take under a minute each. M59 was run again
+alone with its new test, and was killed in 15 seconds.

@@ -238,6 +238,10 @@ def bank_names(body):
             continue
         if body[match.end():match.end() + 1] == "'" or last_word(match.group(0)) != "bank":
             continue
+        # Leave out the key of an assignment pattern, which names a field and not a value
+        if re.match(r"\s*:(?!:)", body[match.end():]) and re.search(r"(^|[{,])\s*$",
+                                                                     body[:match.start()]):
+            continue
         start = match.start()
         port = False
         while start > 0 and body[start - 1] == ".":
@@ -375,7 +379,7 @@ def candidates(path, unit):
     for number, raw in enumerate(lines, 1):
         code, in_block = strip_comment(raw, in_block)
         stripped = code.strip()
-        if stripped.startswith("`ifndef SYNTHESIS"):
+        if stripped.startswith(("`ifndef SYNTHESIS", "`ifdef FORMAL")):
             in_checks = True
             continue
         if in_checks:
@@ -383,6 +387,12 @@ def candidates(path, unit):
                 in_checks = False
             continue
         if not stripped:
+            continue
+
+        # Skip lines of constants only, such as the continued condition of an elaboration check
+        words = [word for word in re.findall(r"[A-Za-z_]\w*", stripped)
+                 if word not in ("if", "else", "begin", "end", "assign", "return")]
+        if words and all(word.upper() == word for word in words):
             continue
 
         # Skip the module header up to the end of its port list
