@@ -65,6 +65,7 @@ module oph_crc32
   logic [ CRC_W-1:0] term_nxt;
   logic [ CRC_W-1:0] term_r;
   logic [SLICES-1:0] term_valid_r;
+  logic [CRC_W-1:0] term_mask;
   logic [ CRC_W-1:0] state_nxt;
   logic [ CRC_W-1:0] state_r;
 
@@ -76,10 +77,14 @@ module oph_crc32
     end
   end
 
+  for (genvar out_bit = 0; out_bit < CRC_W; out_bit++) begin : gen_term_mask
+    assign term_mask[out_bit] = term_valid_r[out_bit/SLICE_W];
+  end
+
   always_comb begin
     state_nxt = state_r;
     for (int out_bit = 0; out_bit < CRC_W; out_bit++) begin
-      if (term_valid_r[out_bit/SLICE_W]) begin
+      if (term_mask[out_bit]) begin
         state_nxt[out_bit] = (^(state_r & STATE_MASKS[out_bit])) ^ term_r[out_bit];
       end
     end

@@ -82,6 +82,7 @@ module oph_decide
 
   // Stage 6, trigger register
   logic decision_valid_r;
+  logic [DECISION_GROUPS-1:0] group_loads;
   logic [DECISION_GROUPS-1:0] decision_load_r;
   decision_t decision_nxt;
   logic [DECISION_W-1:0] decision_bits;
@@ -94,6 +95,11 @@ module oph_decide
 
   if (NUM_CLASSES != 8) begin : gen_class_check
     $error("oph_decide argmax tree is built for eight classes");
+  end
+
+  // Give each decision group the stage 4 copy that serves it
+  for (genvar g = 0; g < DECISION_GROUPS; g++) begin : gen_group_load
+    assign group_loads[g] = s4_load_r[g/GROUPS_PER_COPY];
   end
 
   // Advance valid bits
@@ -114,9 +120,7 @@ module oph_decide
       s4_valid_r <= s3_valid_r;
       s5_valid_r <= s4_valid_r;
       s4_load_r <= {STAGE4_COPIES{s3_valid_r}};
-      for (int g = 0; g < DECISION_GROUPS; g++) begin
-        decision_load_r[g] <= s4_load_r[g/GROUPS_PER_COPY];
-      end
+      decision_load_r <= group_loads;
       decision_valid_r <= s5_valid_r;
     end
   end

@@ -83,15 +83,19 @@ module oph_fbuf
     logic [SET_ENABLES-1:0] copy_load_r[DEPTH];
 
     for (genvar k = 0; k < DEPTH; k++) begin : gen_copy_control
+      logic [SET_ENABLES-1:0] branch_enables;
+
+      for (genvar e = 0; e < SET_ENABLES; e++) begin : gen_enable
+        assign branch_enables[e] = branch_load_r[k][e/ENABLES_PER_BRANCH];
+      end
+
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
           branch_load_r[k] <= '0;
           copy_load_r[k] <= '0;
         end else begin
           branch_load_r[k] <= {NUM_BRANCHES{i_copy_load[k]}};
-          for (int e = 0; e < SET_ENABLES; e++) begin
-            copy_load_r[k][e] <= branch_load_r[k][e/ENABLES_PER_BRANCH];
-          end
+          copy_load_r[k] <= branch_enables;
         end
       end
     end
@@ -100,6 +104,7 @@ module oph_fbuf
     for (genvar k = 0; k < DEPTH; k++) begin : gen_copy
       feature_t source[NUM_FEATURES];
       feature_t copy_r[NUM_FEATURES];
+      feature_t load_mask[NUM_FEATURES];
 
       if (k == 0) begin : gen_source
         assign source = staging_r;
@@ -107,15 +112,17 @@ module oph_fbuf
         assign source = gen_copy[k-1].copy_r;
       end
 
+      // Spread each slice enable over the bits that it loads
+      for (genvar f = 0; f < NUM_FEATURES; f++) begin : gen_mask
+        for (genvar b = 0; b < ENTRY_W; b++) begin : gen_bit
+          assign load_mask[f][b] = copy_load_r[k][(f/GROUP_SIZE)*ENABLES_PER_GROUP
+              +((f%GROUP_SIZE)*ENTRY_W+b)/ENABLE_BITS];
+        end
+      end
+
       always_ff @(posedge i_clk) begin
-        for (int g = 0; g < NUM_GROUPS; g++) begin
-          for (int j = 0; j < GROUP_SIZE; j++) begin
-            for (int b = 0; b < ENTRY_W; b++) begin
-              if (copy_load_r[k][g*ENABLES_PER_GROUP+(j*ENTRY_W+b)/ENABLE_BITS]) begin
-                copy_r[g*GROUP_SIZE+j][b] <= source[g*GROUP_SIZE+j][b];
-              end
-            end
-          end
+        for (int f = 0; f < NUM_FEATURES; f++) begin
+          copy_r[f] <= (copy_r[f] & ~load_mask[f]) | (source[f] & load_mask[f]);
         end
       end
     end

@@ -74,10 +74,8 @@ module oph_fifo #(
       end
     end
 
-    always_comb begin
-      for (int i = 0; i < WIDTH; i++) begin
-        o_data[i] = storage_r[read_select_r[i/SELECT_SLICE]][i];
-      end
+    for (genvar i = 0; i < WIDTH; i++) begin : gen_bit
+      assign o_data[i] = storage_r[read_select_r[i/SELECT_SLICE]][i];
     end
 
     // Check the copies against the pointer, in simulation and in the proofs

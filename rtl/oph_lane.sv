@@ -65,6 +65,7 @@ module oph_lane
   logic [LEVEL_W-1:0] readback_level_r;
   logic readback_data_valid_r;
   logic [DEPTH-1:0][NUM_BANKS-1:0][WORD_COPIES-1:0] readback_select_r;
+  logic [DEPTH-1:0][NUM_BANKS-1:0][NODE_W-1:0] readback_mask;
   node_word_t readback_word;
   logic readback_word_valid_r;
   node_word_t readback_word_r;
@@ -402,10 +403,8 @@ module oph_lane
     end
 
     // Select the walk's bank and form the syndrome beside it
-    always_comb begin
-      for (int i = 0; i < NODE_W; i++) begin
-        selected[i] = read_data[k][bank1_r[i/SELECT_SLICE]][i];
-      end
+    for (genvar i = 0; i < NODE_W; i++) begin : gen_select
+      assign selected[i] = read_data[k][bank1_r[i/SELECT_SLICE]][i];
     end
 
     assign syndrome = ecc_syndrome(ecc_data_t'(selected.data), selected.check);
@@ -581,14 +580,19 @@ module oph_lane
   end
 
   // Capture the word read back, from the RAM that the readback decode selects
+  for (genvar k = 0; k < DEPTH; k++) begin : gen_readback_mask
+    for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_bank
+      for (genvar i = 0; i < NODE_W; i++) begin : gen_bit
+        assign readback_mask[k][b][i] = readback_select_r[k][b][i/WORD_SLICE];
+      end
+    end
+  end
+
   always_comb begin
     readback_word = '0;
     for (int k = 0; k < DEPTH; k++) begin
       for (int b = 0; b < NUM_BANKS; b++) begin
-        for (int i = 0; i < NODE_W; i++) begin
-          readback_word[i] = readback_word[i]
-              | (read_data[k][b][i] & readback_select_r[k][b][i/WORD_SLICE]);
-        end
+        readback_word = readback_word | (read_data[k][b] & readback_mask[k][b]);
       end
     end
   end
@@ -598,10 +602,8 @@ module oph_lane
   end
 
   // Take the written word from its bank, one copy of the bank per slice
-  always_comb begin
-    for (int i = 0; i < NODE_W; i++) begin
-      written_word[i] = write_data_r[write_bank_r[i/WORD_SLICE]][i];
-    end
+  for (genvar i = 0; i < NODE_W; i++) begin : gen_written_bit
+    assign written_word[i] = write_data_r[write_bank_r[i/WORD_SLICE]][i];
   end
 
   // Signatures of the stored words written and read back

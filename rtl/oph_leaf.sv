@@ -148,6 +148,7 @@ module oph_leaf
   slot_report_t slot_report_r;
   logic [NUM_CLASSES-1:0][RESULT_COPIES-1:0] result_load_r;
   lane_sums_t result_sum;
+  lane_sums_t result_mask;
   lane_sums_t result_r;
   logic result_uncorrectable_r;
   logic result_corrected_r;
@@ -182,13 +183,12 @@ module oph_leaf
   end
 
   // Read the loaded bank's tags for their signature, one copy of the bank per slice
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      tag_bits[b] = tag_r[b];
-    end
-    for (int i = 0; i < TAG_TABLE_W; i++) begin
-      tag_read_data[i] = tag_bits[tag_bank_r[i/TAG_SLICE]][i];
-    end
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_tag_bits
+    assign tag_bits[b] = tag_r[b];
+  end
+
+  for (genvar i = 0; i < TAG_TABLE_W; i++) begin : gen_tag_read
+    assign tag_read_data[i] = tag_bits[tag_bank_r[i/TAG_SLICE]][i];
   end
 
   // Encode the load word at the write-data register
@@ -439,10 +439,8 @@ module oph_leaf
   end
 
   // Select the walk's bank with the syndrome beside it, and look up the slot's tag
-  always_comb begin
-    for (int i = 0; i < LEAF_WORD_W; i++) begin
-      selected[i] = read_data[bank1_r[i/SELECT_SLICE]][i];
-    end
+  for (genvar i = 0; i < LEAF_WORD_W; i++) begin : gen_select
+    assign selected[i] = read_data[bank1_r[i/SELECT_SLICE]][i];
   end
 
   always_ff @(posedge i_clk) begin
@@ -546,13 +544,15 @@ module oph_leaf
   assign o_slot_report = slot_report_r;
 
   // Hold the event's sums after its last slot, with the last carry added
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : gen_result_mask
+    for (genvar i = 0; i < LANE_SUM_W; i++) begin : gen_bit
+      assign result_mask[c][i] = result_load_r[c][i/RESULT_SLICE];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      for (int i = 0; i < LANE_SUM_W; i++) begin
-        if (result_load_r[c][i/RESULT_SLICE]) begin
-          result_r[c][i] <= result_sum[c][i];
-        end
-      end
+      result_r[c] <= (result_r[c] & ~result_mask[c]) | (result_sum[c] & result_mask[c]);
     end
     if (result_load_r[0][0]) begin
       result_uncorrectable_r <= uncorrectable_r;
@@ -565,11 +565,9 @@ module oph_leaf
   assign o_corrected = result_corrected_r;
 
   // Capture the word read back from the loaded bank, one copy of the bank per slice
-  always_comb begin
-    for (int i = 0; i < LEAF_WORD_W; i++) begin
-      readback_word[i] = read_data[readback_bank_r[i/WORD_SLICE]][i];
-      written_word[i] = write_data_r[write_bank_r[i/WORD_SLICE]][i];
-    end
+  for (genvar i = 0; i < LEAF_WORD_W; i++) begin : gen_readback_bit
+    assign readback_word[i] = read_data[readback_bank_r[i/WORD_SLICE]][i];
+    assign written_word[i] = write_data_r[write_bank_r[i/WORD_SLICE]][i];
   end
 
   always_ff @(posedge i_clk) begin

@@ -73,10 +73,8 @@ module oph_ram_sp #(
       end
     end
 
-    always_comb begin
-      for (int i = 0; i < WIDTH; i++) begin
-        o_read_data[i] = tile_read_data[read_row_r[i/ROW_SLICE]][i];
-      end
+    for (genvar i = 0; i < WIDTH; i++) begin : gen_bit
+      assign o_read_data[i] = tile_read_data[read_row_r[i/ROW_SLICE]][i];
     end
   end else begin : gen_row_select
     assign row = '0;
