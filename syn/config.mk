@@ -38,8 +38,9 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 10
 
 # Macro placement
-# The halo soft-blocks 4 um round each macro, which thins the cells beside the macro pin rows.
-export MACRO_PLACE_HALO = 4 4
+# The halo soft-blocks 6 um round each macro, which thins the cells beside the macro pin rows
+# and keeps a routing channel between the two record FIFO register files.
+export MACRO_PLACE_HALO = 6 6
 
 # Placement
 export PLACE_DENSITY = 0.55
