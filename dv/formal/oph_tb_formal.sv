@@ -535,7 +535,7 @@ module oph_tb_formal
       merge_result[engine].bank = bank_t'($urandom());
     end
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-      if (!merge_due || engine != merge_engine) begin
+      if (!merge_due || engine != int'(merge_engine)) begin
         merge_result[engine] = '0;
       end
     end
