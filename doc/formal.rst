@@ -20,7 +20,8 @@ Each unit is proved at its shipped size, because its sizes come from
 ``oph_pkg``. ``oph_load`` and ``oph_csr`` take the reduced lane count (2),
 which changes only the loader's image geometry and the lane count that
 ``oph_csr`` reports. ``oph_fifo`` has its own parameters and is proved at
-depths 3 and 4. The scrubber is proved at its shipped size and, in two more
+depths 3 and 4, and at depth 3 with 34-bit entries, which reads its head
+through copies of the read pointer as the write-back queues do. The scrubber is proved at its shipped size and, in two more
 tasks, with a sweep of 24 positions and other result and busy latencies. The
 write-back proof holds one lane and its leaf at full size, with every model RAM
 cut so that each read returns a free word.
@@ -80,6 +81,10 @@ own concurrent assertions, and they use a two-state copy of the record
 register file (``oph_formal_regfile.sv``), because the simulation model of
 that macro checks its enables for unknown values. The strengthening
 assertions are proved like the others, so none of them is assumed.
+``oph_fifo``, ``oph_csr_bus`` and ``oph_crc32`` keep registered copies of an
+enable or pointer to bound its fan-out, and each asserts under ``FORMAL``
+that every copy equals its original, so the proofs of the FIFO, the register
+block and the loader prove that as well.
 
 Bank ownership bench
 ~~~~~~~~~~~~~~~~~~~~
@@ -181,13 +186,14 @@ of the unit interfaces document.
    * - Unit
      - Assumptions
    * - ``oph_fifo``
-     - No push while full and no pop while empty, as the merge uses it.
+     - No push while full and no pop while empty, as the merge uses it. The
+       flush is free.
    * - ``oph_merge``
      - Metadata pushes are at least 8 cycles apart, with consecutive sequence
        numbers from 0 and the engine equal to bit 0 of the sequence number.
        Each engine returns exactly one result, ``ENGINE_STAGES`` (64) cycles
        after the push of its event, with that event's sequence number and
-       bank.
+       bank, and holds its result at zero while it returns none.
    * - ``oph_ingest``
      - A ``SWAP_SEQ`` write never pulses in the cycle of an arm or a cancel.
        The stream, the flags, the bank validity, the load signals and the
@@ -282,9 +288,14 @@ earlier beats it does not see.
      - proved, depths 3 and 4
    * - ``oph_fifo``
      - ``empty_p``, ``full_p``
-     - The flags match the count of an ideal queue.
+     - The flags match the count of an ideal queue, which a flush empties.
      - 4
      - proved, depths 3 and 4
+   * - ``oph_fifo``
+     - ``select_copies_p``
+     - Every copy of the read pointer equals the pointer.
+     - 4
+     - proved, depth 3 with 34-bit entries
    * - ``oph_merge``
      - ``no_overflow_p``
      - The metadata queue is never full when a push arrives.
@@ -389,6 +400,12 @@ earlier beats it does not see.
      - ``payload_p``
      - The decision carries its own event's sequence number, coordinate,
        region, bank, scores and parity flag.
+     - 8
+     - proved
+   * - ``oph_decide``
+     - ``hold_p``
+     - The decision output changes only with a new decision, although the
+       inner stages load in every cycle.
      - 8
      - proved
    * - ``oph_decide``
@@ -507,6 +524,13 @@ earlier beats it does not see.
        ``BANK_VALID`` at 0, for a direct load after the pipeline was idle
        behind the closed ingest, and for a background load once the bank was
        free of events, with the ingest open.
+     - 6
+     - proved
+   * - ``oph_load``
+     - ``bank_settled_p``
+     - The load bank has held its value for two cycles at every clear, write
+       and readback start, so the lanes can steer from registered copies of
+       it.
      - 6
      - proved
    * - ``oph_load``

@@ -116,8 +116,9 @@ Layout settings
      - leaves a routing channel between the pins on the die edge and macros
        that are placed against the core edge
    * - Halo around each macro
-     - 4 um
-     - a soft blockage for cells beside the dense pin rows of the macros
+     - 6 um
+     - a soft blockage for cells beside the dense pin rows of the macros,
+       and a routing channel between neighbouring macros
    * - Placement density
      - 0.55
      - spreads the cells, which take about 27% of the rows beside the
@@ -136,67 +137,99 @@ the two register files. With the settings above the macro placer found
 another arrangement, which routed without a violation. The two changes were
 made together, so the share of each in the result is not known.
 
+The fan-out copies moved the cells again. With a halo of 4 um the first run
+on the final RTL placed the two register files of the record FIFO side by
+side at the top edge of the core, 4 um apart, and the router left 479
+violations (metal spacing, end-of-line, corner spacing and 15 shorts on metal
+4) in the channel between them, so the run failed in extraction. A run on the
+RTL before the per-bit selects became continuous assignments, with the same
+settings, had routed with none. The halo is now 6 um.
+
 Results
 -------
 
 All figures below were measured by ``make pnr`` at 575 MHz and four cores, on
-a machine shared with other jobs.
+a machine shared with other jobs. The second column gives the same target on
+the design before the fan-out copies (registered copies of wide enables, and a
+last-stage tree register per lane), the third on version 1.1.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - Value
+     - Before the copies
      - Version 1.1
    * - Cells after synthesis
-     - 262,287 (262,205 standard cells, 78,589 of them registers, and 82
-       macros)
+     - 266,263 (82,585 of them registers, and 82 macros)
+     - 262,287
      - 225,189
    * - Standard cells after layout, without taps and fillers
+     - 300,942
      - 300,433
      - 263,638
    * - Macros
      - 82
+     - 82
      - 90
    * - Die
+     - 507.25 um x 507.25 um
      - 505.80 um x 505.80 um
      - 464.83 um x 464.83 um
    * - Core area
+     - 237,168.0 um²
      - 235,802.5 um²
      - 212,220.5 um²
    * - Area of standard cells
+     - 45,252.7 um²
      - 44,791.7 um²
      - 38,954.3 um²
    * - Area of macros
      - 52,938.3 um²
+     - 52,938.3 um²
      - 49,208.2 um²
    * - Utilization of the core, cells and macros
      - 41.4%
+     - 41.4%
      - 41.5%
    * - Worst setup slack, slow corner (WC)
+     - +72.71 ps
      - +39.81 ps
      - +108.28 ps
    * - Worst hold slack, slow corner (WC)
+     - +28.72 ps
      - +41.11 ps
      - +37.78 ps
    * - Worst setup slack, fast corner (BC)
+     - +564.38 ps
      - +560.49 ps
      - +572.63 ps
    * - Worst hold slack, fast corner (BC)
+     - +14.34 ps
      - +10.76 ps
      - +12.92 ps
    * - Router DRC violations
      - 0
      - 0
+     - 0
    * - Routed nets
+     - 308,401 of 308,401
      - 305,949 of 305,949
      - 271,019 of 271,019
-   * - Run time, four cores
-     - 17 min 2 s in all, of which 947 s in the flow and 52 s in synthesis
-     - 9 min 29 s
+   * - Run time of the flow, four cores
+     - 1,061 s
+     - 947 s
+     - 9 min 29 s in all
    * - Peak memory
-     - 4.2 GB, in detailed routing
+     - 4.1 GB, in detailed routing
+     - 4.2 GB
      - 3.6 GB
+
+This run is the second on the final RTL, with the halo of 6 um (see Layout
+settings). A run on the copies before their per-bit selects became
+continuous assignments, with a halo of 4 um, had given 312,241 routed nets,
+0 violations and setup and hold slack of +37.23 ps and +38.26 ps (WC) and
++563.10 ps and +9.28 ps (BC).
 
 The macros are the 80 model RAMs of four lanes and two banks (eight
 ``fakeram7_2048x39`` and 72 ``fakeram7_256x32``) and the two
@@ -212,19 +245,20 @@ Worst paths
      - Slack
      - Path
    * - Setup, WC
-     - +39.81 ps
-     - input ``i_csr_wvalid`` to the write data register
-       ``u_csr.u_bus.w_data_r[24]``
+     - +72.71 ps
+     - input ``i_csr_wvalid`` to a threshold data copy of the register bus,
+       ``u_csr.u_bus.thresh_data_r[5]``
    * - Hold, WC
-     - +41.11 ps
-     - first to second adder level of class 3 in ``u_reduce`` of engine 0
+     - +28.72 ps
+     - sweep address pipeline of lane 0 of engine 1
+       (``gen_scrub[1].address1_r[5]`` to ``address2_r[5]``)
    * - Setup, BC
-     - +560.49 ps
-     - record FIFO macro to ``o_rec_tdata[47]``
+     - +564.38 ps
+     - record FIFO macro to ``o_rec_tdata[127]``
    * - Hold, BC
-     - +10.76 ps
-     - leaf write data register of lane 0, engine 0
-       (``u_leaf.write_data_r[43]``) to its bank 1 leaf RAM
+     - +14.34 ps
+     - RAM address register of level 3, bank 0, lane 1 of engine 0
+       (``ram_addr_r[6]``) to its RAM macro
 
 Notes
 -----
@@ -234,9 +268,8 @@ Notes
 * The clock reaches the registers of the worst paths 355 ps to 385 ps after
   ``i_clk`` at the slow corner, while the minimum input delay is 34.8 ps.
   Hold repair therefore places delay buffers behind most inputs (11,620 hold
-  buffers in all, 6,971 after the clock tree and 4,649 after global
-  routing). These buffers lie on the latest setup path, which starts at
-  ``i_csr_wvalid`` and passes 30 of them.
+  buffers in all in the run before the copies). These buffers lie on the
+  latest setup path, which starts at an input port.
 * ``make pnr`` does not prove the routed netlist equal to the RTL, and it runs
   no DRC on the GDS beyond the router's own checks. The document Netlist
   checks gives the proof and the gate-level test of the routed netlist.

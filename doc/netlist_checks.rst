@@ -184,7 +184,7 @@ times on a machine with eight cores that was shared with other jobs.
      - Time
    * - Synthesis
      - ``make gates-synth``
-     - synthesized, 262,205 standard cells and 82 macros
+     - synthesized, 266,181 standard cells and 82 macros
      - netlist written, self-check of synthesis proved
      - 80 s
    * - Equivalence
@@ -192,12 +192,12 @@ times on a machine with eight cores that was shared with other jobs.
      - synthesized
      - equivalent, 82 macros compared at their pins, synthesis stages used
        as hints
-     - about 4 min 20 s, of which 2 min 54 s in the checker
+     - 4 min 52 s in the checker
    * - Equivalence
      - ``make equiv NETLIST=build/pnr/results/asap7/oph_top/base/6_final.v``
-     - routed, 300,433 standard cells and 82 macros
+     - routed, 300,942 standard cells and 82 macros
      - equivalent, 82 macros compared at their pins, no hints
-     - about 3 min 50 s, of which 2 min 17 s in the checker
+     - 2 min 54 s in the checker
    * - Gate-level test
      - ``make gates``
      - synthesized

@@ -44,9 +44,10 @@ the design. Besides the mapping to cells, the run is set up as follows:
   to the RTL.
 * Registers that hold equal values are kept apart. The RTL sends the walk,
   load, scrub and injection commands from each engine to its lanes through
-  registered distribution trees, in which each register of the last stage
-  serves four lanes. Merged, these copies would become one register per bit
-  for all 32 lanes. Before the trees, a merged walk control register drove
+  registered distribution trees, in which each lane has a last-stage register
+  of its own, and it keeps registered copies of wide enables so that no
+  register drives more than 32 loads. Merged, these copies would become one
+  register per bit for all 32 lanes. Before the trees, a merged walk control register drove
   the tag selects of every lane of its engine through one net of 35 loads,
   and the worst slack by ideal clocks was -297.6 ps.
 * Synthesis builds the logic for 85% of the clock period. The clock in the
@@ -115,48 +116,75 @@ Results
 -------
 
 All figures below were measured by ``make synth`` on the full-size design.
-The column for version 1.1 gives the figures of the same target on the
-design before SECDED, the scrubber and the distribution trees were added.
+The second column gives the figures of the same target before the fan-out
+copies (the registers that drive at most 32 loads, see Fan-out), and the
+third those of version 1.1, before SECDED, the scrubber and the distribution
+trees.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - Value
+     - Before the copies
      - Version 1.1
    * - Cells
+     - 2,167,238
      - 2,091,056
      - 1,529,478
    * - Registers
+     - 589,196
      - 552,618
      - 400,769
    * - Area, cells and macros
+     - 1,158,465 um²
      - 1,147,075 um²
      - 997,465 um²
    * - Area of the macros
      - 826,115 um²
+     - 826,115 um²
      - 763,854 um²
    * - Worst slack, layout estimate
+     - +237 ps
      - +249 ps
      - +254 ps
    * - Worst slack, ideal clocks
+     - +137.4 ps
      - +175.5 ps
      - +116.3 ps
    * - Total negative slack, ideal clocks
      - 0 ps
      - 0 ps
+     - 0 ps
+   * - Largest load count of a register, through buffers and inverters
+     - 113
+     - 1,976
+     -
+   * - Largest driven net
+     - 286 loads
+     - 358 loads
+     - 461 loads
    * - Nets over the slew limit, before repair
+     - 25,683
      - 21,160
      - 18,965
    * - Worst slew, before repair (limit 227 ps)
+     - 718 ps
      - 652 ps
      - 911 ps
    * - Nets over the capacitance limit, before repair
+     - 3,732
      - 12
      - 1,677
    * - Nets over the fan-out limit
      - 0
      - 0
+     - 0
+
+The copies add 36,578 registers (6.6%) and 11,390 um² of cell area (1.0%).
+Most of the new slew and capacitance violations are on nets of single-size
+registers that now drive up to 32 loads each, which the repair step of layout
+resizes or buffers.
 
 The macro counts from ``make synth`` match the memory plan of the
 architecture, with two engines of 32 lanes and two model banks. Each bank of
@@ -200,13 +228,13 @@ The table gives the worst endpoint of each group by ideal clocks, from the
      - Worst slack
      - Path
    * - Input to register
-     - +273.2 ps
-     - ``i_rst_n`` to the read signature of lane 0 of engine 0,
-       ``u_leaf.u_read_signature.signature_r[23]``
+     - +304.5 ps
+     - ``i_rec_tready`` to the unread count of the record unit,
+       ``u_rec.unread_r[7]``
    * - Register to register
-     - +175.5 ps
-     - third to fourth adder level of class 1 in ``u_reduce`` of engine 0,
-       ``gen_tree[3].sum_r[1][0]`` to ``gen_tree[4].sum_r[0][26]``
+     - +137.4 ps
+     - second to third adder level of class 6 in ``u_reduce`` of engine 0,
+       ``gen_tree[2].sum_r[3][0]`` to ``gen_tree[3].sum_r[1][25]``
    * - Register to output
      - +825.4 ps
      - record FIFO macro to ``o_rec_tdata``
@@ -217,12 +245,12 @@ The table gives the worst endpoint of each group by ideal clocks, from the
 Both slack figures are set in the adder trees of ``u_reduce``. By ideal
 clocks the 20 worst endpoints of ``endpoints.rpt`` all lie in these trees,
 the first at the register-to-register path in the table. By the layout
-estimate the latest path runs from the second to the third adder level of
-class 6 in engine 0 (``gen_tree[2].sum_r[1][0]`` to
-``gen_tree[3].sum_r[0][26]``), with 249 ps to spare. In the same estimate the
-latest input path runs from ``i_rst_n`` to ``u_scrub.node_done_r[0]`` of
-engine 1 (+370.1 ps), and the latest output path from
-``u_decide.decision_r[316]`` to ``o_trig_parity_err`` (+323.1 ps).
+estimate the latest path runs from the third to the fourth adder level of
+class 7 in engine 0 (``gen_tree[3].sum_r[2][0]`` to
+``gen_tree[4].sum_r[1][27]``), with 237 ps to spare. The ideal-clock slack of
+these adders moves by some tens of picoseconds between runs of nearly equal
+RTL (+168.7 ps in a run before the per-bit selects became continuous
+assignments).
 
 Fan-out
 -------
@@ -234,48 +262,51 @@ cell. It leaves out the clock, the reset and the nets of tie cells. The
 netlist has one tie-low net, with 6,037 loads, which holds the unused write
 data and address bits of the model RAM macros, and one tie-high net.
 
+The first section of the report lists nets, and the second lists the cells
+that set them, each with the loads of every net it reaches through buffers
+and inverters. The second section is the one that the fan-out rule of the
+unit interfaces (at most 32 loads per register) is checked against. In the
+run above, every register of the distribution trees, the lanes, the feature
+buffer, the reduce unit, decide, the loader and the register bus is at 32
+loads or fewer. Five registers are over it:
+
 .. list-table::
    :header-rows: 1
 
-   * - Loads
-     - Net, set by
-     - Version 1.1
-   * - 358, 345, 333 and 323
-     - the bank bit of one last-stage register of the load tree of engine 1
-       (``u_load_tree.gen_broadcast.gen_stage[2].node_r[4][127]``), split by
-       synthesis into four nets behind an inverter and three buffers
-     - 461, an OR of the reset and a clear
-   * - 339 to 319
-     - the ``result_load`` bit of a last-stage register of the walk tree
-       (``u_walk_tree.gen_broadcast.gen_stage[2].node_r[n][0]``), six of the
-       twelve nets
-     - 386, the ``result_load`` registers
-   * - 329
-     - the first-stage valid flag of the decision pipeline,
-       ``u_decide.s1_valid_r``, behind an inverter
-     -
-   * - 323
-     - the bank bit of a last-stage register of the load tree of engine 0
-       (``node_r[7][127]``)
-     -
+   * - Register
+     - Loads
+     - What it drives
+   * - ``u_rec.write_beat_r[1]``
+     - 113
+     - the beat select of the record unit's write data
+   * - ``u_ingest.start_r[1]``, ``u_ingest.start_r[0]``
+     - 80, 80
+     - the start of an event at each engine's control pipeline and feature
+       buffer
+   * - ``u_csr.u_scrub.first_r[4]``
+     - 37
+     - the decode of the first flipped bit of ``ECC_INJECT_BITS``
+   * - ``u_ingest.swap_done_r``
+     - 37
+     - the swap flag at the bank registers and the register block
 
-The largest net of version 1.1 is gone, and the largest net is now 103 loads
-smaller. Each last-stage register of a tree serves four lanes. Where
-synthesis has split the loads of a register over several nets, as for the
-bank bit above, the register appears once for each net. These nets are left
-to the buffering of layout.
+Before the copies the largest register was a last-stage register of the walk
+tree, whose ``result_load`` bit reached 1,976 pins of four lanes.
+
+The largest nets are now set by gates, not registers: decoded enables that
+synthesis builds once and that drive a wide register. The largest net, 286
+loads, is set by a gate of both engines' result valid bits in front of the
+merge, and the largest cell, 645 loads through buffers, loads the record
+unit's held decision on an accepted decision (``u_rec.record_r``). Gates are not
+bound by the rule, and these nets are left to the buffering of layout.
 
 Open items
 ----------
 
-* The 21,160 nets over the slew limit and 12 over the capacitance limit are
-  left to the repair step of layout. The worst slew (652 ps against a limit
-  of 227 ps) is on the node write data of a lane (``u_lane.write_data_r``),
-  each bit of which drives 59 pins: the write data of all 18 node RAM macros
-  of its lane and the flop levels. The worst capacitance (97.3 fF against a
-  limit of 92.2 fF) is on the bank select ``u_reduce.class_bank_r[7]`` of
-  engine 1, with 101 loads. The full-size design is not laid out, so the
-  repair of these nets at full size has not been shown.
+* The 25,683 nets over the slew limit and 3,732 over the capacitance limit
+  are left to the repair step of layout. The full-size design is not laid
+  out, so the repair of these nets at full size has not been shown.
+* Five registers drive more than 32 loads (table above).
 * Only the slow corner and setup are timed here. Hold and the fast corner are
   timed in the layout run at the reduced lane count.
 * ``make synth`` does not prove the full-size netlist equal to the RTL.

@@ -290,7 +290,8 @@ staging buffer of the event is complete in the cycle after ``i_start``.
 ``o_result_valid`` pulses exactly ``ENGINE_STAGES`` cycles after ``i_start``,
 with the eight saturated scores (bias added), the event's bank, region and
 sequence number, and its UE and CE flags. A flag is 1 when any node or leaf
-read of the event, in any lane and slot, was uncorrectable or corrected. The
+read of the event, in any lane and slot, was uncorrectable or corrected.
+``o_result`` is zero in every other cycle and after reset. The
 staging buffer is written again for the engine's next event no earlier than 8
 cycles after ``i_start``.
 
@@ -345,14 +346,27 @@ memory and the syndrome.
 Distribution and collection. Apart from the clock and reset, every net from an
 engine to all its lanes passes through two register stages (``DIST_STAGES``)
 at every lane count from 1 to 32. The walk, load, scrub and injection
-commands each have their own tree (``oph_distribute``). Each register of the
-last stage drives at most 4 lanes, each register above it drives at most 8
-registers, and each tree input has one load. Below 5 lanes one last-stage
-register serves all lanes and a single register sits above it, so the depth
-does not change. Each lane's own 23-bit node or leaf field and its tag-write
-strobe go through a pipeline of its own with the same two stages. Load,
-readback, scrub and injection commands therefore reach the lanes 2 cycles
-after they enter the engine or, for the scrubber's commands, their trees.
+commands each have their own tree (``oph_distribute``). Every lane has a
+last-stage register of its own, and the register above feeds the last-stage
+registers of up to 32 lanes, so the depth does not change with the lane count.
+Each lane's own 23-bit node or leaf field goes through a pipeline of its own
+with the same two stages. The tag write travels on the load tree with its lane
+number, and each lane compares the number with its own index. Load, readback,
+scrub and injection commands therefore reach the lanes 2 cycles after they
+enter the engine or, for the scrubber's commands, their trees.
+
+Fan-out. No register drives more than 32 loads (``MAX_LOADS``), counted
+through the buffers and inverters that synthesis adds. A tree register drives
+one lane, or up to 32 registers of the stage below, and a lane takes at most
+32 loads on any bit of its inputs. Inside a lane the wide consumers take
+registered copies of their enable, each copy loading a slice of the word: the
+leaf's accumulate, first-slot and result strobes (sent a cycle early for that
+reason), the load bank of the write data, readback and tag table, and the
+walk's bank select. The same rule holds for the feature buffer's copy loads,
+the reduce unit's bias selects, the decision pipeline, the loader's vector
+assembly and the register block's read and write strobes.
+``make synth`` reports the registers that drive the most loads in
+``fanout.rpt``.
 
 Results come back through ``COLLECT_STAGES`` (2) registered stages, which
 combine at most 4 lanes in the first stage and at most 8 registers in the
@@ -371,11 +385,11 @@ to ``oph_reduce``, whose own trees take ``REDUCE_STAGES``.
        slot, the region, and the accumulate, first-slot and result strobes
    * - Load
      - ``u_load_tree``
-     - Load and readback commands with bank, level, address and slot tags
+     - Load and readback commands with bank, level, address and slot tags,
+       and the tag write with its lane
    * - Lane write data
      - ``u_write_tree``
-     - Each lane's node or leaf field and tag-write strobe, one pipeline per
-       lane
+     - Each lane's node or leaf field, one pipeline per lane
    * - Scrub
      - ``u_scrub_tree``
      - The scrubber's sweep commands of both banks
@@ -406,7 +420,9 @@ cycle. They come only while no event of that bank is in flight, no readback
 runs, and ``i_load_claim`` and ``o_scrub_released`` of that bank are both 1.
 Events of the other bank can start and run meanwhile, and the other bank is
 scrubbed. ``i_load_bank`` is stable from ``i_load_clear`` to
-``o_readback_done``, and no event of that bank starts in that time. The load
+``o_readback_done``, and no event of that bank starts in that time. The lanes
+also need it a cycle before the first write or readback command, which the
+load unit meets by setting it two cycles before ``i_load_clear``. The load
 bus carries data only, and every lane computes the check bits of its word
 at its write-data register. ``i_load_data`` carries:
 
@@ -525,13 +541,17 @@ register and the bank's write-data register, with the check bits from
 readback signature. ``i_clear_write`` and ``i_clear_read`` clear the write and
 read signatures, and ``o_readback_mismatch`` compares them.
 ``o_readback_ecc_err`` is set by a word read back with a nonzero syndrome
-and cleared by ``i_clear_read``.
+and cleared by ``i_clear_read``. The lane steers its write data, readback
+select and signature inputs from registered copies of ``i_load_bank``, so
+``i_load_bank`` must hold its value from the cycle before any write or read.
+The clears do not use it.
 
 Sweep reads. A sweep read in ``i_scrub[b]`` in cycle t puts the word's status
 and syndrome on ``o_scrub_node[b]`` in cycle t + 4 (``SCRUB_LANE_LATENCY``),
 with the leaf fields clean. A corrected word, with new check bits, goes into
 the bank's write-back queue of ``WRITEBACK_DEPTH`` (2) node words, unless the
-queue is full, and ``o_writeback_busy[b]`` shows it from t + 4. The queue head
+queue (an ``oph_fifo`` with its flush) is full, and ``o_writeback_busy[b]``
+shows it from t + 4. The queue head
 is written in a cycle in which no other command takes its RAM and no load or
 injection writes that bank, because each bank has one write-data register
 for all its levels. ``i_scrub[b].flush`` empties the queue.
@@ -563,9 +583,9 @@ oph_leaf
      input  memory_t                            i_walk_memory,
      input  ecc_check_t                         i_walk_syndrome,
      input  region_t                            i_region,
-     input  logic                               i_accumulate,
+     input  logic                               i_accumulate_next,
      input  logic                               i_first_next,
-     input  logic                               i_result_load,
+     input  logic                               i_result_next,
      output lane_sums_t                         o_sums,
      output logic                               o_uncorrectable,
      output logic                               o_corrected,
@@ -608,20 +628,23 @@ lane's eight class sums. The lane's walk report arrives beside
      - The corrected leaf value is gated by the tag's enable and by its model
        equal to ``i_region``. The walk report and the leaf's own status merge.
    * - t + 4
-     - The value is added to its class with ``i_accumulate``. The first slot
-       of an event, flagged by ``i_first_next`` in t + 3, restarts every class.
+     - The value is added to its class, flagged by ``i_accumulate_next`` in
+       t + 3. The first slot of an event, flagged by ``i_first_next`` in
+       t + 3, restarts every class.
    * - t + 5
      - ``o_slot_report`` holds the slot's report.
 
-``i_result_load`` in t + 5 of the last slot loads ``o_sums``,
-``o_uncorrectable`` and ``o_corrected``, which hold from t + 6 until the next
-event's result. The report address is the address within the reported memory,
+``i_result_next`` in t + 4 of the last slot loads ``o_sums``,
+``o_uncorrectable`` and ``o_corrected`` in t + 5, and they hold from t + 6
+until the next event's result. The three strobes come a cycle early so that
+the leaf can register a copy of each for every class and half sum. The report address is the address within the reported memory,
 which for node level k is the leaf address shifted right by 7 - k.
 
 Load and readback. A write with ``i_leaf_write`` in cycle t sets the port
 register and the bank's write-data register, with the check bits from
 ``leaf_encode``, in cycle t + 1. ``i_tag_write`` writes the whole tag table
-of ``i_load_bank``. The readback signatures cover the leaf words and the tag
+of ``i_load_bank``. As in the lane, ``i_load_bank`` must hold its value from
+the cycle before any write or read. The readback signatures cover the leaf words and the tag
 table, and ``o_readback_ecc_err`` works as in the lane.
 
 Scrub and injection. A sweep read in ``i_scrub[b]`` in cycle t puts the leaf
@@ -744,6 +767,9 @@ here. ``o_idle`` is 1 when the queue is empty and no result is in the merge
 stage. The merged event takes its bank, like its region and sequence number,
 from the queue, and an assertion checks that the engine result carries the
 same bank. The UE and CE flags and the scores come from the engine result.
+Each engine holds its result at zero while it returns none, so the merge ORs
+the two results rather than selecting one with the valid bits, and an
+assertion checks the zero.
 
 oph_decide
 ----------
@@ -876,7 +902,8 @@ oph_load
 ``i_start_shadow`` at 1 for a background load. The loader takes the target
 bank at the start: ``i_active_bank`` for a direct load and the other bank for
 a background load. ``o_load_bank`` holds it from the next cycle until the next
-start, so it is stable from ``o_load_clear`` to the readback result.
+start, so it is stable from two cycles before ``o_load_clear`` to the readback
+result.
 ``o_busy`` is high from the start cycle until the load ends.
 
 ``o_load_claim`` has the bit of the target bank set from the cycle after an
@@ -1011,7 +1038,11 @@ address and one write data, and commits the write when both are full,
 the committed write in the commit cycle, and ``BVALID`` rises in the next. A
 read takes the address, lets every group register its value, and raises
 ``RVALID`` three cycles after the address handshake. Unmapped addresses answer
-``SLVERR``.
+``SLVERR``. The slave gives each register group registered copies of the read
+enable (one per 4-bit slice of the read data), the read address and the write
+strobes, and the threshold registers of each bank and region their own copies
+of the write data and strobes, so that no bus register drives more than 32
+loads.
 
 ``oph_csr_control`` (``u_control``) holds the identification, control,
 status, load and swap registers. It drives ``o_hold``, the load start and the
