@@ -9,7 +9,7 @@ statements in bind modules under ``dv/cover/``. The same testbenches,
 generator inputs and plusargs are used as in ``make test``, so a test sees the
 same stimulus in both. The requirement is 90% of the lines and 90% of the
 branches, every exclusion with a reason, and every cover point hit at least
-once. CI runs ``make coverage`` after the other checks.
+once. CI runs ``make coverage`` beside the other checks.
 
 Running
 -------
@@ -49,6 +49,9 @@ model exits with 0 and its log holds ``TEST PASSED`` and no ``TEST FAILED``.
    * - ``COVERAGE_JOBS``
      - ``nproc``
      - Builds and tests run at a time
+   * - ``COVERAGE_BUILD_JOBS``
+     - 2
+     - Compiler jobs of each model build
    * - ``COVERAGE_LANES``
      - ``top:2``
      - Lane counts of a bench's models, as ``BENCH:L1,L2``. The bench's tests
@@ -59,7 +62,7 @@ model exits with 0 and its log holds ``TEST PASSED`` and no ``TEST FAILED``.
        longer is stopped with every compiler job that it started
 
 The models are compiled at ``-O0``. The top-level testbench becomes one very
-large C++ function. At ``-O0`` it compiled in 962 s in the run below, on a
+large C++ function. At ``-O0`` it compiled in 1,268 s in the run below, on a
 shared machine, and an earlier version of it had not finished after 17 minutes
 at ``-O1``, while the tests themselves run in seconds. The top-level model is started first, because it
 and its tests are the longest path of the run. Verilator keeps each model's
@@ -104,15 +107,12 @@ repeated for version 1.2. The other benches run at their registered lane
 counts, so the engine's distribution and reduction trees are measured at 2, 3,
 5, 17 and 32 lanes.
 
-A few points are reached by one model only. The lines of ``oph_top.sv`` and
-the ``else`` arm at line 238 of ``oph_csr_logs.sv`` (a read of
-``SCRUB_LOG_STATUS`` with the log empty) only by the top-level model, the
-``else`` arms at lines 56 and 59 of ``oph_csr_counters.sv`` and the pointer
-wrap of the leaf's write-back queue (lines 373 and 376 of ``oph_leaf.sv``) only
-by the formal bench, and the ``else`` arm at line 237 of ``oph_load.sv`` only
-by the 2-lane loader model. No engine, scrubber or decoder model reaches a
-point of its own. The 5-lane engine model has no data in this run, because its
-only test is left out (see Known issues).
+A few points are reached by one model only. Before the fan-out copies these
+were the lines of ``oph_top.sv`` and one register read with an empty log
+(top-level model only), two counter clear arms and the pointer wrap of the
+leaf's write-back queue (formal bench only) and one arm of ``oph_load.sv``
+(2-lane loader model only). That list was not measured again after the
+copies.
 
 Results
 -------
@@ -159,12 +159,14 @@ in the registers that its assertions use to follow a load's readback.
 Figures
 ~~~~~~~
 
-These figures were measured by ``make coverage`` with seed 1 over 118 CI
-tests: 55 of the top-level bench, 20 of the engine bench, 21 of the loader
-bench, 11 of the scrubber bench, 10 of the formal bench and 1 of the decoder
-bench. Two of them are left out of the coverage runs (see Known issues), so
-their data is not in the figures. The run on a fresh clone took 1,228 s and
-passed.
+These figures were measured by ``make coverage`` with seed 1 over the 119 CI
+tests of the final RTL: 56 of the top-level bench, 20 of the engine bench, 21
+of the loader bench, 11 of the scrubber bench, 10 of the formal bench and 1 of
+the decoder bench. No test is left out. The run took 1,937 s with
+``COVERAGE_JOBS=3`` on a machine that a CI run shared, and failed only on
+two waivers of the package's tree functions, which have no coverage points.
+The waivers were removed and the report was made again from the same data
+(``--report-only``), which passed.
 
 .. list-table:: Coverage per unit
    :header-rows: 1
@@ -180,7 +182,7 @@ passed.
      - 4 / 4
      - 100.0
    * - ``oph_collect.sv``
-     - 31 / 31
+     - 29 / 29
      - 100.0
      - 4 / 4
      - 100.0
@@ -195,9 +197,9 @@ passed.
      - 2 / 2
      - 100.0
    * - ``oph_csr_bus.sv``
-     - 68 / 68
+     - 80 / 80
      - 100.0
-     - 34 / 34
+     - 36 / 36
      - 100.0
    * - ``oph_csr_control.sv``
      - 103 / 103
@@ -215,7 +217,7 @@ passed.
      - 10 / 10
      - 100.0
    * - ``oph_csr_decision.sv``
-     - 37 / 37
+     - 38 / 38
      - 100.0
      - 12 / 12
      - 100.0
@@ -235,29 +237,29 @@ passed.
      - 28 / 28
      - 100.0
    * - ``oph_decide.sv``
-     - 66 / 67
+     - 67 / 68
      - 98.5
-     - 21 / 22
-     - 95.5
+     - 11 / 12
+     - 91.7
    * - ``oph_distribute.sv``
      - 17 / 17
      - 100.0
      - 2 / 2
      - 100.0
    * - ``oph_engine.sv``
-     - 84 / 84
+     - 86 / 86
      - 100.0
      - 18 / 18
      - 100.0
    * - ``oph_fbuf.sv``
-     - 44 / 44
+     - 35 / 35
      - 100.0
-     - 10 / 10
+     - 6 / 6
      - 100.0
    * - ``oph_fifo.sv``
-     - 14 / 14
+     - 20 / 20
      - 100.0
-     - 12 / 12
+     - 14 / 14
      - 100.0
    * - ``oph_inflight.sv``
      - 13 / 13
@@ -265,24 +267,24 @@ passed.
      - 2 / 2
      - 100.0
    * - ``oph_ingest.sv``
-     - 145 / 145
+     - 144 / 144
      - 100.0
-     - 42 / 42
+     - 40 / 40
      - 100.0
    * - ``oph_lane.sv``
-     - 167 / 167
+     - 168 / 168
+     - 100.0
+     - 30 / 30
+     - 100.0
+   * - ``oph_leaf.sv``
+     - 187 / 187
      - 100.0
      - 44 / 44
      - 100.0
-   * - ``oph_leaf.sv``
-     - 186 / 186
-     - 100.0
-     - 52 / 52
-     - 100.0
    * - ``oph_load.sv``
-     - 275 / 275
+     - 284 / 284
      - 100.0
-     - 94 / 94
+     - 96 / 96
      - 100.0
    * - ``oph_lowest.sv``
      - 40 / 40
@@ -290,9 +292,9 @@ passed.
      - 8 / 8
      - 100.0
    * - ``oph_merge.sv``
-     - 12 / 12
+     - 11 / 11
      - 100.0
-     - 6 / 6
+     - 4 / 4
      - 100.0
    * - ``oph_ram_1r1w.sv``
      - 0 / 33
@@ -310,7 +312,7 @@ passed.
      - 4 / 5
      - 80.0
    * - ``oph_readback.sv``
-     - 60 / 60
+     - 63 / 63
      - 100.0
      - 22 / 22
      - 100.0
@@ -320,9 +322,9 @@ passed.
      - 36 / 36
      - 100.0
    * - ``oph_reduce.sv``
-     - 56 / 56
-     - 100.0
-     - 12 / 12
+     - 68 / 69
+     - 98.6
+     - 14 / 14
      - 100.0
    * - ``oph_scrub.sv``
      - 177 / 177
@@ -339,10 +341,65 @@ passed.
      - 100.0
      - 2 / 2
      - 100.0
+   * - ``oph_crc32.sv:23-33``
+     - (all,
+     - 2
+     - points):
+     - Called
+   * - ``oph_crc32.sv:36-47``
+     - (all,
+     - 3
+     - points):
+     - Constant
+   * - ``oph_crc32.sv:49-60``
+     - (all,
+     - 3
+     - points):
+     - Constant
+   * - ``oph_load.sv:271``
+     - (all,
+     - 1
+     - points):
+     - state_r
+   * - ``oph_scrub.sv:187``
+     - (all,
+     - 1
+     - points):
+     - inject_state_r
+   * - ``oph_ram_sp.sv:144``
+     - (all,
+     - 1
+     - points):
+     - The
+   * - ``oph_ram_sp.sv:156``
+     - (all,
+     - 1
+     - points):
+     - The
+   * - ``oph_ram_sp.sv:171,180,190``
+     - (else,
+     - 3
+     - points):
+     - Reached
+   * - ``oph_ram_1r1w.sv:109``
+     - (all,
+     - 1
+     - points):
+     - The
+   * - ``oph_ram_1r1w.sv:121``
+     - (all,
+     - 1
+     - points):
+     - The
+   * - ``oph_ram_1r1w.sv:136,145,155``
+     - (else,
+     - 3
+     - points):
+     - Reached
    * - Total
-     - 2004 / 2046
+     - 2039 / 2082
      - 97.9
-     - 571 / 576
+     - 539 / 544
      - 99.1
 
 Every missed point of the RAM wrappers lies in their simulation-only backdoor,
@@ -482,6 +539,10 @@ properties exactly, while a cover of an implication (``a |-> ##1 b``) counted
 nothing, so no cover point is written as an implication. The sequence
 operators ``or``, ``within`` and ``[->N]`` are not used, because Verilator does
 not check them.
+
+The hit counts below are from the run before the fan-out copies. In the run
+of the current RTL (Figures) every one of the 109 cover points was hit, and
+its counts are in ``covers.txt``.
 
 .. list-table:: Cover points and their hits, seed 1
    :header-rows: 1
@@ -948,12 +1009,17 @@ and the all-invalid events of the random top-level traffic.
 Run time
 --------
 
-On eight cores that other jobs shared, ``make coverage`` with
-``COVERAGE_JOBS=6`` took 1,100 s. The top-level model took 962 s to build,
-and its 55 tests and the merge then took about 140 s. The other twelve models
-and their 63 tests ran while it compiled. Of those models, the engine models at
-2, 3, 5, 17 and 32 lanes and the formal bench's model were rebuilt (71 to 385
-s), and the others were unchanged since the run before.
+On eight cores that a CI run shared, ``make coverage`` with
+``COVERAGE_JOBS=3`` and one compiler per model took 1,937 s. The top-level
+model took 1,268 s to build, and its 56 tests then took about 11 minutes. The
+other twelve models and their 63 tests ran while it compiled. Before the
+fan-out copies the same target took 1,100 s with six jobs.
+
+The copies first made the models six to nine times slower (``engine_random``
+took 72 s against 8 s), because several copies were per-bit loops in
+procedural blocks, some with a division in the index. Written as continuous
+assignments they cost much less, but ``engine_random`` still takes about 14 s
+in its model. The rest of that slowdown was not traced.
 
 Building the 2-lane top-level model needs about 12 GB of memory at the peak of
 its C++ compile, measured as the sum over Verilator and its two compile jobs,
@@ -970,15 +1036,10 @@ With one job only one top-level model is compiled at a time.
 Known issues
 ------------
 
-- ``engine_ecc5`` and ``ecc_ue_bookkeeping`` fail in their Verilator models
-  with seed 1 and pass in the simulator of ``make test``. ``engine_ecc5``
-  stops in its own bench, which finds no word of lane 1, memory 3 that only
-  event 40 reads. ``ecc_ue_bookkeeping`` stops on event 23, which the ingest
-  counts as an overrun where the stream generator expected it accepted, after
-  its segment 2 started one cycle after segment 1. ``make coverage`` leaves
-  both out of its runs, as ``dv/coverage_skips.txt`` lists with these reasons
-  and as the run prints, so their data is missing from the figures above.
-  Both faults are in the benches, not in the RTL, and are not yet mended.
+- In the Verilator models a stream request that follows another with no gap
+  loses its first beat, where the simulator of ``make test`` keeps it. The
+  top-level tests play such segments as one run of the stream, as
+  ``ecc_ue_bookkeeping`` now does. ``dv/coverage_skips.txt`` lists no test.
 - No engine or top-level test plants a UE at node level 1 or 2, so
   ``c_walk_ue_level1`` and ``c_walk_ue_level2`` are hit only by
   ``formal_writeback``, where the lane's walk reads words that an injection

@@ -898,12 +898,21 @@ leaf write-back that the faulty busy flag lets the sweep hold off still lands
 in time, and the row survived it. Its test is ``scrub_repair``, which checks
 that every corrected word is repaired within the sweep time.
 
+The per-bit selects of the copies were then written as continuous
+assignments of generate loops, because as procedural loops they slowed the
+Verilator models of ``make coverage`` several times over. M04, M34, M44, M53
+and M63 in ``oph_lane.sv``, M42 in ``oph_leaf.sv`` and M19, M39 and M48 in
+``oph_decide.sv`` moved by one to six lines. M61 left the table, because its
+line became an ``assign``, and the same draw command added M68 (leaf, data,
+``oph_leaf.sv`` 203: a load writes a leaf RAM whenever the bank copy names it,
+with or without a write), whose test is ``engine_banks``.
+
 Results
 -------
 
 The first run used the 30 drawn rows on the RTL they were drawn from: 25 were
-killed and 5 survived. The table as it stands now was run at seed 1 on the RTL
-with the fan-out copies, and ``make mutants`` passes.
+killed and 5 survived. The table as it stands now was run at seed 1 by
+``.ci/run`` on a fresh clone of the final RTL, and ``make mutants`` passes.
 
 .. list-table:: Results of the current table, seed 1
    :header-rows: 1
@@ -912,7 +921,7 @@ with the fan-out copies, and ``make mutants`` passes.
      - Rows
    * - killed
      - 40: M02, M03, M10, M11, M18, M19, M22 to M25, M33, M34, M36, M38, M39,
-       M42 to M55, M57 to M67
+       M42 to M55, M57 to M60, M62 to M68
    * - equivalent
      - 1: M12
    * - protocol equivalent
@@ -973,9 +982,9 @@ first.
        ``scrub_repair``, ``engine_scrub17`` and ``engine_scrub32`` kill the
        fault at seed 1 as well.
 
-The run of the current table took 13 minutes on two jobs, on a machine of
-eight cores that synthesis, layout and coverage shared at the time, and the
-table before the copies took 7 minutes on four jobs. The baseline takes about
+The run of the current table took 1,139 s on two jobs in ``.ci/run``, beside
+the coverage step, and the table before the copies took 7 minutes on four
+jobs. The baseline takes about
 2 minutes, most of it ``swap_full_rate``. The longest faults are M48 and M39
 on ``swap_full_rate``, at two to five minutes each, and the miters of M04 and
 M37 at two to four minutes with their tests. M12 takes 12 seconds with its
