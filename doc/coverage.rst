@@ -166,7 +166,9 @@ the decoder bench. No test is left out. The run took 1,937 s with
 ``COVERAGE_JOBS=3`` on a machine that a CI run shared, and failed only on
 two waivers of the package's tree functions, which have no coverage points.
 The waivers were removed and the report was made again from the same data
-(``--report-only``), which passed.
+(``--report-only``), which passed. ``make coverage`` on a fresh clone of the
+final commit, with ``COVERAGE_JOBS=5`` and an empty ``HOME``, then passed in
+1,249 s with the same figures.
 
 .. list-table:: Coverage per unit
    :header-rows: 1
