@@ -30,6 +30,7 @@ rtl/oph_engine.sv
 rtl/oph_merge.sv
 rtl/oph_decide.sv
 rtl/oph_rec.sv
+rtl/oph_hist.sv
 rtl/oph_load.sv
 rtl/oph_csr.sv
 rtl/oph_top.sv

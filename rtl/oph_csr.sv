@@ -79,7 +79,27 @@ module oph_csr
   input  logic             [     NUM_ENGINES-1:0] i_inject_done,
   input  logic             [     NUM_ENGINES-1:0] i_inject_refused,
   input  logic             [     NUM_ENGINES-1:0] i_inject_aborted,
-  output logic             [       NUM_BANKS-1:0] o_bank_ue,
+  output engine_banks_t                           o_engine_bank_ue,
+  output logic                                    o_fence_write,
+  output engine_mask_t                            o_fence_value,
+  output logic                                    o_fence_auto,
+  input  engine_mask_t                            i_fenced,
+  input  engine_mask_t                            i_engine_busy,
+  input  logic                                    i_fence_refused,
+  input  logic                                    i_fence_auto_done,
+  input  logic                                    i_fence_auto_engine,
+  input  engine_banks_t                           i_copy_valid,
+  input  engine_mask_t                            i_readback_failed,
+  output logic                                    o_hist_write_pending,
+  output logic                                    o_hist_write,
+  output logic             [ HIST_REG_ADDR_W-1:0] o_hist_write_address,
+  output csr_data_t                               o_hist_write_data,
+  output csr_strb_t                               o_hist_write_strobe,
+  input  logic                                    i_hist_write_hold,
+  output logic                                    o_hist_read,
+  output logic             [ HIST_REG_ADDR_W-1:0] o_hist_read_address,
+  input  logic                                    i_hist_read_valid,
+  input  csr_data_t                               i_hist_read_data,
   output logic                                    o_irq,
 
   // Decision registers of both banks
@@ -92,6 +112,7 @@ module oph_csr
   logic write;
   csr_addr_t write_address;
   csr_data_t write_data;
+  logic [NUM_BANKS-1:0] bank_ue;
   group_strobes_t write_strobe;
   thresh_strobes_t thresh_strobe;
   thresh_data_t thresh_data;
@@ -270,7 +291,7 @@ module oph_csr
     .i_rejected          (i_count_rejected),
     .i_swap_done         (i_swap_done),
     .i_swap_refused      (swap_refused),
-    .o_bank_ue           (o_bank_ue),
+    .o_bank_ue           (bank_ue),
     .o_irq               (o_irq)
   );
 
@@ -338,5 +359,18 @@ module oph_csr
   assert property (@(posedge i_clk) !i_rst_n |=> commands == '0 && !o_irq)
   else $error("oph_csr: request or interrupt after reset");
 `endif
+
+  // Fence and histogram ports
+  assign o_engine_bank_ue = {NUM_ENGINES{bank_ue}};
+  assign o_fence_write = 1'b0;
+  assign o_fence_value = '0;
+  assign o_fence_auto = 1'b0;
+  assign o_hist_write_pending = 1'b0;
+  assign o_hist_write = 1'b0;
+  assign o_hist_write_address = '0;
+  assign o_hist_write_data = '0;
+  assign o_hist_write_strobe = '0;
+  assign o_hist_read = 1'b0;
+  assign o_hist_read_address = '0;
 
 endmodule

@@ -9,7 +9,6 @@ package oph_csr_pkg;
   typedef logic [CSR_DATA_W/8-1:0] csr_strb_t;
 
   // Scrub results of every engine and bank
-  typedef logic [NUM_ENGINES-1:0][NUM_BANKS-1:0] engine_banks_t;
   typedef model_addr_t [NUM_ENGINES-1:0][NUM_BANKS-1:0] scrub_positions_t;
   typedef logic [NUM_ENGINES-1:0][NUM_BANKS-1:0][SCRUB_SWEEPS_W-1:0] scrub_sweeps_t;
 

@@ -12,6 +12,7 @@ module oph_decide
   input  code_t         [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] i_code,
   output logic                                                            o_decision_valid,
   output decision_t                                                       o_decision,
+  output logic          [NUM_CLASSES-1:0]                                 o_class_en,
   output logic                                                            o_idle
 );
 
@@ -31,6 +32,7 @@ module oph_decide
 
   // Event fields carried beside the tree
   typedef struct packed {
+    logic [NUM_CLASSES-1:0] class_en;
     logic    corrected;
     logic    uncorrectable;
     bank_t   bank;
@@ -87,6 +89,7 @@ module oph_decide
   decision_t decision_nxt;
   logic [DECISION_W-1:0] decision_bits;
   logic [DECISION_W-1:0] decision_r;
+  logic [NUM_CLASSES-1:0] class_en_r;
 
   // Stage count that this unit implements
   if (DECIDE_STAGES != PIPE_STAGES) begin : gen_stage_check
@@ -136,6 +139,7 @@ module oph_decide
     s1_payload_r.coord <= i_event.meta.coord;
     s1_payload_r.seq <= i_event.meta.seq;
     s1_payload_r.scores <= i_event.scores;
+    s1_payload_r.class_en <= i_class_en[i_event.meta.bank][i_event.meta.region];
     s1_class_en_r <= i_class_en[i_event.meta.bank][i_event.meta.region];
     s1_thresh_r <= i_thresh[i_event.meta.bank][i_event.meta.region];
     s1_code_r <= i_code[i_event.meta.bank][i_event.meta.region];
@@ -190,6 +194,12 @@ module oph_decide
 
   assign decision_bits = decision_nxt;
 
+  // Carry the sampled class enables beside the decision for the histograms
+  // The register loads in every cycle and is read only with the decision's valid bit.
+  always_ff @(posedge i_clk) begin
+    class_en_r <= s5_payload_r.class_en;
+  end
+
   // Load each group of the decision under its own valid copy
   for (genvar g = 0; g < DECISION_GROUPS; g++) begin : gen_decision_group
     localparam int LSB = g * GROUP_W;
@@ -204,6 +214,7 @@ module oph_decide
 
   assign o_decision_valid = decision_valid_r;
   assign o_decision = decision_t'(decision_r);
+  assign o_class_en = class_en_r;
   assign o_idle = !(s1_valid_r || s2_valid_r || s3_valid_r || s4_valid_r || s5_valid_r
                     || decision_valid_r);
 

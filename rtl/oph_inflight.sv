@@ -9,8 +9,14 @@ module oph_inflight
   input  bank_t                 i_accept_bank,
   input  logic                  i_retire,
   input  bank_t                 i_retire_bank,
-  output logic  [NUM_BANKS-1:0] o_bank_busy
+  output logic  [NUM_BANKS-1:0] o_bank_busy,
+  input  logic                  i_accept_engine,
+  input  logic                  i_result_valid,
+  input  logic                  i_result_engine,
+  output engine_mask_t          o_engine_busy
 );
+
+  assign o_engine_busy = '0;
 
   localparam logic [INFLIGHT_W-1:0] COUNT_MAX = '1;
 

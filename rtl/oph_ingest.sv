@@ -11,7 +11,14 @@ module oph_ingest
   input  logic        [      FEAT_USER_W-1:0] i_feat_tuser,
   input  logic                                i_feat_tlast,
   input  logic        [        NUM_BANKS-1:0] i_bank_valid,
-  input  logic        [        NUM_BANKS-1:0] i_bank_ue,
+  input  engine_banks_t                       i_copy_valid,
+  input  engine_banks_t                       i_engine_bank_ue,
+  input  logic                                i_fence_write,
+  input  engine_mask_t                        i_fence_value,
+  input  logic                                i_fence_auto,
+  input  engine_mask_t                        i_walk_ue_valid,
+  input  logic        [      NUM_ENGINES-1:0] i_walk_ue_bank,
+  input  engine_banks_t                       i_scrub_ue,
   input  logic                                i_hold,
   input  logic                                i_load_request,
   input  logic                                i_load_busy,
@@ -41,8 +48,27 @@ module oph_ingest
   output logic                                o_count_accepted,
   output logic                                o_count_overrun,
   output logic                                o_count_rejected,
-  output logic                                o_count_framing
+  output logic                                o_count_framing,
+  output engine_mask_t                        o_fenced,
+  output logic                                o_fence_refused,
+  output logic                                o_fence_auto_done,
+  output logic                                o_fence_auto_engine
 );
+
+  // Bank UE of the engines in service
+  logic [NUM_BANKS-1:0] bank_ue_in_service;
+
+  always_comb begin
+    bank_ue_in_service = '0;
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      bank_ue_in_service |= i_engine_bank_ue[engine];
+    end
+  end
+
+  assign o_fenced = '0;
+  assign o_fence_refused = 1'b0;
+  assign o_fence_auto_done = 1'b0;
+  assign o_fence_auto_engine = 1'b0;
 
   localparam int SINCE_W = $clog2(EVENT_SLOT_CYCLES + 1);
   localparam logic [SINCE_W-1:0] SINCE_FULL = SINCE_W'(EVENT_SLOT_CYCLES);
@@ -158,7 +184,7 @@ module oph_ingest
   assign other_bank = !active_bank_r;
   assign seq_write_ok = seq_write_r && !armed_r;
   assign arm_ok = arm_r && !cancel_r && !armed_r && i_bank_valid[other_bank] &&
-      !i_bank_ue[other_bank] && !i_load_busy && !seq_behind_r;
+      !bank_ue_in_service[other_bank] && !i_load_busy && !seq_behind_r;
   assign cancel_ok = cancel_r && !arm_r;
   assign refused = (arm_r && !arm_ok) || (seq_write_r && armed_r);
 
@@ -515,7 +541,7 @@ module oph_ingest
 
   // An arm to a bank with an uncorrectable error is refused
   arm_bank_ue_a :
-  assert property (arm_r && i_bank_ue[other_bank] |-> refused)
+  assert property (arm_r && bank_ue_in_service[other_bank] |-> refused)
   else $error("oph_ingest: arm taken to bank %0d with an uncorrectable error", other_bank);
 
   // A refused request leaves the swap state alone

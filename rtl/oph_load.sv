@@ -45,6 +45,9 @@ module oph_load
     output model_addr_t                                    o_load_addr,
     output logic          [load_data_width(NUM_LANES)-1:0] o_load_data,
     output logic                                           o_readback_start,
+    input  engine_mask_t                                   i_fenced,
+    output engine_banks_t                                  o_copy_valid,
+    output engine_mask_t                                   o_readback_failed,
     input  logic          [               NUM_ENGINES-1:0] i_readback_done,
     input  logic          [               NUM_ENGINES-1:0] i_readback_mismatch,
     input  logic          [               NUM_ENGINES-1:0] i_readback_ecc_err,
@@ -734,6 +737,8 @@ module oph_load
 
   // Drive the outputs
   assign o_bank_valid = bank_valid_r;
+  assign o_copy_valid = {NUM_ENGINES{bank_valid_r}};
+  assign o_readback_failed = '0;
   assign o_load_bank = load_bank_r;
   assign o_done = done_r;
   assign o_error = error_r;

@@ -96,6 +96,18 @@ package oph_pkg;
   localparam int RECORD_FIFO_RECORDS = RECORD_FIFO_BEATS / RECORD_BEATS;
   /* verilator lint_on UNUSEDPARAM */
 
+  // Score histograms: per region and class, 64 bins of 32-bit counts, one memory per class
+  localparam int HIST_BINS = 64;
+  localparam int HIST_BIN_W = 6;
+  localparam int HIST_COUNT_W = 32;
+  localparam int HIST_SHIFT_W = 5;
+  localparam int HIST_SHIFT_MAX = 24;
+  localparam int HIST_WORDS = NUM_REGIONS * HIST_BINS;
+  localparam int HIST_WORD_ADDR_W = REGION_W + HIST_BIN_W;
+  localparam int HIST_CLEAR_CYCLES = HIST_WORDS;
+  // Word address within the histogram register window at 0x800 to 0x9FC
+  localparam int HIST_REG_ADDR_W = 7;
+
   // Metadata queue
   localparam int META_QUEUE_DEPTH = 16;
 
@@ -191,6 +203,8 @@ package oph_pkg;
   typedef logic [SEQ_W-1:0] seq_t;
   typedef logic [COORD_W-1:0] coord_t;
   typedef logic bank_t;
+  typedef logic [NUM_ENGINES-1:0] engine_mask_t;
+  typedef logic [NUM_ENGINES-1:0][NUM_BANKS-1:0] engine_banks_t;
   typedef logic [LANE_W-1:0] lane_index_t;
   typedef logic [MEMORY_W-1:0] memory_t;
   typedef logic [LEAF_ADDR_W-1:0] model_addr_t;

@@ -101,7 +101,6 @@ module oph_top
   logic scrub_enable;
   logic [SCRUB_INTERVAL_W-1:0] scrub_interval;
   logic [NUM_BANKS-1:0] load_claim;
-  logic [NUM_BANKS-1:0] bank_ue;
   logic [NUM_ENGINES-1:0][NUM_BANKS-1:0] scrub_released;
   logic [NUM_BANKS-1:0] scrub_released_all;
   logic [NUM_ENGINES-1:0] inject_start;
@@ -116,6 +115,33 @@ module oph_top
   logic [NUM_ENGINES-1:0][NUM_BANKS-1:0] scrub_count_ue;
   model_addr_t [NUM_ENGINES-1:0][NUM_BANKS-1:0] scrub_position;
   logic [NUM_ENGINES-1:0][NUM_BANKS-1:0][SCRUB_SWEEPS_W-1:0] scrub_sweeps;
+
+  // Fencing
+  engine_banks_t copy_valid;
+  engine_banks_t engine_bank_ue;
+  engine_mask_t fenced;
+  engine_mask_t engine_busy;
+  engine_mask_t readback_failed;
+  logic fence_refused;
+  logic fence_auto_done;
+  logic fence_auto_engine;
+  logic csr_fence_write;
+  engine_mask_t csr_fence_value;
+  logic csr_fence_auto;
+  logic [NUM_ENGINES-1:0] walk_ue_bank;
+
+  // Histogram registers
+  logic hist_write_pending;
+  logic hist_write;
+  logic [HIST_REG_ADDR_W-1:0] hist_write_address;
+  logic [CSR_DATA_W-1:0] hist_write_data;
+  logic [CSR_DATA_W/8-1:0] hist_write_strobe;
+  logic hist_write_hold;
+  logic hist_read;
+  logic [HIST_REG_ADDR_W-1:0] hist_read_address;
+  logic hist_read_valid;
+  logic [CSR_DATA_W-1:0] hist_read_data;
+  logic [NUM_CLASSES-1:0] decision_class_en;
 
   // Merge to decide
   logic event_valid;
@@ -184,7 +210,14 @@ module oph_top
     .i_swap_seq_data (csr_swap_seq_data),
     .i_swap_arm      (csr_swap_arm),
     .i_swap_cancel   (csr_swap_cancel),
-    .i_bank_ue       (bank_ue),
+    .i_copy_valid    (copy_valid),
+    .i_engine_bank_ue(engine_bank_ue),
+    .i_fence_write   (csr_fence_write),
+    .i_fence_value   (csr_fence_value),
+    .i_fence_auto    (csr_fence_auto),
+    .i_walk_ue_valid (ue_valid),
+    .i_walk_ue_bank  (walk_ue_bank),
+    .i_scrub_ue      (scrub_count_ue),
     .o_closed        (ingest_closed),
     .o_stage_we      (stage_we),
     .o_stage_beat    (stage_beat),
@@ -207,8 +240,16 @@ module oph_top
     .o_count_accepted(count_accepted),
     .o_count_overrun (count_overrun),
     .o_count_rejected(count_rejected),
-    .o_count_framing (count_framing)
+    .o_count_framing (count_framing),
+    .o_fenced        (fenced),
+    .o_fence_refused (fence_refused),
+    .o_fence_auto_done(fence_auto_done),
+    .o_fence_auto_engine(fence_auto_engine)
   );
+
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : gen_walk_ue_bank
+    assign walk_ue_bank[e] = ue_report[e].bank;
+  end
 
   // Events in flight per bank
   oph_inflight u_inflight (
@@ -218,7 +259,11 @@ module oph_top
     .i_accept_bank(meta.bank),
     .i_retire     (decision_valid),
     .i_retire_bank(decision.bank),
-    .o_bank_busy  (bank_busy)
+    .o_bank_busy  (bank_busy),
+    .i_accept_engine(meta.engine),
+    .i_result_valid(event_valid),
+    .i_result_engine(merged_event.meta.engine),
+    .o_engine_busy(engine_busy)
   );
 
   // Engines
@@ -256,7 +301,7 @@ module oph_top
       .o_readback_ecc_err   (readback_ecc_err[e]),
       .i_scrub_enable       (scrub_enable),
       .i_scrub_interval     (scrub_interval),
-      .i_bank_valid         (bank_valid),
+      .i_bank_valid         (copy_valid[e]),
       .i_load_claim         (load_claim),
       .o_scrub_released     (scrub_released[e]),
       .i_inject_start       (inject_start[e]),
@@ -308,6 +353,7 @@ module oph_top
     .i_code          (code),
     .o_decision_valid(decision_valid),
     .o_decision      (decision),
+    .o_class_en      (decision_class_en),
     .o_idle          (decide_idle)
   );
 
@@ -337,6 +383,25 @@ module oph_top
     .o_rec_tlast     (o_rec_tlast),
     .o_count_sent    (count_rec_sent),
     .o_count_dropped (count_rec_dropped)
+  );
+
+  // Score histograms
+  oph_hist u_hist (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_decision_valid(decision_valid),
+    .i_decision      (decision),
+    .i_class_en      (decision_class_en),
+    .i_write_pending (hist_write_pending),
+    .i_write         (hist_write),
+    .i_write_address (hist_write_address),
+    .i_write_data    (hist_write_data),
+    .i_write_strobe  (hist_write_strobe),
+    .o_write_hold    (hist_write_hold),
+    .i_read          (hist_read),
+    .i_read_address  (hist_read_address),
+    .o_read_valid    (hist_read_valid),
+    .o_read_data     (hist_read_data)
   );
 
   // Model loader
@@ -385,6 +450,9 @@ module oph_top
     .o_load_addr          (load_addr),
     .o_load_data          (load_data),
     .o_readback_start     (readback_start),
+    .i_fenced             (fenced),
+    .o_copy_valid         (copy_valid),
+    .o_readback_failed    (readback_failed),
     .i_readback_done      (readback_done),
     .i_readback_mismatch  (readback_mismatch),
     .i_readback_ecc_err   (readback_ecc_err)
@@ -467,7 +535,27 @@ module oph_top
     .i_inject_refused    (inject_refused),
     .i_inject_aborted    (inject_aborted),
     .i_load_claim        (load_claim),
-    .o_bank_ue           (bank_ue),
+    .o_engine_bank_ue    (engine_bank_ue),
+    .o_fence_write       (csr_fence_write),
+    .o_fence_value       (csr_fence_value),
+    .o_fence_auto        (csr_fence_auto),
+    .i_fenced            (fenced),
+    .i_engine_busy       (engine_busy),
+    .i_fence_refused     (fence_refused),
+    .i_fence_auto_done   (fence_auto_done),
+    .i_fence_auto_engine (fence_auto_engine),
+    .i_copy_valid        (copy_valid),
+    .i_readback_failed   (readback_failed),
+    .o_hist_write_pending(hist_write_pending),
+    .o_hist_write        (hist_write),
+    .o_hist_write_address(hist_write_address),
+    .o_hist_write_data   (hist_write_data),
+    .o_hist_write_strobe (hist_write_strobe),
+    .i_hist_write_hold   (hist_write_hold),
+    .o_hist_read         (hist_read),
+    .o_hist_read_address (hist_read_address),
+    .i_hist_read_valid   (hist_read_valid),
+    .i_hist_read_data    (hist_read_data),
     .o_class_en          (class_en),
     .o_thresh            (thresh),
     .o_code              (code),

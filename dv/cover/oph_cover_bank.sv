@@ -58,7 +58,7 @@ bind oph_ingest oph_cover_bank u_cover_bank (
   .i_arm         (arm_r),
   .i_arm_ok      (arm_ok),
   .i_other_valid (i_bank_valid[other_bank]),
-  .i_other_ue    (i_bank_ue[other_bank]),
+  .i_other_ue    (bank_ue_in_service[other_bank]),
   .i_seq_write   (seq_write_r),
   .i_armed       (armed_r),
   .i_accept      (accept),

@@ -142,7 +142,7 @@ bind oph_csr oph_cover_csr #(
   .i_ce_valid          (i_ce_valid),
   .i_scrub_report_valid(i_scrub_report_valid),
   .i_scrub_logged      (u_logs.scrub_valid),
-  .i_bank_ue           (o_bank_ue),
+  .i_bank_ue           (bank_ue),
   .i_load_claim        (i_load_claim),
   .i_inject_go         (u_scrub.go),
   .i_inject_pending    (u_scrub.pending),
