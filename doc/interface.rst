@@ -300,12 +300,16 @@ decides. The four counters therefore add up to the events seen.
      - Counter and interrupt cause
    * - Overrun
      - The first beat arrives fewer than 8 cycles after the first beat of the
-       previous event, whatever that event's outcome.
+       previous event, whatever that event's outcome. Or one engine is fenced
+       in the cycle of the first beat, and the first beat arrives fewer than 9
+       cycles after the last beat of the last event that was not an overrun
+       (see Engine fencing).
      - ``OVERRUN``
    * - Rejected
      - In any cycle from the first beat to the deciding beat the ingest is
-       closed, or at the deciding beat the bank that the event would use is
-       not valid (see Model banks).
+       closed, or at the deciding beat the copy of the bank that the event
+       would use is not valid in the event's engine (``COPY_VALID``, see Model
+       banks and Engine fencing).
      - ``REJECTED``, ``REJECT``
    * - Framing error
      - ``TLAST`` on a beat before the eighth, or no ``TLAST`` on the eighth beat.
@@ -335,9 +339,9 @@ the ingest.
 
 After reset the first event is never an overrun. Only accepted events advance
 the sequence number, which starts at 0 after reset, increments by one per
-accepted event and wraps at 2^32. Accepted events go to the two engines in
-turn, engine 0 first after reset, so the event with sequence number n runs on
-engine n mod 2.
+accepted event and wraps at 2^32. With both engines in service, accepted
+events go to the two engines in turn, engine 0 first after reset, so the event
+with sequence number n runs on engine n mod 2 until an engine is fenced.
 
 Decision arithmetic
 -------------------
@@ -1030,6 +1034,284 @@ before an event reads it. To see a planted CE on events, disable the scrub, or
 plant it at a position of its bank that the sweep has just passed
 (``SCRUB_POSITION``) and send the events before the sweep comes round again.
 
+Engine fencing
+--------------
+
+An engine whose copy of the model, or whose logic, has gone bad can be taken
+out of service, or fenced. Every accepted event then runs through the other
+engine. The block keeps one event per 8 cycles with both engines in service
+(full rate) and one event per 16 cycles with one engine fenced (half rate),
+and every decision leaves at the same ``L`` in both. At most one engine is
+fenced at a time, so at least one engine is always in service. Software that
+never fences sees the behaviour of version 1.2.
+
+``FENCED`` has one bit per engine and resets to 0. You fence and unfence
+through ``FENCE_CTRL.FENCE``, and with ``FENCE_CTRL.AUTO`` set the block fences
+an engine by itself when that engine finds an uncorrectable error in the bank
+its next events will use. One arbiter takes every request, from software and
+from the automatic fence, so two requests can never fence both engines.
+
+Engine choice and half rate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine of an event is chosen at its first beat and never changes,
+because its beats are written into that engine as they arrive. At a first
+beat in cycle m that is not an overrun, the event goes to the engine in
+service when ``FENCED`` has a bit set in cycle m. Otherwise it goes to the
+engine that did not take the last accepted event, which is engine 0 after
+reset. Only accepted events move that choice on, also across every fence and
+unfence. An event that began before a fence took effect keeps its engine,
+and events already accepted on an engine that is then fenced complete and are
+decided at ``L`` as usual.
+
+An engine needs 16 cycles between the last beats of two of its events. With
+both engines in service the event of the other engine between them keeps
+them apart. With one engine fenced nothing does, so the half-rate rule of the
+outcome table applies: a first beat in a cycle in which ``FENCED`` has a bit
+set is an overrun when it comes fewer than 9 cycles after the last beat of
+the last event that was not an overrun. The last beat of an event is the beat
+that ends it, that is its ``TLAST`` beat. The rule counts from the last such
+event whichever engine took it, so an event that follows a switch to half
+rate too closely is an overrun even when the engine in service was free. The
+release-1.0 rule (8 cycles between first beats) is checked first and holds in
+both modes.
+
+A source that sends unbroken events one per 8 cycles at half rate therefore
+has every second event accepted and the others counted as overruns, and a
+source that sends one event per 16 cycles loses none. The first beats of
+accepted events on one engine are at least 16 cycles apart in every mode and
+across every fence and unfence.
+
+Requests
+~~~~~~~~
+
+A ``FENCE_CTRL`` write with byte 0 enabled requests ``FENCED`` equal to the
+``FENCE`` value written. A value equal to ``FENCED`` requests nothing. A
+request is refused when the value is 3, when it differs from ``FENCED`` in
+both bits (unfence one engine first, then fence the other), or when it
+unfences an engine that may not return. A refused request changes nothing
+else and sets ``FENCE_STATUS.REFUSED`` and the ``FENCE_ERR`` cause.
+
+An engine may return to service only when, for every bank whose
+``BANK_VALID`` is 1, its copy is valid (``COPY_VALID``) and its ``BANK_UE`` is
+0, so that no event reaches a copy that was not loaded and checked.
+
+A ``FENCE_CTRL`` write whose ``BVALID`` rises in cycle n is checked in cycle
+n + 1 against the state of that cycle. A granted request changes ``FENCED``
+from cycle n + 2, so it applies to every event whose first beat is in cycle
+n + 2 or later, and events whose first beat is in cycle n + 1 or earlier keep
+the state before it. ``FENCE_STATUS`` and the ``FENCE_ERR`` cause show the
+outcome from cycle n + 3. ``FENCE_CTRL.AUTO`` takes effect in cycle n + 1.
+
+Automatic fence
+~~~~~~~~~~~~~~~
+
+With ``FENCE_CTRL.AUTO`` set, each of the following is an automatic request
+to fence engine e:
+
+* a UE report of engine e's walk in cycle r (see Errors seen by an event)
+  for an event of bank b,
+* a scrub read of engine e in cycle r that finds a UE in bank b, whether or
+  not it reaches the scrub log,
+
+when, in cycle r + 1, b is the active bank or the bank of an armed swap. A
+walk UE of an event of the old bank after a swap therefore does not fence,
+and a scrub UE in the bank of an armed swap does.
+
+Automatic requests are checked in cycle r + 1, ahead of a software request
+checked in the same cycle: engine 0's first, then engine 1's, then the
+software request, each against the state that the ones before it left. An
+automatic request for an engine that is already fenced does nothing. One for
+an engine whose partner is fenced, or was fenced by a request checked before
+it in the same cycle, is refused and sets ``FENCE_STATUS.REFUSED`` and the
+``FENCE_ERR`` cause. A granted automatic fence changes ``FENCED`` from cycle
+r + 2 and sets ``FENCE_STATUS.AUTO_FENCED``, ``FENCE_STATUS.AUTO_ENGINE`` and
+the ``FENCE`` cause from cycle r + 3. When both engines report in one cycle
+with both in service, engine 0 is fenced and engine 1's request is refused.
+
+A UE report of slot s of an event whose deciding beat is in cycle d is in
+cycle d + s + 46, so its fence applies to events whose first beat is in cycle
+d + s + 48 or later. At full rate up to four more events can start on the
+engine after the one that saw the error. Each of them carries its own error
+flag when its walk reads a bad word.
+
+Copies and loads
+~~~~~~~~~~~~~~~~
+
+Each engine's copy of each bank has a valid bit, ``COPY_VALID[e][b]``, which
+is 1 when the last load of bank b succeeded and engine e's copy read back
+without error. A load of either kind still writes both engines in the same
+cycle and reads both back, whatever the fence state, so a fenced engine can be
+repaired by a load. A load start clears ``COPY_VALID`` of its bank in both
+engines in the cycle in which it clears ``BANK_VALID``.
+
+A load ends in cycle E. The engines in service are those whose ``FENCED`` bit
+is 0 in cycle E. A mismatch or a nonzero syndrome in the readback of an engine
+in service fails the load with ``READBACK`` or ``ECC`` as in version 1.2. The
+readback errors of a fenced engine do not fail the load. A load that
+succeeds sets ``BANK_VALID`` of its bank and ``COPY_VALID`` of that bank for
+every engine whose readback was clean. A load that fails leaves ``COPY_VALID``
+of its bank at 0 in both engines. ``LOAD_STATUS.RB_FAIL`` has one bit per
+engine, set when that engine's readback in the last load found a mismatch or
+a nonzero syndrome, and shows from cycle E + 1 like the other fields.
+A load that fails because of one engine names that engine there, so you can
+fence it and load again. The load time of Model load holds with either engine
+fenced.
+
+An event is rejected when, at its deciding beat, ``COPY_VALID`` of its own
+engine for the bank it would use is 0. An event that began on an engine
+before that engine was fenced can therefore never run on a copy that a later
+load left unverified.
+
+``BANK_UE`` is kept per engine and bank. ``BANK_UE[e][b]`` is set by a UE
+report of engine e's walk for an event of bank b and by a scrub UE of engine
+e in bank b, and cleared when a load of bank b starts. ``COPY_STATUS`` shows
+both per-engine sets. ``SCRUB_STATUS.BANK_UE[b]`` reads the OR of
+``BANK_UE[e][b]`` over the engines in service. An arm of a swap is refused
+when that field is 1 for the inactive bank. The scrub log and the ``ECC_UE``
+cause take a scrub UE of bank b only while ``BANK_UE[e][b]`` is 0 in both
+engines, as in version 1.2.
+
+A fenced engine
+~~~~~~~~~~~~~~~
+
+A fenced engine takes no new event, and its walk stops once its events have
+been decided. The loader writes and reads it back as above. Its scrubber keeps
+sweeping every bank whose copy in that engine is valid, and injections into
+it are carried out, so you can examine it while fenced. Each engine's
+scrubber sweeps the banks whose ``COPY_VALID`` bit of that engine is 1, and an
+injection into engine e's bank b is refused when ``COPY_VALID[e][b]`` is 0 or
+a load of bank b is pending or running.
+
+``FENCE_STATUS.BUSY[e]`` is 1 while engine e holds an accepted event. It is
+set no later than 3 cycles after that event's deciding beat and cleared no
+later than the event's trigger cycle, unless a later event went to the engine.
+``FENCE_STATUS.HALF_RATE`` is 1 while ``FENCED`` has a bit set.
+
+Swaps work in both modes. An armed swap is taken by the accepted event with
+``SWAP_SEQ`` on whichever engine it runs. A fence or unfence while a swap is
+armed changes nothing in the swap.
+
+Recovering from a hard fault
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Reset puts both engines in service, clears ``AUTO`` and clears every
+``COPY_VALID`` and ``BANK_UE`` bit. A fault that survives reset therefore
+shows as a failed load that names its engine. To run on the other engine:
+
+1. Read ``LOAD_STATUS`` after ``LOAD_ERR``. ``RB_FAIL`` names the engine e
+   whose readback failed.
+2. Write ``FENCE_CTRL.FENCE`` with bit e set, and check that
+   ``FENCE_STATUS.REFUSED`` stayed 0.
+3. Load the image again. The load succeeds with ``RB_FAIL`` bit e set, and
+   the block runs at half rate.
+
+To bring a repaired engine back, load every valid bank again with both
+engines' readbacks clean (``RB_FAIL`` 0), then write 0 to
+``FENCE_CTRL.FENCE``.
+
+Score histograms
+----------------
+
+The block keeps a histogram of the decided scores for every region and
+class, so that you can set ``THRESH[r][c]`` and predict the trigger rate of a
+threshold before you write it. Each histogram has 64 bins of 32-bit counts
+and is kept in hardware at full rate. The histograms read the decided events
+only. They never delay or change a trigger or a record, and a stall of the
+record sink does not touch them.
+
+Bins
+~~~~
+
+Each region r has a base ``HIST_BASE[r]`` (a signed 25-bit score) and a shift
+``HIST_SHIFT[r]`` from 0 to 24. For a score s of region r, let d be s minus
+``HIST_BASE[r]`` and k be ``HIST_SHIFT[r]``:
+
+* bin 0 when d is negative,
+* bin 63 when d is 62 x 2^k or more,
+* bin 1 + (d >> k) otherwise.
+
+Bins 1 to 62 are therefore 2^k wide and start at the base. With the base at
+-2^24, a shift of 20 or more covers the whole score range, and a shift of 0
+resolves single codes.
+
+What is counted
+~~~~~~~~~~~~~~~
+
+An event is binned when, in its trigger cycle, ``HIST_CTRL.ENABLE`` is 1, the
+bit of its bank in ``HIST_CTRL.BANKS`` is 1, its ``o_trig_parity_err`` is 0,
+at least one class is enabled in ``CLASS_EN`` of its bank and region (as
+decide sampled it), ``HIST_STATUS.CLEARING`` is 0 and ``HIST_STATUS.SATURATED``
+is 0. An event with an uncorrectable error still triggers but is not binned,
+so it is missing from the tails. An event with a corrected error is binned.
+
+In ``WINNER`` mode (``MODE`` 0) a binned event adds one to the histogram of
+its region and its winning class, in the bin of the winning score. The tail of
+class c's histogram at and above a threshold is then the number of triggers
+of class c that the threshold would have passed. In ``ALL`` mode (``MODE`` 1) a
+binned event adds one to the histogram of its region and each enabled class
+c, in the bin of class c's own score. ``HIST_EVENTS`` counts binned events.
+
+An event is binned whole or not at all. An event that would be binned, but
+one of whose bins or ``HIST_EVENTS`` is at 2^32 - 1, is not binned and sets
+``HIST_STATUS.SATURATED``, and from then no event is binned until a clear. The
+bins and ``HIST_EVENTS`` therefore always describe the same events.
+
+The settings (``HIST_CTRL``, ``HIST_BASE``, ``HIST_SHIFT``) used for an event
+are those in effect in its trigger cycle. A write is in effect from the cycle
+in which its ``BVALID`` rises, so an event whose trigger is in that cycle or
+later uses the new value, and an earlier one the old value. A change
+therefore applies from one event to the next and never within one event.
+
+Clear and disable
+~~~~~~~~~~~~~~~~~
+
+Writing 1 to ``HIST_CTRL.CLEAR`` zeros every bin, ``HIST_EVENTS`` and
+``SATURATED``. A ``HIST_CTRL`` write that sets ``CLEAR`` or clears ``ENABLE``
+completes only once the updates of every event triggered before it have been
+written: its ``BVALID`` rises in a cycle n such that every event triggered
+before cycle n has its updates written, which is at most 8 cycles later than
+it would otherwise. No count of an earlier event can then survive a clear,
+and a disable leaves a settled set of bins.
+
+A clear whose ``BVALID`` rises in cycle n sets ``HIST_EVENTS`` and
+``SATURATED`` to 0 in cycle n and sweeps the bins from cycle n to cycle
+n + 255. ``HIST_STATUS.CLEARING`` is 1 during the sweep, and events whose
+trigger is in those cycles are not binned. A write of ``CLEAR`` and
+``ENABLE`` together starts counting again with the events triggered from
+cycle n + 256.
+
+Reading the bins
+~~~~~~~~~~~~~~~~
+
+``HIST_PAGE`` selects a region and class, and the 64 bins of that histogram
+are the read-only registers ``HIST_BIN[0]`` to ``HIST_BIN[63]``. A read has no
+side effect, so a repeated read of a bin returns the same value while no
+event updates it, and 32 pages of 64 reads return every bin. A read takes a
+cycle in which the class's memory is free, so it can wait behind updates, but
+it never delays an update. A read whose address handshake is in cycle a
+returns the value that the bin held in some cycle from a to the read's
+``RVALID``. The updates of an event triggered in cycle t are written by cycle
+t + 7, so a read whose address handshake is in cycle t + 8 or later sees
+them, and a read that overlaps them returns the count either before or after
+them. A read of a bin while ``CLEARING`` is 1 returns 0. To read a set of
+bins that belongs to one instant, disable the histograms first.
+
+Calibrating thresholds
+~~~~~~~~~~~~~~~~~~~~~~
+
+1. Write ``HIST_CTRL`` with ``ENABLE`` 0, and set ``HIST_BASE[r]`` and
+   ``HIST_SHIFT[r]`` for each region and the bank mask and mode.
+2. Write ``HIST_CTRL`` with ``CLEAR`` and ``ENABLE`` set, and wait until
+   ``CLEARING`` reads 0.
+3. Run the traffic you want to calibrate on. Interleaved regions are
+   counted in their own histograms in one run.
+4. Write ``HIST_CTRL`` with ``ENABLE`` 0, then read ``HIST_EVENTS`` and the
+   pages you need.
+5. For region r and class c in ``WINNER`` mode, the number of triggers that a
+   threshold T at a bin edge (T = base + (i - 1) x 2^k) would have passed is
+   the sum of bins i to 63. Choose ``THRESH[r][c]`` from that tail.
+
 Registers
 ---------
 
@@ -1055,8 +1337,9 @@ and answered with ``OKAY``. The C header ``sw/oph_regs.h`` holds the same map.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010002
-     - [31:16] major, [15:0] minor
+     - 0x00010004
+     - [31:16] major, [15:0] minor. Engine fencing came with version 1.3
+       and the score histograms with 1.4.
    * - 0x008
      - ``GEOMETRY``
      - RO
@@ -1103,7 +1386,8 @@ and answered with ``OKAY``. The C header ``sw/oph_regs.h`` holds the same map.
      - [3:0] ``ERR_CODE`` of the last load, [8] ``DONE`` (last load ended
        without error), [9] ``ERROR`` (last load ended with an error),
        [12] ``BANK``, the target bank of the last load, [16] ``START_IGNORED``
-       (W1C)
+       (W1C), [21:20] ``RB_FAIL``, one bit per engine whose readback in the
+       last load found an error (see Engine fencing)
    * - 0x030
      - ``LOAD_CRC``
      - RO
@@ -1212,7 +1496,8 @@ and answered with ``OKAY``. The C header ``sw/oph_regs.h`` holds the same map.
      - ``SCRUB_STATUS``
      - RO
      - 0
-     - [1:0] ``BANK_UE``, one bit per bank
+     - [1:0] ``BANK_UE``, one bit per bank, the OR over the engines in
+       service of ``COPY_STATUS.BANK_UE`` (see Engine fencing)
    * - 0x708 + 4e
      - ``SCRUB_POSITION[e]``
      - RO
@@ -1276,6 +1561,69 @@ and answered with ``OKAY``. The C header ``sw/oph_regs.h`` holds the same map.
      - RO
      - 0
      - As ``UE_WHERE``
+   * - 0x7C0
+     - ``FENCE_CTRL``
+     - RW
+     - 0
+     - [1:0] ``FENCE``: write the requested ``FENCED``, one bit per engine,
+       reads ``FENCED``. [8] ``AUTO``: fence an engine on an uncorrectable
+       error in the bank its next events use
+   * - 0x7C4
+     - ``FENCE_STATUS``
+     - RO, W1C
+     - 0
+     - [1:0] ``FENCED``, [3:2] ``BUSY``, one bit per engine holding an
+       accepted event, [4] ``HALF_RATE``, [8] ``REFUSED`` (a fence request
+       was refused, W1C), [9] ``AUTO_FENCED`` (an automatic fence was
+       granted, W1C), [12] ``AUTO_ENGINE``, the engine of the last automatic
+       fence
+   * - 0x7C8
+     - ``COPY_STATUS``
+     - RO
+     - 0
+     - [1:0] ``COPY_VALID`` of engine 0 and [3:2] of engine 1, one bit per
+       bank, [9:8] ``BANK_UE`` of engine 0 and [11:10] of engine 1, one bit
+       per bank
+   * - 0x800
+     - ``HIST_CTRL``
+     - RW
+     - 0x30
+     - [0] ``ENABLE``, [1] ``MODE`` (0 ``WINNER``, 1 ``ALL``), [5:4]
+       ``BANKS``, one bit per bank whose events are binned, [8] ``CLEAR``:
+       write 1 to clear every bin, reads 0. A write that sets ``CLEAR`` or
+       clears ``ENABLE`` can wait (see Score histograms).
+   * - 0x804
+     - ``HIST_STATUS``
+     - RO
+     - 0x1 during the clear after reset
+     - [0] ``CLEARING``, [1] ``SATURATED``
+   * - 0x808
+     - ``HIST_EVENTS``
+     - RO
+     - 0
+     - Binned events, stops at 2^32 - 1
+   * - 0x80C
+     - ``HIST_PAGE``
+     - RW
+     - 0
+     - [2:0] class, [9:8] region of the histogram that ``HIST_BIN`` reads
+   * - 0x810 + 4r
+     - ``HIST_BASE[r]``
+     - RW
+     - 0
+     - [24:0] signed score at the start of bin 1 of region ``r``, read back
+       sign-extended to 32 bits
+   * - 0x820 + 4r
+     - ``HIST_SHIFT[r]``
+     - RW
+     - 0
+     - [4:0] log2 of the bin width of region ``r``. A value above 24 is
+       stored as 24.
+   * - 0x900 + 4i
+     - ``HIST_BIN[i]``
+     - RO
+     - 0
+     - Bin ``i`` (0 to 63) of the histogram that ``HIST_PAGE`` selects
 
 .. list-table:: Counters
    :header-rows: 1
@@ -1392,6 +1740,12 @@ Interrupt
    * - 9
      - ``ECC_CE``
      - A CE report of the walk
+   * - 10
+     - ``FENCE``
+     - An automatic fence was granted
+   * - 11
+     - ``FENCE_ERR``
+     - A fence request, from software or automatic, was refused
 
 ``o_irq`` is the registered OR of the causes that are both pending and
 enabled, so it follows a change of either by one cycle. When hardware sets a
@@ -1464,6 +1818,28 @@ Requests that meet
      - ``BVALID`` waits until they have left or the bank is active
    * - A background load start and events of its target bank in flight
      - The load writes nothing until they have left
+   * - A ``FENCE_CTRL`` write whose ``BVALID`` rises in cycle n and an
+       event's first beat in cycle m
+     - The new ``FENCED`` applies when m is n + 2 or later, the old one
+       otherwise
+   * - An automatic fence and a software request checked in the same cycle
+     - The automatic fence is checked first, engine 0 before engine 1, and
+       the software request against the state it leaves
+   * - Automatic fences of both engines in one cycle
+     - Engine 0 is fenced, engine 1's request is refused
+   * - A fence or unfence during a load's readback
+     - The engines in service in the cycle the load ends decide its result
+   * - A fence or unfence while a swap is armed
+     - The swap is unchanged and is taken by the event with ``SWAP_SEQ`` on
+       its engine
+   * - An unfence and a load of a bank whose copy in that engine is not valid
+     - The unfence is refused while that bank is valid and the copy is not
+   * - A ``HIST_CTRL`` write that sets ``CLEAR`` or clears ``ENABLE``, and
+       updates still to be written
+     - ``BVALID`` waits until every event triggered before it is written
+   * - A ``HIST_BIN`` read and an update of the same bin
+     - The read returns the count before or after the update (see Score
+       histograms)
 
 Reset
 -----
@@ -1478,7 +1854,10 @@ metadata queue and the record FIFO. It sets ``ACTIVE_BANK`` to 0, clears
 ``BANK_VALID`` of both banks, the armed swap and ``SWAP_SEQ``, and so drops
 ``STATUS.MODEL_VALID``. It also clears ``SCRUB_CTRL``, the sweep positions and
 counts, ``BANK_UE``, the three logs and the injection state, and drops every
-queued write-back and a pending injection. A write-back or injection cut off by
+queued write-back and a pending injection. It puts both engines in service,
+clears ``FENCE_CTRL``, ``FENCE_STATUS`` and every ``COPY_VALID`` bit, resets
+the histogram registers and starts the same 256-cycle clear of the bins
+that ``HIST_CTRL.CLEAR`` runs. A write-back or injection cut off by
 reset leaves no word that is read before the next load, because no bank is
 valid. The model memories keep their contents but every
 event is rejected until a load succeeds, or until a background load
