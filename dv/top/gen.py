@@ -1345,6 +1345,13 @@ import gen_ecc  # noqa: E402
 
 TESTS.update(gen_ecc.tests(sys.modules[__name__]))
 
+# Add the engine fencing and score histogram tests
+import gen_fence  # noqa: E402
+import gen_hist  # noqa: E402
+
+TESTS.update(gen_fence.tests(sys.modules[__name__]))
+TESTS.update(gen_hist.tests(sys.modules[__name__]))
+
 
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Write the inputs of one top-level test")

@@ -3275,6 +3275,8 @@ module oph_tb_top
   endtask
 
   `include "oph_tb_ecc.svh"
+  `include "oph_tb_fence.svh"
+  `include "oph_tb_hist.svh"
 
   // -------------------------------------------------------------------------
   // Main
@@ -3348,6 +3350,8 @@ module oph_tb_top
         bit found;
         run_ecc_test(test_name, found);
         if (!found) run_scrub_test(test_name, found);
+        if (!found) run_fence_test(test_name, found);
+        if (!found) run_hist_test(test_name, found);
         if (!found) $fatal(1, "tb: unknown test %s", test_name);
       end
     endcase

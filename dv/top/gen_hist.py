@@ -1,0 +1,6 @@
+#!/usr/bin/env python3
+# Score histogram test inputs
+
+
+def tests(g):
+    return {}
