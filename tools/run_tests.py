@@ -13,6 +13,11 @@ import time
 PASS_MARKER = "TEST PASSED"
 FAIL_MARKER = "TEST FAILED"
 
+# Simulation time allowed per event at 32 lanes, about three times what a loaded machine takes.
+# The bench's cycle watchdog is the check that a run is stuck; this limit only ends a
+# simulator that no longer advances.
+SECONDS_PER_EVENT_32 = 0.02
+
 
 def read_registry(path):
     tests = []
@@ -62,6 +67,25 @@ def run_step(command, log_path, timeout, echo=False):
     return None if returncode == 0 else f"exit code {returncode}"
 
 
+def manifest_events(out_dir):
+    """Event count that the generator wrote into the test's manifest, 0 when there is none."""
+    path = os.path.join(out_dir, "manifest.txt")
+    if not os.path.isfile(path):
+        return 0
+    with open(path) as manifest:
+        for line in manifest:
+            words = line.split()
+            if len(words) == 2 and words[0] == "events" and words[1].isdigit():
+                return int(words[1])
+    return 0
+
+
+def simulation_timeout(timeout, events, lanes):
+    """The step limit, or the test's own budget from its length when that is longer."""
+    budget = SECONDS_PER_EVENT_32 * events * max(int(lanes), 4) / 32
+    return max(timeout, int(budget))
+
+
 def run_test(test, seed, build, timeout, echo=False):
     bench = test["bench"]
     bench_dir = os.path.join("dv", bench)
@@ -85,7 +109,11 @@ def run_test(test, seed, build, timeout, echo=False):
     command = ["poppy", "sim", "-f", file_list, *sorted(glob.glob(os.path.join(bench_dir, "*.c"))),
                "--top", f"oph_tb_{bench}", "--seed", str(seed), "-G", f"NUM_LANES={test['lanes']}",
                f"+TEST={test['name']}", f"+SEED={seed}", f"+DIR={out_dir}"]
-    failure = run_step(command, sim_log, timeout, echo)
+    sim_timeout = simulation_timeout(timeout, manifest_events(out_dir), test["lanes"])
+    if sim_timeout > timeout:
+        print(f"      {test['name']}: {manifest_events(out_dir)} events, simulator limit "
+              f"{sim_timeout} s", flush=True)
+    failure = run_step(command, sim_log, sim_timeout, echo)
     if failure:
         return f"simulator {failure}, see {sim_log}"
 
@@ -106,7 +134,7 @@ def main():
                         help="run this test, whether marked for CI or not; give it again for more")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--build", default="build/test")
-    parser.add_argument("--timeout", type=int, default=1200, help="seconds for each step of a test")
+    parser.add_argument("--timeout", type=int, default=1200, help="seconds for each step of a test; a long test's simulation gets its own budget by event count")
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("TEST_JOBS", "4")),
                         help="tests run at a time")
     args = parser.parse_args()
