@@ -10,7 +10,7 @@ ELAB_DIR := $(BUILD)/elab
 SYNTH_DIR := $(BUILD)/synth
 
 TB_LINT_WAIVERS := dv/lint.vlt
-TB_BENCHES := top engine load formal scrub ecc
+TB_BENCHES := top engine load formal scrub ecc hist
 
 TB_LINTS := $(foreach bench,$(TB_BENCHES),$(addprefix lint-tb-$(bench)-,$(SHIPPED_LANES)))
 
