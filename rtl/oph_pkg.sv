@@ -34,6 +34,11 @@ package oph_pkg;
   localparam int NUM_BANKS = 2;
   localparam int INFLIGHT_W = 5;
 
+  // Engine fencing: fewest cycles from a last beat to the next first beat at half rate, and
+  // the registered copies of each engine's start, one per slice of its issue select
+  localparam int HALF_RATE_GAP = 9;
+  localparam int START_COPIES = 4;
+
   // Arithmetic widths
   localparam int THRESHOLD_W = 16;
   localparam int LEAF_W = 16;
@@ -107,6 +112,21 @@ package oph_pkg;
   localparam int HIST_CLEAR_CYCLES = HIST_WORDS;
   // Word address within the histogram register window at 0x800 to 0x9FC
   localparam int HIST_REG_ADDR_W = 7;
+  localparam int HIST_REG_CTRL = 0;
+  localparam int HIST_REG_STATUS = 1;
+  localparam int HIST_REG_EVENTS = 2;
+  localparam int HIST_REG_PAGE = 3;
+  localparam int HIST_REG_BASE = 4;
+  localparam int HIST_REG_SHIFT = 8;
+  localparam int HIST_REG_BIN = 64;
+  // HIST_CTRL fields and the reset value of BANKS
+  localparam int HIST_CTRL_ENABLE = 0;
+  localparam int HIST_CTRL_MODE = 1;
+  localparam int HIST_CTRL_BANKS = 4;
+  localparam int HIST_CTRL_CLEAR = 8;
+  localparam logic [NUM_BANKS-1:0] HIST_BANKS_RESET = '1;
+  // Cycles from an event's trigger to the last write of its updates
+  localparam int HIST_UPDATE_CYCLES = 7;
 
   // Metadata queue
   localparam int META_QUEUE_DEPTH = 16;

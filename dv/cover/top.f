@@ -6,3 +6,4 @@ dv/cover/oph_cover_decide.sv
 dv/cover/oph_cover_rec.sv
 dv/cover/oph_cover_csr.sv
 dv/cover/oph_cover_counter.sv
+dv/cover/oph_cover_hist.sv
