@@ -112,12 +112,14 @@ module oph_csr
   logic write;
   csr_addr_t write_address;
   csr_data_t write_data;
-  logic [NUM_BANKS-1:0] bank_ue;
+  engine_banks_t engine_bank_ue;
   group_strobes_t write_strobe;
   thresh_strobes_t thresh_strobe;
   thresh_data_t thresh_data;
   logic write_decision;
   bank_t write_bank;
+  logic decision_held;
+  logic hist_write_pending;
   logic write_held;
 
   // Read address, and each group's value of it
@@ -168,8 +170,22 @@ module oph_csr
     .o_read              (read),
     .o_group_read        (group_read),
     .o_group_read_address(read_address),
-    .i_read_data         (read_data)
+    .i_read_data         (read_data),
+    .o_hist_write_pending(hist_write_pending),
+    .o_hist_write        (o_hist_write),
+    .o_hist_write_address(o_hist_write_address),
+    .o_hist_write_data   (o_hist_write_data),
+    .o_hist_write_strobe (o_hist_write_strobe),
+    .o_hist_read         (o_hist_read),
+    .o_hist_read_address (o_hist_read_address),
+    .i_hist_read_valid   (i_hist_read_valid),
+    .i_hist_read_data    (i_hist_read_data)
   );
+
+  // Hold a write for the decision registers of a bank in flight, or while the
+  // histogram unit holds a write to its settings
+  assign write_held = decision_held || (hist_write_pending && i_hist_write_hold);
+  assign o_hist_write_pending = hist_write_pending;
 
   // Each group reads 0 outside its own registers
   assign read_data = read_control | read_decision | read_counters | read_logs | read_scrub;
@@ -212,7 +228,18 @@ module oph_csr
     .i_load_error_code   (i_load_error_code),
     .i_load_crc          (i_load_crc),
     .i_load_cycles       (i_load_cycles),
-    .i_load_start_ignored(i_load_start_ignored)
+    .i_load_start_ignored(i_load_start_ignored),
+    .i_readback_failed   (i_readback_failed),
+    .o_fence_write       (o_fence_write),
+    .o_fence_value       (o_fence_value),
+    .o_fence_auto        (o_fence_auto),
+    .i_fenced            (i_fenced),
+    .i_engine_busy       (i_engine_busy),
+    .i_fence_refused     (i_fence_refused),
+    .i_fence_auto_done   (i_fence_auto_done),
+    .i_fence_auto_engine (i_fence_auto_engine),
+    .i_copy_valid        (i_copy_valid),
+    .i_engine_bank_ue    (engine_bank_ue)
   );
 
   // Decision registers and their write hold
@@ -227,7 +254,7 @@ module oph_csr
     .i_thresh_data   (thresh_data),
     .i_write_decision(write_decision),
     .i_write_bank    (write_bank),
-    .o_write_held    (write_held),
+    .o_write_held    (decision_held),
     .i_read          (group_read[GROUP_DECISION]),
     .i_read_address  (read_address[GROUP_DECISION]),
     .o_read_data     (read_decision),
@@ -291,9 +318,14 @@ module oph_csr
     .i_rejected          (i_count_rejected),
     .i_swap_done         (i_swap_done),
     .i_swap_refused      (swap_refused),
-    .o_bank_ue           (bank_ue),
+    .i_fenced            (i_fenced),
+    .i_fence_refused     (i_fence_refused),
+    .i_fence_auto_done   (i_fence_auto_done),
+    .o_engine_bank_ue    (engine_bank_ue),
     .o_irq               (o_irq)
   );
+
+  assign o_engine_bank_ue = engine_bank_ue;
 
   // Scrub control and injection
   oph_csr_scrub #(
@@ -323,7 +355,7 @@ module oph_csr
   // Assertions
 `ifndef SYNTHESIS
   logic bvalid_r;
-  logic [5:0] commands;
+  logic [6:0] commands;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -334,7 +366,13 @@ module oph_csr
   end
 
   assign commands = {
-    o_load_start, o_swap_seq_write, o_swap_arm, o_swap_cancel, |o_inject_start, o_inject_cancel
+    o_load_start,
+    o_swap_seq_write,
+    o_swap_arm,
+    o_swap_cancel,
+    |o_inject_start,
+    o_inject_cancel,
+    o_fence_write
   };
 
   // Requests to the loader, the ingest and the engines go with their write response
@@ -355,22 +393,16 @@ module oph_csr
   ))
   else $error("oph_csr: two register groups answered one read");
 
+  // A histogram write leaves only when the unit does not hold it
+  a_hist_write_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_hist_write |-> o_hist_write_pending && !i_hist_write_hold)
+  else $error("oph_csr: histogram write completed under the unit's hold");
+
   a_reset_quiet :
-  assert property (@(posedge i_clk) !i_rst_n |=> commands == '0 && !o_irq)
+  assert property (@(posedge i_clk) !i_rst_n |=> commands == '0 && !o_irq && !o_hist_write &&
+      !o_hist_read)
   else $error("oph_csr: request or interrupt after reset");
 `endif
-
-  // Fence and histogram ports
-  assign o_engine_bank_ue = {NUM_ENGINES{bank_ue}};
-  assign o_fence_write = 1'b0;
-  assign o_fence_value = '0;
-  assign o_fence_auto = 1'b0;
-  assign o_hist_write_pending = 1'b0;
-  assign o_hist_write = 1'b0;
-  assign o_hist_write_address = '0;
-  assign o_hist_write_data = '0;
-  assign o_hist_write_strobe = '0;
-  assign o_hist_read = 1'b0;
-  assign o_hist_read_address = '0;
 
 endmodule

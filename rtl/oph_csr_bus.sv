@@ -41,7 +41,16 @@ module oph_csr_bus
   output logic                   o_read,
   output group_slices_t          o_group_read,
   output group_addresses_t       o_group_read_address,
-  input  csr_data_t              i_read_data
+  input  csr_data_t              i_read_data,
+  output logic                   o_hist_write_pending,
+  output logic                   o_hist_write,
+  output hist_word_t             o_hist_write_address,
+  output csr_data_t              o_hist_write_data,
+  output csr_strb_t              o_hist_write_strobe,
+  output logic                   o_hist_read,
+  output hist_word_t             o_hist_read_address,
+  input  logic                   i_hist_read_valid,
+  input  csr_data_t              i_hist_read_data
 );
 
   // Bus state
@@ -62,15 +71,22 @@ module oph_csr_bus
   group_strobes_t group_strb_r;
   thresh_strobes_t thresh_strb_r;
   thresh_data_t thresh_data_r;
+  logic write_ready;
   logic commit;
   logic bvalid_r;
   logic [1:0] bresp_r;
+
+  // Histogram writes, with their own copies of the address, data and strobes
+  logic aw_hist_r;
+  hist_word_t hist_write_word_r;
+  csr_data_t hist_write_data_r;
+  csr_strb_t hist_write_strobe_r;
+  logic hist_write_pending;
 
   // Read pipeline
   logic read_busy_r;
   logic read_step1_r;
   logic read_step2_r;
-  csr_slices_t rdata_load_r;
   group_slices_t group_read_r;
   logic [CSR_ADDR_W-1:2] read_word_r;
   logic [CSR_ADDR_W-1:2] group_word_r[NUM_GROUPS];
@@ -78,8 +94,19 @@ module oph_csr_bus
   logic read_hit_r;
   csr_slices_t rdata_hit_r;
   logic rvalid_r;
-  csr_data_t rdata_r;
+  csr_data_t rdata_next;
+  csr_data_t rdata;
+  logic rdata_load_early;
   logic [1:0] rresp_r;
+
+  // Histogram reads, answered by the unit after a wait
+  logic read_hist_r;
+  logic hist_read_r;
+  hist_word_t hist_read_word_r;
+  logic hist_wait_r;
+  logic hist_answer;
+  csr_slices_t hist_load_r;
+  csr_data_t hist_data_r;
 
   // Open the ports one cycle after reset
   // Deriving the readies from a register keeps them low in every cycle that
@@ -105,10 +132,13 @@ module oph_csr_bus
   // Commit a complete write that is not held
   // The write commits from the buffers once both are full and the previous
   // response has been taken, so BVALID rises with the new value. The buffers
-  // stay full while a decision register write is held, so no other write is
-  // taken, and reads go on. A commit needs BVALID low, so two rises of BVALID
-  // are always at least two cycles apart, which the ingest's swap checks rely on.
-  assign commit = aw_full_r && w_full_r && !bvalid_r && !i_write_held;
+  // stay full while a decision register or histogram write is held, so no other
+  // write is taken, and reads go on. A commit needs BVALID low, so two rises of
+  // BVALID are always at least two cycles apart, which the ingest's swap and
+  // fence checks rely on.
+  assign write_ready = aw_full_r && w_full_r && !bvalid_r;
+  assign commit = write_ready && !i_write_held;
+  assign hist_write_pending = write_ready && aw_hist_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -138,16 +168,20 @@ module oph_csr_bus
     end
   end
 
-  // Buffer the address, decoded for the hold, and the data
+  // Buffer the address, decoded for the holds, and the data
   always_ff @(posedge i_clk) begin
     if (aw_fire) begin
-      aw_word_r     <= i_csr_awaddr[CSR_ADDR_W-1:2];
-      aw_decision_r <= is_decision(i_csr_awaddr[CSR_ADDR_W-1:4]);
-      aw_bank_r     <= i_csr_awaddr[BANK_BIT];
+      aw_word_r         <= i_csr_awaddr[CSR_ADDR_W-1:2];
+      aw_decision_r     <= is_decision(i_csr_awaddr[CSR_ADDR_W-1:4]);
+      aw_bank_r         <= i_csr_awaddr[BANK_BIT];
+      aw_hist_r         <= is_hist_writable(i_csr_awaddr[CSR_ADDR_W-1:2]);
+      hist_write_word_r <= i_csr_awaddr[2+:HIST_REG_ADDR_W];
     end
     if (w_fire) begin
-      w_data_r <= i_csr_wdata;
-      w_strb_r <= i_csr_wstrb;
+      w_data_r            <= i_csr_wdata;
+      w_strb_r            <= i_csr_wstrb;
+      hist_write_data_r   <= i_csr_wdata;
+      hist_write_strobe_r <= i_csr_wstrb;
     end
   end
 
@@ -162,16 +196,23 @@ module oph_csr_bus
     end
   end
 
-  assign aw_address = {aw_word_r, 2'b00};
+  assign aw_address  = {aw_word_r, 2'b00};
 
   // Read step 1, take the address
+  // A read of the histogram window skips the response of step 3 and waits for
+  // the unit's answer, which loads the read data a cycle after it arrives.
+  assign hist_answer = hist_wait_r && i_hist_read_valid;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_busy_r <= 1'b0;
       read_step1_r <= 1'b0;
       group_read_r <= '0;
       read_step2_r <= 1'b0;
-      rdata_load_r <= '0;
+      read_hist_r <= 1'b0;
+      hist_read_r <= 1'b0;
+      hist_wait_r <= 1'b0;
+      hist_load_r <= '0;
       rvalid_r <= 1'b0;
       rresp_r <= RESP_OKAY;
     end else begin
@@ -183,8 +224,17 @@ module oph_csr_bus
       read_step1_r <= ar_fire;
       group_read_r <= {NUM_GROUPS * NUM_SLICES{ar_fire}};
       read_step2_r <= read_step1_r;
-      rdata_load_r <= {NUM_SLICES{read_step1_r}};
-      if (read_step2_r) begin
+      if (ar_fire) begin
+        read_hist_r <= is_hist(i_csr_araddr[CSR_ADDR_W-1:2]);
+      end
+      hist_read_r <= ar_fire && is_hist(i_csr_araddr[CSR_ADDR_W-1:2]);
+      if (ar_fire) begin
+        hist_wait_r <= is_hist(i_csr_araddr[CSR_ADDR_W-1:2]);
+      end else if (i_hist_read_valid) begin
+        hist_wait_r <= 1'b0;
+      end
+      hist_load_r <= {NUM_SLICES{hist_answer}};
+      if ((read_step2_r && !read_hist_r) || hist_load_r[0]) begin
         rvalid_r <= 1'b1;
         rresp_r  <= read_hit_r ? RESP_OKAY : RESP_SLVERR;
       end else if (r_fire) begin
@@ -200,33 +250,53 @@ module oph_csr_bus
       for (int g = 0; g < NUM_GROUPS; g++) begin
         group_word_r[g] <= i_csr_araddr[CSR_ADDR_W-1:2];
       end
+      hist_read_word_r <= i_csr_araddr[2+:HIST_REG_ADDR_W];
     end
+  end
+
+  // Take the unit's data in every cycle
+  // An enable from the unit's valid would put 32 more loads on the unit's register, so the
+  // registered copies of the valid below pick the data instead.
+  always_ff @(posedge i_clk) begin
+    hist_data_r <= i_hist_read_data;
   end
 
   // Read step 2, the register groups take their values
   assign read_address = {read_word_r, 2'b00};
 
+  // The histogram window is mapped, but its data comes from the unit, not the groups
   always_ff @(posedge i_clk) begin
     if (read_step1_r) begin
       read_hit_r  <= is_mapped(read_address);
-      rdata_hit_r <= {NUM_SLICES{is_mapped(read_address)}};
+      rdata_hit_r <= {NUM_SLICES{is_mapped(read_address) && !is_hist(read_word_r)}};
     end
   end
 
-  // Read step 3, merge the groups and hold the response, a slice per copy of step 2
+  // Read step 3, merge the groups or take the unit's answer, a slice per copy of its enable
   for (genvar s = 0; s < NUM_SLICES; s++) begin : gen_rdata_slice
-    always_ff @(posedge i_clk) begin
-      if (rdata_load_r[s]) begin
-        rdata_r[s*SLICE_W+:SLICE_W] <= rdata_hit_r[s] ? i_read_data[s*SLICE_W+:SLICE_W] : '0;
-      end
-    end
+    assign rdata_next[s*SLICE_W+:SLICE_W] =
+        (rdata_hit_r[s] ? i_read_data[s*SLICE_W+:SLICE_W] : '0) |
+        (hist_load_r[s] ? hist_data_r[s*SLICE_W+:SLICE_W] : '0);
   end
+
+  assign rdata_load_early = read_step1_r || hist_answer;
+
+  oph_slice_reg #(
+    .WIDTH(CSR_DATA_W),
+    .SLICE(SLICE_W)
+  ) u_rdata (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_load_early(rdata_load_early),
+    .i_data      (rdata_next),
+    .o_data      (rdata)
+  );
 
   // Outputs
   assign o_csr_bvalid = bvalid_r;
   assign o_csr_bresp = bresp_r;
   assign o_csr_rvalid = rvalid_r;
-  assign o_csr_rdata = rdata_r;
+  assign o_csr_rdata = rdata;
   assign o_csr_rresp = rresp_r;
   assign o_write = commit;
   assign o_write_address = aw_address;
@@ -238,6 +308,13 @@ module oph_csr_bus
   assign o_write_bank = aw_bank_r;
   assign o_read = read_step1_r;
   assign o_group_read = group_read_r;
+  assign o_hist_write_pending = hist_write_pending;
+  assign o_hist_write = commit && aw_hist_r;
+  assign o_hist_write_address = hist_write_word_r;
+  assign o_hist_write_data = hist_write_data_r;
+  assign o_hist_write_strobe = hist_write_strobe_r;
+  assign o_hist_read = hist_read_r;
+  assign o_hist_read_address = hist_read_word_r;
 
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : gen_group_address
     assign o_group_read_address[g] = {group_word_r[g], 2'b00};
@@ -316,20 +393,45 @@ module oph_csr_bus
   ))
   else $error("oph_csr_bus: write replaced in the cycle of its response");
 
-  // The hold decode follows the buffered address
+  // The hold decodes follow the buffered address
   a_hold_decode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       aw_full_r |-> aw_decision_r == is_decision(
       aw_address[CSR_ADDR_W-1:4]
-  ) && aw_bank_r == aw_address[BANK_BIT])
+  ) && aw_bank_r == aw_address[BANK_BIT] && aw_hist_r == is_hist_writable(
+      aw_word_r
+  ) && hist_write_word_r == aw_address[2+:HIST_REG_ADDR_W])
   else $error("oph_csr_bus: held write decoded from another address");
+
+  // A histogram write leaves only from a complete buffer that is not held
+  a_hist_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_hist_write |-> o_hist_write_pending && !i_write_held &&
+      o_hist_write_data == w_data_r && o_hist_write_strobe == w_strb_r)
+  else $error("oph_csr_bus: histogram write outside its pending buffer");
+
+  // The unit answers each histogram read once, after its request
+  a_hist_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_hist_read |-> read_hist_r && hist_wait_r &&
+      hist_read_word_r == read_address[2+:HIST_REG_ADDR_W])
+  else $error("oph_csr_bus: histogram read request without its read");
+
+  a_hist_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hist_read_valid |-> hist_wait_r)
+  else $error("oph_csr_bus: histogram answer without a read waiting");
+
+  a_hist_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hist_wait_r |-> read_busy_r && read_hist_r && !rvalid_r && hist_load_r == '0)
+  else $error("oph_csr_bus: histogram wait outside its read");
 
   // Every copy follows its original
   a_read_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       group_read_r == {NUM_GROUPS * NUM_SLICES{read_step1_r}}
-      && rdata_load_r == {NUM_SLICES{read_step2_r}}
-      && (!read_step2_r || rdata_hit_r == {NUM_SLICES{read_hit_r}}))
+      && hist_load_r == {NUM_SLICES{hist_load_r[0]}}
+      && (!read_step2_r || rdata_hit_r == {NUM_SLICES{read_hit_r && !read_hist_r}}))
   else $error("oph_csr_bus: read copies differ from their originals");
 
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : gen_address_check
@@ -349,7 +451,7 @@ module oph_csr_bus
   a_reset_quiet :
   assert property (@(posedge i_clk) !i_rst_n |=>
       !o_csr_awready && !o_csr_wready && !o_csr_arready && !o_csr_bvalid && !o_csr_rvalid &&
-      !o_write && !o_read)
+      !o_write && !o_read && !o_hist_write_pending && !o_hist_read)
   else $error("oph_csr_bus: port active after reset");
 `endif
 `ifdef FORMAL
@@ -365,8 +467,8 @@ module oph_csr_bus
   copies_p :
   assert property (@(posedge i_clk) !i_rst_n ||
                    (group_read_r == {NUM_GROUPS * NUM_SLICES{read_step1_r}} &&
-                    rdata_load_r == {NUM_SLICES{read_step2_r}} &&
-                    (!read_step2_r || rdata_hit_r == {NUM_SLICES{read_hit_r}}) &&
+                    hist_load_r == {NUM_SLICES{hist_load_r[0]}} &&
+                    (!read_step2_r || rdata_hit_r == {NUM_SLICES{read_hit_r && !read_hist_r}}) &&
                     (!read_busy_r || address_copies) &&
                     ((!w_full_r && !bvalid_r) ||
                      (group_strb_r == {NUM_GROUPS{w_strb_r}} &&

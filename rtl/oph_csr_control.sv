@@ -6,41 +6,52 @@ module oph_csr_control
 #(
   parameter int NUM_LANES = NUM_LANES_FULL
 ) (
-  input  logic                         i_clk,
-  input  logic                         i_rst_n,
-  input  logic                         i_write,
-  input  csr_addr_t                    i_write_address,
-  input  csr_data_t                    i_write_data,
-  input  csr_strb_t                    i_write_strobe,
-  input  csr_slices_t                  i_read,
-  input  csr_addr_t                    i_read_address,
-  output csr_data_t                    o_read_data,
-  output logic                         o_hold,
-  output logic                         o_load_start,
-  output logic                         o_load_shadow,
-  output logic        [AXI_ADDR_W-1:0] o_load_addr,
-  output logic                         o_swap_seq_write,
-  output seq_t                         o_swap_seq_data,
-  output logic                         o_swap_arm,
-  output logic                         o_swap_cancel,
-  output logic                         o_swap_refused,
-  input  logic        [ NUM_BANKS-1:0] i_bank_valid,
-  input  bank_t                        i_active_bank,
-  input  bank_t                        i_load_bank,
-  input  logic                         i_swap_armed,
-  input  seq_t                         i_swap_seq,
-  input  seq_t                         i_next_seq,
-  input  logic                         i_swap_done,
-  input  seq_t                         i_swap_done_seq,
-  input  logic                         i_swap_refused,
-  input  logic                         i_load_busy,
-  input  logic                         i_ingest_closed,
-  input  logic                         i_load_done,
-  input  logic                         i_load_error,
-  input  load_error_e                  i_load_error_code,
-  input  logic        [          31:0] i_load_crc,
-  input  logic        [          31:0] i_load_cycles,
-  input  logic                         i_load_start_ignored
+  input  logic                           i_clk,
+  input  logic                           i_rst_n,
+  input  logic                           i_write,
+  input  csr_addr_t                      i_write_address,
+  input  csr_data_t                      i_write_data,
+  input  csr_strb_t                      i_write_strobe,
+  input  csr_slices_t                    i_read,
+  input  csr_addr_t                      i_read_address,
+  output csr_data_t                      o_read_data,
+  output logic                           o_hold,
+  output logic                           o_load_start,
+  output logic                           o_load_shadow,
+  output logic          [AXI_ADDR_W-1:0] o_load_addr,
+  output logic                           o_swap_seq_write,
+  output seq_t                           o_swap_seq_data,
+  output logic                           o_swap_arm,
+  output logic                           o_swap_cancel,
+  output logic                           o_swap_refused,
+  input  logic          [ NUM_BANKS-1:0] i_bank_valid,
+  input  bank_t                          i_active_bank,
+  input  bank_t                          i_load_bank,
+  input  logic                           i_swap_armed,
+  input  seq_t                           i_swap_seq,
+  input  seq_t                           i_next_seq,
+  input  logic                           i_swap_done,
+  input  seq_t                           i_swap_done_seq,
+  input  logic                           i_swap_refused,
+  input  logic                           i_load_busy,
+  input  logic                           i_ingest_closed,
+  input  logic                           i_load_done,
+  input  logic                           i_load_error,
+  input  load_error_e                    i_load_error_code,
+  input  logic          [          31:0] i_load_crc,
+  input  logic          [          31:0] i_load_cycles,
+  input  logic                           i_load_start_ignored,
+  input  engine_mask_t                   i_readback_failed,
+  output logic                           o_fence_write,
+  output engine_mask_t                   o_fence_value,
+  output logic                           o_fence_auto,
+  input  engine_mask_t                   i_fenced,
+  input  engine_mask_t                   i_engine_busy,
+  input  logic                           i_fence_refused,
+  input  logic                           i_fence_auto_done,
+  input  logic                           i_fence_auto_engine,
+  input  engine_banks_t                  i_copy_valid,
+  input  engine_banks_t                  i_engine_bank_ue
 );
 
   // Cycles from the BVALID of a SWAP_CTRL write with both bits to its refusal
@@ -57,6 +68,8 @@ module oph_csr_control
   logic select_swap_seq;
   logic select_swap_ctrl;
   logic select_swap_status;
+  logic select_fence_ctrl;
+  logic select_fence_status;
 
   // Control and load registers
   logic hold_r;
@@ -72,6 +85,7 @@ module oph_csr_control
   logic [31:0] load_cycles_r;
   logic start_ignored_r;
   logic start_ignored_clear;
+  engine_mask_t rb_fail_r;
 
   // Swap requests and status
   logic swap_seq_write_r;
@@ -87,6 +101,16 @@ module oph_csr_control
   logic swap_done_clear;
   logic swap_refused_clear;
 
+  // Fence requests and status
+  logic fence_write_r;
+  engine_mask_t fence_value_r;
+  logic fence_auto_r;
+  logic fence_refused_r;
+  logic auto_fenced_r;
+  logic auto_engine_r;
+  logic fence_refused_clear;
+  logic auto_fenced_clear;
+
   // Read
   csr_data_t read_value;
   csr_data_t read_data_r;
@@ -101,6 +125,8 @@ module oph_csr_control
   assign select_swap_seq = i_write && (i_write_address == OFFSET_SWAP_SEQ);
   assign select_swap_ctrl = i_write && (i_write_address == OFFSET_SWAP_CTRL);
   assign select_swap_status = i_write && (i_write_address == OFFSET_SWAP_STATUS);
+  assign select_fence_ctrl = i_write && (i_write_address == OFFSET_FENCE_CTRL);
+  assign select_fence_status = i_write && (i_write_address == OFFSET_FENCE_STATUS);
 
   // Control, load start and load address
   // A LOAD_CTRL write with both START and SHADOW starts nothing. It sets
@@ -145,6 +171,7 @@ module oph_csr_control
       load_crc_r <= '0;
       load_cycles_r <= '0;
       start_ignored_r <= 1'b0;
+      rb_fail_r <= '0;
     end else begin
       if (i_load_done || i_load_error) begin
         load_done_r <= i_load_done;
@@ -152,6 +179,7 @@ module oph_csr_control
         load_code_r <= i_load_error_code;
         load_crc_r <= i_load_crc;
         load_cycles_r <= i_load_cycles;
+        rb_fail_r <= i_readback_failed;
       end
       start_ignored_r <= i_load_start_ignored || load_both_r[1] ||
           (start_ignored_r && !start_ignored_clear);
@@ -207,6 +235,42 @@ module oph_csr_control
     end
   end
 
+  // Pass fence requests to the ingest in the cycle their BVALID rises, as the swap requests
+  // Only byte 0 carries a request. AUTO in byte 1 is a register of its own.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fence_write_r <= 1'b0;
+      fence_value_r <= '0;
+      fence_auto_r  <= 1'b0;
+    end else begin
+      fence_write_r <= select_fence_ctrl && i_write_strobe[0];
+      if (select_fence_ctrl && i_write_strobe[0]) begin
+        fence_value_r <= i_write_data[FENCE_CTRL_FENCE+:NUM_ENGINES];
+      end
+      if (select_fence_ctrl && i_write_strobe[1]) begin
+        fence_auto_r <= i_write_data[FENCE_CTRL_AUTO];
+      end
+    end
+  end
+
+  // Keep the fence outcomes, a set wins over a clear
+  assign fence_refused_clear = select_fence_status && write_bits[FENCE_STATUS_REFUSED];
+  assign auto_fenced_clear   = select_fence_status && write_bits[FENCE_STATUS_AUTO_FENCED];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fence_refused_r <= 1'b0;
+      auto_fenced_r   <= 1'b0;
+      auto_engine_r   <= 1'b0;
+    end else begin
+      fence_refused_r <= i_fence_refused || (fence_refused_r && !fence_refused_clear);
+      auto_fenced_r   <= i_fence_auto_done || (auto_fenced_r && !auto_fenced_clear);
+      if (i_fence_auto_done) begin
+        auto_engine_r <= i_fence_auto_engine;
+      end
+    end
+  end
+
   // Select the read value
   always_comb begin
     read_value = '0;
@@ -237,6 +301,7 @@ module oph_csr_control
         read_value[LOAD_STATUS_ERROR] = load_error_r;
         read_value[LOAD_STATUS_BANK] = i_load_bank;
         read_value[LOAD_STATUS_START_IGNORED] = start_ignored_r;
+        read_value[LOAD_STATUS_RB_FAIL+:NUM_ENGINES] = rb_fail_r;
       end
       OFFSET_LOAD_CRC: read_value = load_crc_r;
       OFFSET_LOAD_CYCLES: read_value = load_cycles_r;
@@ -248,6 +313,22 @@ module oph_csr_control
         read_value[SWAP_STATUS_REFUSED] = swap_refused_r;
       end
       OFFSET_SWAP_LAST_SEQ: read_value = swap_last_seq_r;
+      OFFSET_FENCE_CTRL: begin
+        read_value[FENCE_CTRL_FENCE+:NUM_ENGINES] = i_fenced;
+        read_value[FENCE_CTRL_AUTO] = fence_auto_r;
+      end
+      OFFSET_FENCE_STATUS: begin
+        read_value[FENCE_STATUS_FENCED+:NUM_ENGINES] = i_fenced;
+        read_value[FENCE_STATUS_BUSY+:NUM_ENGINES] = i_engine_busy;
+        read_value[FENCE_STATUS_HALF_RATE] = |i_fenced;
+        read_value[FENCE_STATUS_REFUSED] = fence_refused_r;
+        read_value[FENCE_STATUS_AUTO_FENCED] = auto_fenced_r;
+        read_value[FENCE_STATUS_AUTO_ENGINE] = auto_engine_r;
+      end
+      OFFSET_COPY_STATUS: begin
+        read_value[COPY_STATUS_COPY_VALID+:NUM_ENGINES*NUM_BANKS] = i_copy_valid;
+        read_value[COPY_STATUS_BANK_UE+:NUM_ENGINES*NUM_BANKS] = i_engine_bank_ue;
+      end
       default: read_value = '0;
     endcase
   end
@@ -271,12 +352,15 @@ module oph_csr_control
   assign o_swap_arm = swap_arm_r;
   assign o_swap_cancel = swap_cancel_r;
   assign o_swap_refused = swap_refused;
+  assign o_fence_write = fence_write_r;
+  assign o_fence_value = fence_value_r;
+  assign o_fence_auto = fence_auto_r;
 
   // Assertions
 `ifndef SYNTHESIS
-  logic [3:0] commands;
+  logic [4:0] commands;
 
-  assign commands = {o_load_start, o_swap_seq_write, o_swap_arm, o_swap_cancel};
+  assign commands = {o_load_start, o_swap_seq_write, o_swap_arm, o_swap_cancel, o_fence_write};
 
   // Requests leave one at a time, in the cycle after their write
   a_command_after_write :
@@ -295,8 +379,28 @@ module oph_csr_control
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_load_done && i_load_error))
   else $error("oph_csr_control: load done and error together");
 
+  // A fence request carries the FENCE field of its write
+  a_fence_value :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && select_fence_ctrl && i_write_strobe[0] |=> o_fence_write && o_fence_value == $past(
+      i_write_data[FENCE_CTRL_FENCE+:NUM_ENGINES]
+  ))
+  else $error("oph_csr_control: fence request lost its FENCE field");
+
+  // The fence outcomes stay until cleared, and a new one in the cycle of the clear stays
+  a_fence_sticky :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && (i_fence_refused || (fence_refused_r && !fence_refused_clear)) |=>
+      fence_refused_r)
+  else $error("oph_csr_control: REFUSED lost");
+
+  a_auto_sticky :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && (i_fence_auto_done || (auto_fenced_r && !auto_fenced_clear)) |=> auto_fenced_r)
+  else $error("oph_csr_control: AUTO_FENCED lost");
+
   a_reset_quiet :
-  assert property (@(posedge i_clk) !i_rst_n |=> commands == '0)
+  assert property (@(posedge i_clk) !i_rst_n |=> commands == '0 && !o_fence_auto)
   else $error("oph_csr_control: request after reset");
 `endif
 

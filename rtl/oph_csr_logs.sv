@@ -29,7 +29,10 @@ module oph_csr_logs
   input  logic                            i_rejected,
   input  logic                            i_swap_done,
   input  logic                            i_swap_refused,
-  output logic          [  NUM_BANKS-1:0] o_bank_ue,
+  input  engine_mask_t                    i_fenced,
+  input  logic                            i_fence_refused,
+  input  logic                            i_fence_auto_done,
+  output engine_banks_t                   o_engine_bank_ue,
   output logic                            o_irq
 );
 
@@ -59,17 +62,19 @@ module oph_csr_logs
   logic scrub_overflow_r;
   scrub_report_t scrub_report_r;
 
-  // Bank error flags
-  logic [NUM_BANKS-1:0] bank_ue_r;
-  logic [NUM_BANKS-1:0] walk_ue_bank;
+  // Bank error flags, per engine, and their OR over both engines and over those in service
+  engine_banks_t bank_ue_r;
+  engine_banks_t walk_ue_bank;
   logic [NUM_BANKS-1:0] scrub_ue_bank;
+  logic [NUM_BANKS-1:0] bank_ue_any;
+  logic [NUM_BANKS-1:0] bank_ue_service;
   logic scrub_first_ue;
 
   // Interrupt
-  logic [NUM_IRQ-1:0] irq_status_r;
-  logic [NUM_IRQ-1:0] irq_enable_r;
-  logic [NUM_IRQ-1:0] irq_set;
-  logic [NUM_IRQ-1:0] irq_clear;
+  logic [NUM_CAUSES-1:0] irq_status_r;
+  logic [NUM_CAUSES-1:0] irq_enable_r;
+  logic [NUM_CAUSES-1:0] irq_set;
+  logic [NUM_CAUSES-1:0] irq_clear;
   logic irq_pending;
   logic irq_r;
 
@@ -88,15 +93,15 @@ module oph_csr_logs
   assign scrub_clear = i_write && (i_write_address == OFFSET_SCRUB_LOG_STATUS) &&
       write_bits[LOG_STATUS_VALID];
 
-  // Mark the banks in which an uncorrectable error was found
-  // The flag is cleared while a load of the bank has claimed it, and the load
-  // replaces every word, so a report during the claim leaves it clear.
+  // Mark the banks in which an engine found an uncorrectable error
+  // The flags are cleared while a load of the bank has claimed it, and the load
+  // replaces every word, so a report during the claim leaves them clear.
   always_comb begin
     walk_ue_bank  = '0;
     scrub_ue_bank = '0;
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
       if (i_ue_valid[engine]) begin
-        walk_ue_bank[i_ue[engine].bank] = 1'b1;
+        walk_ue_bank[engine][i_ue[engine].bank] = 1'b1;
       end
       scrub_ue_bank |= i_scrub_count_ue[engine];
     end
@@ -106,22 +111,37 @@ module oph_csr_logs
     if (!i_rst_n) begin
       bank_ue_r <= '0;
     end else begin
-      bank_ue_r <= ~i_load_claim & (bank_ue_r | walk_ue_bank | scrub_ue_bank);
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        bank_ue_r[engine] <= ~i_load_claim &
+            (bank_ue_r[engine] | walk_ue_bank[engine] | i_scrub_count_ue[engine]);
+      end
     end
   end
 
-  // Keep scrub reports, apart from a UE of a bank that is already marked
+  // Combine the engines' flags
+  always_comb begin
+    bank_ue_any = '0;
+    bank_ue_service = '0;
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      bank_ue_any |= bank_ue_r[engine];
+      if (!i_fenced[engine]) begin
+        bank_ue_service |= bank_ue_r[engine];
+      end
+    end
+  end
+
+  // Keep scrub reports, apart from a UE of a bank that either engine has marked
   always_comb begin
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
       scrub_valid[engine] = i_scrub_report_valid[engine] &&
-          !(i_scrub_report[engine].uncorrectable && bank_ue_r[i_scrub_report[engine].bank]);
+          !(i_scrub_report[engine].uncorrectable && bank_ue_any[i_scrub_report[engine].bank]);
       ue_reports[engine] = i_ue[engine];
       ce_reports[engine] = i_ce[engine];
       scrub_reports[engine] = i_scrub_report[engine];
     end
   end
 
-  assign scrub_first_ue = |(scrub_ue_bank & ~bank_ue_r);
+  assign scrub_first_ue = |(scrub_ue_bank & ~bank_ue_any);
 
   // Logs, engine 0 first
   oph_csr_log #(
@@ -177,8 +197,10 @@ module oph_csr_logs
   assign irq_set[IRQ_SWAP_DONE] = i_swap_done;
   assign irq_set[IRQ_SWAP_ERR] = i_swap_refused;
   assign irq_set[IRQ_ECC_CE] = |i_ce_valid;
+  assign irq_set[CAUSE_FENCE] = i_fence_auto_done;
+  assign irq_set[CAUSE_FENCE_ERR] = i_fence_refused;
   assign irq_pending = |(irq_status_r & irq_enable_r);
-  assign irq_clear = select_irq_status ? write_bits[NUM_IRQ-1:0] : '0;
+  assign irq_clear = select_irq_status ? write_bits[NUM_CAUSES-1:0] : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -189,7 +211,7 @@ module oph_csr_logs
       irq_status_r <= (irq_status_r & ~irq_clear) | irq_set;
       if (select_irq_enable) begin
         irq_enable_r <=
-            NUM_IRQ'(merge_bytes(CSR_DATA_W'(irq_enable_r), i_write_data, i_write_strobe));
+            NUM_CAUSES'(merge_bytes(CSR_DATA_W'(irq_enable_r), i_write_data, i_write_strobe));
       end
       irq_r <= irq_pending;
     end
@@ -200,8 +222,8 @@ module oph_csr_logs
   always_comb begin
     read_value = '0;
     case (i_read_address)
-      OFFSET_IRQ_STATUS: read_value[NUM_IRQ-1:0] = irq_status_r;
-      OFFSET_IRQ_ENABLE: read_value[NUM_IRQ-1:0] = irq_enable_r;
+      OFFSET_IRQ_STATUS: read_value[NUM_CAUSES-1:0] = irq_status_r;
+      OFFSET_IRQ_ENABLE: read_value[NUM_CAUSES-1:0] = irq_enable_r;
       OFFSET_UE_STATUS: begin
         read_value[LOG_STATUS_VALID] = ue_valid_r;
         read_value[LOG_STATUS_OVERFLOW] = ue_overflow_r;
@@ -230,7 +252,7 @@ module oph_csr_logs
         ce_report_r.address
       );
       OFFSET_CE_SEQ: read_value = ce_report_r.seq;
-      OFFSET_SCRUB_STATUS: read_value[SCRUB_STATUS_BANK_UE+:NUM_BANKS] = bank_ue_r;
+      OFFSET_SCRUB_STATUS: read_value[SCRUB_STATUS_BANK_UE+:NUM_BANKS] = bank_ue_service;
       OFFSET_SCRUB_LOG_STATUS: begin
         read_value[LOG_STATUS_VALID] = scrub_valid_r;
         read_value[LOG_STATUS_OVERFLOW] = scrub_overflow_r;
@@ -260,7 +282,7 @@ module oph_csr_logs
 
   // Outputs
   assign o_read_data = read_data_r;
-  assign o_bank_ue = bank_ue_r;
+  assign o_engine_bank_ue = bank_ue_r;
   assign o_irq = irq_r;
 
   // Assertions
@@ -286,16 +308,25 @@ module oph_csr_logs
     else $error("oph_csr_logs: scrub UE report of engine %0d without its count", e);
   end
 
-  // A claimed bank is clear, and an unclaimed bank's flag only rises
-  a_bank_ue_claim :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |=> (o_bank_ue & $past(
-      i_load_claim
-  )) == '0 && (($past(
-      o_bank_ue
-  ) & ~$past(
-      i_load_claim
-  ) & ~o_bank_ue) == '0))
-  else $error("oph_csr_logs: BANK_UE cleared without a claim or kept under one");
+  // A claimed bank is clear in both engines, and an unclaimed bank's flag only rises
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : gen_claim_check
+    a_bank_ue_claim :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rst_n |=> (o_engine_bank_ue[e] & $past(
+        i_load_claim
+    )) == '0 && (($past(
+        o_engine_bank_ue[e]
+    ) & ~$past(
+        i_load_claim
+    ) & ~o_engine_bank_ue[e]) == '0))
+    else $error("oph_csr_logs: BANK_UE of engine %0d cleared without a claim or kept under one", e);
+  end
+
+  // With no engine fenced, SCRUB_STATUS reads the flags of both engines
+  a_bank_ue_service :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fenced == '0 |-> bank_ue_service == bank_ue_any)
+  else $error("oph_csr_logs: SCRUB_STATUS differs from the flags with both engines in service");
 
   a_irq_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_irq)

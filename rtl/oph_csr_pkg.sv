@@ -58,6 +58,24 @@ package oph_csr_pkg;
   localparam csr_addr_t OFFSET_SCRUB_LOG_STATUS = OFFSET_ECC + 12'h050;
   localparam csr_addr_t OFFSET_SCRUB_LOG_WHERE = OFFSET_ECC + 12'h054;
 
+  // Engine fencing
+  localparam csr_addr_t OFFSET_FENCE_CTRL = 12'h7C0;
+  localparam csr_addr_t OFFSET_FENCE_STATUS = 12'h7C4;
+  localparam csr_addr_t OFFSET_COPY_STATUS = 12'h7C8;
+
+  // Histogram window, served by the histogram unit by word address within the window
+  // The settings, status and count take the first words and the bins of a page the last 64.
+  localparam csr_addr_t OFFSET_HIST = 12'h800;
+  localparam csr_addr_t OFFSET_HIST_STATUS = OFFSET_HIST + 12'h004;
+  localparam csr_addr_t OFFSET_HIST_EVENTS = OFFSET_HIST + 12'h008;
+  localparam csr_addr_t OFFSET_HIST_BIN = OFFSET_HIST + 12'h100;
+  localparam int HIST_WINDOW_LSB = 9;
+  localparam int HIST_SETTINGS_WORDS = 12;
+  typedef logic [HIST_REG_ADDR_W-1:0] hist_word_t;
+  localparam hist_word_t HIST_WORD_STATUS = hist_word_t'((OFFSET_HIST_STATUS - OFFSET_HIST) >> 2);
+  localparam hist_word_t HIST_WORD_EVENTS = hist_word_t'((OFFSET_HIST_EVENTS - OFFSET_HIST) >> 2);
+  localparam hist_word_t HIST_WORD_BIN = hist_word_t'((OFFSET_HIST_BIN - OFFSET_HIST) >> 2);
+
   // Decision registers of bank b sit b x BANK_OFFSET above those of bank 0
   localparam csr_addr_t BANK_OFFSET = 12'h400;
   localparam int BANK_BIT = 10;
@@ -71,13 +89,14 @@ package oph_csr_pkg;
   localparam block_t BLOCK_DECISION = OFFSET_CLASS_EN[BLOCK_LSB+:BLOCK_W];
   localparam block_t BLOCK_THRESH = OFFSET_THRESH[BLOCK_LSB+:BLOCK_W];
   localparam block_t BLOCK_ECC = OFFSET_ECC[BLOCK_LSB+:BLOCK_W];
+  localparam block_t BLOCK_FENCE = OFFSET_FENCE_CTRL[BLOCK_LSB+:BLOCK_W];
   localparam csr_addr_t OFFSET_CLASS_EN_1 = OFFSET_CLASS_EN + BANK_OFFSET;
   localparam csr_addr_t OFFSET_THRESH_1 = OFFSET_THRESH + BANK_OFFSET;
   localparam block_t BLOCK_DECISION_1 = OFFSET_CLASS_EN_1[BLOCK_LSB+:BLOCK_W];
   localparam block_t BLOCK_THRESH_1 = OFFSET_THRESH_1[BLOCK_LSB+:BLOCK_W];
 
   // Fixed values
-  localparam csr_data_t VERSION_VALUE = 32'h0001_0002;
+  localparam csr_data_t VERSION_VALUE = 32'h0001_0004;
   localparam int ADDR_HI_W = AXI_ADDR_W - CSR_DATA_W;
 
   // Counter table
@@ -112,6 +131,7 @@ package oph_csr_pkg;
   localparam int LOAD_STATUS_ERROR = 9;
   localparam int LOAD_STATUS_BANK = 12;
   localparam int LOAD_STATUS_START_IGNORED = 16;
+  localparam int LOAD_STATUS_RB_FAIL = 20;
   localparam int LOG_STATUS_VALID = 0;
   localparam int LOG_STATUS_OVERFLOW = 1;
   localparam int LOG_STATUS_UE = 2;
@@ -130,6 +150,21 @@ package oph_csr_pkg;
   localparam int INJECT_BITS_TWO = 16;
   localparam int INJECT_CTRL_GO = 0;
   localparam int INJECT_CTRL_CANCEL = 1;
+  localparam int FENCE_CTRL_FENCE = 0;
+  localparam int FENCE_CTRL_AUTO = 8;
+  localparam int FENCE_STATUS_FENCED = 0;
+  localparam int FENCE_STATUS_BUSY = 2;
+  localparam int FENCE_STATUS_HALF_RATE = 4;
+  localparam int FENCE_STATUS_REFUSED = 8;
+  localparam int FENCE_STATUS_AUTO_FENCED = 9;
+  localparam int FENCE_STATUS_AUTO_ENGINE = 12;
+  localparam int COPY_STATUS_COPY_VALID = 0;
+  localparam int COPY_STATUS_BANK_UE = 8;
+
+  // Interrupt causes of the fencing, above those of the unit package
+  localparam int CAUSE_FENCE = 10;
+  localparam int CAUSE_FENCE_ERR = 11;
+  localparam int NUM_CAUSES = 12;
 
   // Fields of the WHERE registers
   localparam int WHERE_ENGINE = 0;
@@ -210,6 +245,31 @@ package oph_csr_pkg;
     endcase
   endfunction
 
+  // Decode the fencing registers
+  function automatic logic is_fence(input csr_addr_t address);
+    return (address == OFFSET_FENCE_CTRL) || (address == OFFSET_FENCE_STATUS) ||
+        (address == OFFSET_COPY_STATUS);
+  endfunction
+
+  // Decode the histogram window by word: its settings, status and count, and the bins of a page
+  function automatic logic is_hist(input logic [CSR_ADDR_W-1:2] word_address);
+    hist_word_t word;
+    word = word_address[2+:HIST_REG_ADDR_W];
+    return (word_address[CSR_ADDR_W-1:HIST_WINDOW_LSB] ==
+            OFFSET_HIST[CSR_ADDR_W-1:HIST_WINDOW_LSB]) &&
+        ((word < hist_word_t'(HIST_SETTINGS_WORDS)) || (word >= HIST_WORD_BIN));
+  endfunction
+
+  // Decode the writable histogram registers, the ones the unit takes writes for
+  function automatic logic is_hist_writable(input logic [CSR_ADDR_W-1:2] word_address);
+    hist_word_t word;
+    word = word_address[2+:HIST_REG_ADDR_W];
+    return is_hist(
+        word_address
+    ) && (word < hist_word_t'(HIST_SETTINGS_WORDS)) && (word != HIST_WORD_STATUS) &&
+        (word != HIST_WORD_EVENTS);
+  endfunction
+
   // Decode the decision registers of either bank, by 16-byte row
   function automatic logic is_decision(input logic [CSR_ADDR_W-1:4] row);
     block_t block;
@@ -230,7 +290,8 @@ package oph_csr_pkg;
       BLOCK_MISC: is_mapped = is_misc(address);
       BLOCK_COUNT: is_mapped = address[6:2] < 5'(unsigned'(NUM_COUNTERS));
       BLOCK_ECC: is_mapped = is_ecc(address);
-      default: is_mapped = is_decision(address[CSR_ADDR_W-1:4]);
+      BLOCK_FENCE: is_mapped = is_fence(address);
+      default: is_mapped = is_hist(address[CSR_ADDR_W-1:2]) || is_decision(address[CSR_ADDR_W-1:4]);
     endcase
   endfunction
 

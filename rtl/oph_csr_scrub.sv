@@ -29,6 +29,10 @@ module oph_csr_scrub
 
   typedef logic [NODE_W-1:0] flip_t;
 
+  // Copies of the bit positions for the flip decode, each serving a span of the word
+  localparam int FLIP_COPIES = 2;
+  localparam int FLIP_SPAN = (NODE_W + FLIP_COPIES - 1) / FLIP_COPIES;
+
   // Write selects
   csr_data_t write_bits;
   logic select_scrub_ctrl;
@@ -58,6 +62,9 @@ module oph_csr_scrub
   bit_position_t first_r;
   bit_position_t second_r;
   logic two_r;
+  bit_position_t [FLIP_COPIES-1:0] first_flip_r;
+  bit_position_t [FLIP_COPIES-1:0] second_flip_r;
+  logic [FLIP_COPIES-1:0] two_flip_r;
 
   // Injection request and state
   logic pending;
@@ -131,6 +138,9 @@ module oph_csr_scrub
       first_r <= '0;
       second_r <= '0;
       two_r <= 1'b0;
+      first_flip_r <= '0;
+      second_flip_r <= '0;
+      two_flip_r <= '0;
     end else begin
       if (select_where) begin
         where_engine_r <= where_merged[WHERE_ENGINE];
@@ -143,6 +153,9 @@ module oph_csr_scrub
         first_r <= bits_merged[INJECT_BITS_FIRST+:BIT_POSITION_W];
         second_r <= bits_merged[INJECT_BITS_SECOND+:BIT_POSITION_W];
         two_r <= bits_merged[INJECT_BITS_TWO];
+        first_flip_r <= {FLIP_COPIES{bits_merged[INJECT_BITS_FIRST+:BIT_POSITION_W]}};
+        second_flip_r <= {FLIP_COPIES{bits_merged[INJECT_BITS_SECOND+:BIT_POSITION_W]}};
+        two_flip_r <= {FLIP_COPIES{bits_merged[INJECT_BITS_TWO]}};
       end
     end
   end
@@ -158,13 +171,16 @@ module oph_csr_scrub
       (!two_r || (({1'b0, second_r} < word_width) && (second_r != first_r)));
   assign request_ok = lane_ok && address_ok && bits_ok;
 
-  // Flip one or two bits of the stored word
-  assign flip = (flip_t'(1) << first_r) | (two_r ? (flip_t'(1) << second_r) : '0);
+  // Flip one or two bits of the stored word, each span decoded from its own copies
+  for (genvar i = 0; i < NODE_W; i++) begin : gen_flip
+    assign flip[i] = (first_flip_r[i/FLIP_SPAN] == bit_position_t'(i)) ||
+        (two_flip_r[i/FLIP_SPAN] && (second_flip_r[i/FLIP_SPAN] == bit_position_t'(i)));
+  end
 
   // Send a GO to the named engine unless one is pending or it fails its checks
   // GO with CANCEL is a cancel only. A cancel goes to both engines, and only
   // the one with the injection pending acts on it.
-  assign pending = (state_r == INJECT_PENDING);
+  assign pending  = (state_r == INJECT_PENDING);
   assign go_taken = go && !pending;
 
   always_comb begin
@@ -252,6 +268,12 @@ module oph_csr_scrub
 
   assign engine_pulses = i_inject_done | i_inject_refused | i_inject_aborted;
 
+  a_flip_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      first_flip_r == {FLIP_COPIES{first_r}} && second_flip_r == {FLIP_COPIES{second_r}} &&
+      two_flip_r == {FLIP_COPIES{two_r}})
+  else $error("oph_csr_scrub: bit position copies differ from their originals");
+
   a_start_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_inject_start))
   else $error("oph_csr_scrub: injection started in both engines");
@@ -301,6 +323,12 @@ module oph_csr_scrub
   assert property (@(posedge i_clk) !i_rst_n |=> o_inject_start == '0 && !o_inject_cancel &&
       !o_scrub_enable)
   else $error("oph_csr_scrub: injection or scrub active after reset");
+`endif
+`ifdef FORMAL
+  flip_copies_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   (first_flip_r == {FLIP_COPIES{first_r}} &&
+                    second_flip_r == {FLIP_COPIES{second_r}} && two_flip_r == {FLIP_COPIES{two_r}}));
 `endif
 
 endmodule

@@ -3,7 +3,8 @@
 module oph_cover_csr
   import oph_pkg::*;
 #(
-  parameter int NUM_COUNTERS = 10
+  parameter int NUM_COUNTERS = 10,
+  parameter int NUM_CAUSES   = 12
 ) (
   input logic                    i_clk,
   input logic                    i_rst_n,
@@ -13,8 +14,8 @@ module oph_cover_csr
   input logic                    i_count_framing,
   input logic                    i_count_rec_dropped,
   input logic [NUM_COUNTERS-1:0] i_count_clear,
-  input logic [     NUM_IRQ-1:0] i_irq_set,
-  input logic [     NUM_IRQ-1:0] i_irq_clear,
+  input logic [  NUM_CAUSES-1:0] i_irq_set,
+  input logic [  NUM_CAUSES-1:0] i_irq_clear,
   input logic [ NUM_ENGINES-1:0] i_ue_valid,
   input logic                    i_ue_clear,
   input logic [ NUM_ENGINES-1:0] i_ce_valid,
@@ -29,7 +30,15 @@ module oph_cover_csr
   input logic [ NUM_ENGINES-1:0] i_inject_aborted,
   input logic                    i_write_ready,
   input logic                    i_write_held,
-  input logic                    i_swap_may_come
+  input logic                    i_swap_may_come,
+  input logic                    i_fence_ctrl_write,
+  input logic                    i_fence_byte_0,
+  input logic                    i_fence_refused,
+  input logic                    i_fence_refused_clear,
+  input logic                    i_hist_write_pending,
+  input logic                    i_hist_write_hold,
+  input logic                    i_hist_waiting,
+  input logic                    i_hist_read_valid
 );
 
   // Counter table indices
@@ -122,34 +131,62 @@ module oph_cover_csr
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     i_write_ready && i_write_held && i_swap_may_come);
 
+  // FENCE_CTRL writes with and without a request
+  c_fence_request :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_fence_ctrl_write && i_fence_byte_0);
+
+  c_fence_auto_only :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_fence_ctrl_write && !i_fence_byte_0);
+
+  // A refused fence in the cycle its flag is cleared
+  c_fence_refused_clear :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_fence_refused && i_fence_refused_clear);
+
+  // Histogram writes held by the unit, and reads waiting for its answer
+  c_hist_write_held :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_hist_write_pending && i_hist_write_hold);
+
+  c_hist_read_waiting :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_hist_waiting && !i_hist_read_valid);
+
 endmodule
 
 bind oph_csr oph_cover_csr #(
-  .NUM_COUNTERS(oph_csr_pkg::NUM_COUNTERS)
+  .NUM_COUNTERS(oph_csr_pkg::NUM_COUNTERS),
+  .NUM_CAUSES  (oph_csr_pkg::NUM_CAUSES)
 ) u_cover (
-  .i_clk               (i_clk),
-  .i_rst_n             (i_rst_n),
-  .i_count_accepted    (i_count_accepted),
-  .i_count_overrun     (i_count_overrun),
-  .i_count_rejected    (i_count_rejected),
-  .i_count_framing     (i_count_framing),
-  .i_count_rec_dropped (i_count_rec_dropped),
-  .i_count_clear       (u_counters.count_clear),
-  .i_irq_set           (u_logs.irq_set),
-  .i_irq_clear         (u_logs.irq_clear),
-  .i_ue_valid          (i_ue_valid),
-  .i_ue_clear          (u_logs.ue_clear),
-  .i_ce_valid          (i_ce_valid),
-  .i_scrub_report_valid(i_scrub_report_valid),
-  .i_scrub_logged      (u_logs.scrub_valid),
-  .i_bank_ue           (bank_ue),
-  .i_load_claim        (i_load_claim),
-  .i_inject_go         (u_scrub.go),
-  .i_inject_pending    (u_scrub.pending),
-  .i_inject_ok         (u_scrub.request_ok),
-  .i_inject_done       (i_inject_done),
-  .i_inject_aborted    (i_inject_aborted),
-  .i_write_ready       (u_bus.aw_full_r && u_bus.w_full_r && !u_bus.bvalid_r),
-  .i_write_held        (write_held),
-  .i_swap_may_come     (i_swap_may_come)
+  .i_clk                (i_clk),
+  .i_rst_n              (i_rst_n),
+  .i_count_accepted     (i_count_accepted),
+  .i_count_overrun      (i_count_overrun),
+  .i_count_rejected     (i_count_rejected),
+  .i_count_framing      (i_count_framing),
+  .i_count_rec_dropped  (i_count_rec_dropped),
+  .i_count_clear        (u_counters.count_clear),
+  .i_irq_set            (u_logs.irq_set),
+  .i_irq_clear          (u_logs.irq_clear),
+  .i_ue_valid           (i_ue_valid),
+  .i_ue_clear           (u_logs.ue_clear),
+  .i_ce_valid           (i_ce_valid),
+  .i_scrub_report_valid (i_scrub_report_valid),
+  .i_scrub_logged       (u_logs.scrub_valid),
+  .i_bank_ue            (u_logs.bank_ue_any),
+  .i_load_claim         (i_load_claim),
+  .i_inject_go          (u_scrub.go),
+  .i_inject_pending     (u_scrub.pending),
+  .i_inject_ok          (u_scrub.request_ok),
+  .i_inject_done        (i_inject_done),
+  .i_inject_aborted     (i_inject_aborted),
+  .i_write_ready        (u_bus.aw_full_r && u_bus.w_full_r && !u_bus.bvalid_r),
+  .i_write_held         (decision_held),
+  .i_swap_may_come      (i_swap_may_come),
+  .i_fence_ctrl_write   (u_control.select_fence_ctrl),
+  .i_fence_byte_0       (write_strobe[oph_csr_pkg::GROUP_CONTROL][0]),
+  .i_fence_refused      (i_fence_refused),
+  .i_fence_refused_clear(u_control.fence_refused_clear),
+  .i_hist_write_pending (hist_write_pending),
+  .i_hist_write_hold    (i_hist_write_hold),
+  .i_hist_waiting       (u_bus.hist_wait_r),
+  .i_hist_read_valid    (i_hist_read_valid)
 );

@@ -5,7 +5,15 @@ module oph_formal_csr
 #(
   type engine_banks_t = logic [NUM_ENGINES-1:0][NUM_BANKS-1:0],
   type positions_t = model_addr_t[NUM_ENGINES-1:0][NUM_BANKS-1:0],
-  type sweeps_t = logic [NUM_ENGINES-1:0][NUM_BANKS-1:0][SCRUB_SWEEPS_W-1:0]
+  type sweeps_t = logic [NUM_ENGINES-1:0][NUM_BANKS-1:0][SCRUB_SWEEPS_W-1:0],
+
+  // Property groups, all on in simulation. Each proof turns one on and leaves the others out.
+  parameter bit PROVE_BUS = 1'b1,
+  parameter bit PROVE_CONTROL = 1'b1,
+  parameter bit PROVE_DECISION = 1'b1,
+  parameter bit PROVE_COUNTERS = 1'b1,
+  parameter bit PROVE_LOGS = 1'b1,
+  parameter bit PROVE_SCRUB = 1'b1
 ) (
   input  logic                            i_clk,
   input  logic                            i_rst_n,
@@ -59,6 +67,16 @@ module oph_formal_csr
   input  logic          [NUM_ENGINES-1:0] i_inject_done,
   input  logic          [NUM_ENGINES-1:0] i_inject_refused,
   input  logic          [NUM_ENGINES-1:0] i_inject_aborted,
+  input  logic          [NUM_ENGINES-1:0] i_fenced,
+  input  logic          [NUM_ENGINES-1:0] i_engine_busy,
+  input  logic                            i_fence_refused,
+  input  logic                            i_fence_auto_done,
+  input  logic                            i_fence_auto_engine,
+  input  engine_banks_t                   i_copy_valid,
+  input  logic          [NUM_ENGINES-1:0] i_readback_failed,
+  input  logic                            i_hist_write_hold,
+  input  logic                            i_hist_answer,
+  input  logic          [ CSR_DATA_W-1:0] i_hist_read_data,
   output logic                            o_csr_awready,
   output logic                            o_csr_wready,
   output logic                            o_csr_bvalid,
@@ -77,6 +95,7 @@ module oph_formal_csr
   localparam address_t OFFSET_ID = 12'h000;
   localparam address_t OFFSET_VERSION = 12'h004;
   localparam address_t OFFSET_LOAD_CTRL = 12'h028;
+  localparam address_t OFFSET_LOAD_STATUS = 12'h02C;
   localparam address_t OFFSET_IRQ_STATUS = 12'h040;
   localparam address_t OFFSET_IRQ_ENABLE = 12'h044;
   localparam address_t OFFSET_UE_STATUS = 12'h050;
@@ -85,6 +104,7 @@ module oph_formal_csr
   localparam address_t OFFSET_COUNT_CLEAR = 12'h060;
   localparam address_t OFFSET_SWAP_SEQ = 12'h070;
   localparam address_t OFFSET_SWAP_CTRL = 12'h074;
+  localparam address_t OFFSET_COUNT = 12'h080;
   localparam address_t OFFSET_ECC = 12'h700;
   localparam address_t OFFSET_SCRUB_CTRL = OFFSET_ECC + 12'h00;
   localparam address_t OFFSET_SCRUB_STATUS = OFFSET_ECC + 12'h04;
@@ -99,13 +119,24 @@ module oph_formal_csr
   localparam address_t OFFSET_CE_SEQ = OFFSET_ECC + 12'h48;
   localparam address_t OFFSET_SCRUB_LOG_STATUS = OFFSET_ECC + 12'h50;
   localparam address_t OFFSET_SCRUB_LOG_WHERE = OFFSET_ECC + 12'h54;
+  localparam address_t OFFSET_FENCE_CTRL = 12'h7C0;
+  localparam address_t OFFSET_FENCE_STATUS = 12'h7C4;
+  localparam address_t OFFSET_COPY_STATUS = 12'h7C8;
+  localparam address_t OFFSET_HIST = 12'h800;
   localparam int BANK_BIT = 10;
   localparam int LOAD_CTRL_START = 0;
   localparam int LOAD_CTRL_SHADOW = 1;
   localparam int SWAP_CTRL_ARM = 0;
   localparam int SWAP_CTRL_CANCEL = 1;
+  localparam int FENCE_AUTO = 8;
+  localparam int FENCE_REFUSED = 8;
+  localparam int FENCE_AUTO_FENCED = 9;
   localparam word_t ID_VALUE = 32'h4F50_4842;
-  localparam word_t VERSION_VALUE = 32'h0001_0002;
+  localparam word_t VERSION_VALUE = 32'h0001_0004;
+
+  // Interrupt causes, with FENCE and FENCE_ERR above those of release 1.2
+  localparam int CAUSES = 12;
+  localparam int CAUSE_SWAP_ERR = 8;
 
   // Writable bits of the scrub control and injection registers
   localparam word_t SCRUB_CTRL_MASK = 32'hFFFF_0001;
@@ -155,7 +186,18 @@ module oph_formal_csr
   logic [NUM_ENGINES-1:0] inject_start;
   inject_request_t inject_request;
   logic inject_cancel;
-  logic [NUM_BANKS-1:0] bank_ue;
+  engine_banks_t engine_bank_ue;
+  logic fence_write;
+  logic [NUM_ENGINES-1:0] fence_value;
+  logic fence_auto;
+  logic hist_write_pending;
+  logic hist_write;
+  logic [HIST_REG_ADDR_W-1:0] hist_write_address;
+  word_t hist_write_data;
+  logic [3:0] hist_write_strobe;
+  logic hist_read;
+  logic [HIST_REG_ADDR_W-1:0] hist_read_address;
+  logic hist_read_valid;
   class_en_t [NUM_BANKS-1:0] class_en;
   thresh_t [NUM_BANKS-1:0] thresh;
   code_set_t [NUM_BANKS-1:0] code;
@@ -237,7 +279,27 @@ module oph_formal_csr
     .i_inject_done        (i_inject_done),
     .i_inject_refused     (i_inject_refused),
     .i_inject_aborted     (i_inject_aborted),
-    .o_bank_ue            (bank_ue),
+    .o_engine_bank_ue     (engine_bank_ue),
+    .o_fence_write        (fence_write),
+    .o_fence_value        (fence_value),
+    .o_fence_auto         (fence_auto),
+    .i_fenced             (i_fenced),
+    .i_engine_busy        (i_engine_busy),
+    .i_fence_refused      (i_fence_refused),
+    .i_fence_auto_done    (i_fence_auto_done),
+    .i_fence_auto_engine  (i_fence_auto_engine),
+    .i_copy_valid         (i_copy_valid),
+    .i_readback_failed    (i_readback_failed),
+    .o_hist_write_pending (hist_write_pending),
+    .o_hist_write         (hist_write),
+    .o_hist_write_address (hist_write_address),
+    .o_hist_write_data    (hist_write_data),
+    .o_hist_write_strobe  (hist_write_strobe),
+    .i_hist_write_hold    (i_hist_write_hold),
+    .o_hist_read          (hist_read),
+    .o_hist_read_address  (hist_read_address),
+    .i_hist_read_valid    (hist_read_valid),
+    .i_hist_read_data     (i_hist_read_data),
     .o_irq                (irq),
     .o_class_en           (class_en),
     .o_thresh             (thresh),
@@ -252,6 +314,16 @@ module oph_formal_csr
         (offset >= 12'h200 && offset < 12'h280);
   endfunction
 
+  // The histogram window: settings, status and count, then the 64 bins of a page
+  function automatic logic is_hist(input address_t address);
+    return (address >= 12'h800 && address < 12'h830) || (address >= 12'h900 && address < 12'hA00);
+  endfunction
+
+  // The histogram registers that take writes: HIST_CTRL, HIST_PAGE, HIST_BASE and HIST_SHIFT
+  function automatic logic is_hist_writable(input address_t address);
+    return is_hist(address) && address < 12'h830 && address != 12'h804 && address != 12'h808;
+  endfunction
+
   // Every register of the map, address bits 1:0 ignored
   function automatic logic is_mapped(input address_t address);
     address_t word;
@@ -262,10 +334,40 @@ module oph_formal_csr
           12'h070, 12'h074, 12'h078, 12'h07C:
       return 1'b1;
       12'h700, 12'h704, 12'h708, 12'h70C, 12'h710, 12'h714, 12'h720, 12'h724, 12'h728, 12'h72C,
-          12'h740, 12'h744, 12'h748, 12'h750, 12'h754:
+          12'h740, 12'h744, 12'h748, 12'h750, 12'h754, 12'h7C0, 12'h7C4, 12'h7C8:
       return 1'b1;
-      default: return (word >= 12'h080 && word < 12'h0A8) || is_decision(word);
+      default: return (word >= 12'h080 && word < 12'h0A8) || is_decision(word) || is_hist(word);
     endcase
+  endfunction
+
+  // Registers read by each group, the rest of the map reading 0 from it
+  function automatic logic owned_by_control(input address_t address);
+    case (address)
+      12'h000, 12'h004, 12'h008, 12'h00C, 12'h010, 12'h014, 12'h020, 12'h024, 12'h02C, 12'h030,
+          12'h034, 12'h068, 12'h070, 12'h078, 12'h07C, 12'h7C0, 12'h7C4, 12'h7C8:
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic owned_by_logs(input address_t address);
+    case (address)
+      12'h040, 12'h044, 12'h050, 12'h054, 12'h058, 12'h704, 12'h740, 12'h744, 12'h748, 12'h750,
+          12'h754:
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic owned_by_scrub(input address_t address);
+    case (address)
+      12'h700, 12'h708, 12'h70C, 12'h710, 12'h714, 12'h720, 12'h724, 12'h72C: return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic owned_by_counters(input address_t address);
+    return address >= 12'h080 && address < 12'h0A8;
   endfunction
 
   // Expand byte strobes to a bit mask
@@ -335,12 +437,13 @@ module oph_formal_csr
   logic write_decision;
   bank_t write_bank;
   logic write_held;
+  logic write_hist;
   logic write_waiting;
   logic commit;
   logic b_rise;
   logic load_both;
   logic swap_both;
-  logic [5:0] commands;
+  logic [6:0] commands;
 
   assign write_address = {write_word_r, 2'b00};
   assign read_address = {read_word_r, 2'b00};
@@ -348,19 +451,37 @@ module oph_formal_csr
   assign write_bits = write_data_r & write_mask;
   assign write_decision = is_decision(write_address);
   assign write_bank = write_address[BANK_BIT];
-  assign write_held = write_decision && i_bank_busy[write_bank] &&
-      ((write_bank != i_active_bank) || i_swap_may_come);
+  assign write_hist = is_hist_writable(write_address);
   assign write_waiting = writes_open_r != '0 && data_open_r != '0 && !o_csr_bvalid;
+  assign write_held = (write_decision && i_bank_busy[write_bank] &&
+                       ((write_bank != i_active_bank) || i_swap_may_come)) ||
+      (write_hist && i_hist_write_hold);
   assign load_both = (write_address == OFFSET_LOAD_CTRL) && write_bits[LOAD_CTRL_START] &&
       write_bits[LOAD_CTRL_SHADOW];
   assign swap_both = (write_address == OFFSET_SWAP_CTRL) && write_bits[SWAP_CTRL_ARM] &&
       write_bits[SWAP_CTRL_CANCEL];
   assign commands = {
-    load_start, swap_seq_write, swap_arm, swap_cancel, |inject_start, inject_cancel
+    load_start, swap_seq_write, swap_arm, swap_cancel, |inject_start, inject_cancel, fence_write
   };
 
   // The block's commit, tied below to the rise of BVALID that follows it
   assign commit = u_csr.write;
+
+  // Histogram unit: answers each read request once, when the bench says so
+  // The answer may come in the cycle of the request, and any number of cycles later.
+  logic hist_open;
+  logic hist_waiting_r;
+
+  assign hist_open = hist_read || hist_waiting_r;
+  assign hist_read_valid = hist_open && i_hist_answer;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hist_waiting_r <= 1'b0;
+    end else begin
+      hist_waiting_r <= hist_open && !hist_read_valid;
+    end
+  end
 
   // Response state a cycle back
   logic reset_r;
@@ -374,7 +495,8 @@ module oph_formal_csr
   logic [READ_STEPS-1:0] read_line_r;
   logic write_ready_r;
   logic held_r;
-  logic [5:0] commands_r;
+  logic hist_hold_r;
+  logic [6:0] commands_r;
   bank_t active_bank_r;
   logic [NUM_BANKS-1:0] bank_busy_r;
   logic swap_may_come_r;
@@ -383,6 +505,10 @@ module oph_formal_csr
   code_set_t [NUM_BANKS-1:0] code_r;
   logic [IGNORED_DELAY-1:0] load_both_line_r;
   logic [REFUSED_DELAY-1:0] swap_both_line_r;
+  logic hist_answer_r;
+  logic read_hist_r;
+  logic hist_answered_r;
+  word_t read_data_ref_r;
 
   always_ff @(posedge i_clk) begin
     reset_r <= !i_rst_n;
@@ -406,9 +532,13 @@ module oph_formal_csr
       read_line_r      <= '0;
       write_ready_r    <= 1'b0;
       held_r           <= 1'b0;
+      hist_hold_r      <= 1'b0;
       commands_r       <= '0;
       load_both_line_r <= '0;
       swap_both_line_r <= '0;
+      hist_answer_r    <= 1'b0;
+      read_hist_r      <= 1'b0;
+      hist_answered_r  <= 1'b0;
     end else begin
       b_stalled_r      <= o_csr_bvalid && !i_csr_bready;
       r_stalled_r      <= o_csr_rvalid && !i_csr_rready;
@@ -417,13 +547,33 @@ module oph_formal_csr
       read_line_r      <= {read_line_r[READ_STEPS-2:0], ar_fire};
       write_ready_r    <= write_waiting && !write_held;
       held_r           <= write_waiting && write_held;
+      hist_hold_r      <= write_waiting && write_hist && i_hist_write_hold;
       commands_r       <= commands;
       load_both_line_r <= {load_both_line_r[IGNORED_DELAY-2:0], b_rise && load_both};
       swap_both_line_r <= {swap_both_line_r[REFUSED_DELAY-2:0], b_rise && swap_both};
+      hist_answer_r    <= hist_read_valid;
+      if (ar_fire) begin
+        read_hist_r <= is_hist(i_csr_araddr & ~address_t'(3));
+      end
+      if (ar_fire) begin
+        hist_answered_r <= 1'b0;
+      end else if (hist_read_valid) begin
+        hist_answered_r <= 1'b1;
+      end
     end
   end
 
   assign b_rise = o_csr_bvalid && !bvalid_r;
+
+  // The data a read must return: the groups' merge in the read's third cycle, or the
+  // histogram unit's answer
+  always_ff @(posedge i_clk) begin
+    if (read_line_r[1] && !read_hist_r) begin
+      read_data_ref_r <= is_mapped(read_address) ? u_csr.read_data : '0;
+    end else if (hist_read_valid) begin
+      read_data_ref_r <= i_hist_read_data;
+    end
+  end
 
   // Decision registers of a bank with events in flight change only while it is
   // active with no swap that could make it inactive as the write takes effect
@@ -488,22 +638,30 @@ module oph_formal_csr
   assign count_clear = (b_rise && write_word_r == OFFSET_COUNT_CLEAR[CSR_ADDR_W-1:2]) ?
       write_bits[COUNTERS-1:0] : '0;
 
-  // Bank error flags, from the walk's UE reports and the scrub UE counts
-  logic [NUM_BANKS-1:0] walk_ue_banks;
+  // Bank error flags of each engine, from its walk's UE reports and its scrub UE counts
+  engine_banks_t walk_ue_banks;
   logic [NUM_BANKS-1:0] scrub_ue_banks;
-  logic [NUM_BANKS-1:0] ref_bank_ue_r;
+  engine_banks_t ref_bank_ue_r;
+  logic [NUM_BANKS-1:0] ref_bank_ue_any;
+  logic [NUM_BANKS-1:0] ref_bank_ue_service;
 
   always_comb begin
-    walk_ue_banks  = '0;
+    walk_ue_banks = '0;
     scrub_ue_banks = '0;
+    ref_bank_ue_any = '0;
+    ref_bank_ue_service = '0;
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         if (i_ue_valid[engine] && i_ue[engine].bank == bank_t'(bank)) begin
-          walk_ue_banks[bank] = 1'b1;
+          walk_ue_banks[engine][bank] = 1'b1;
         end
         if (i_scrub_count_ue[engine][bank]) begin
           scrub_ue_banks[bank] = 1'b1;
         end
+      end
+      ref_bank_ue_any = ref_bank_ue_any | ref_bank_ue_r[engine];
+      if (!i_fenced[engine]) begin
+        ref_bank_ue_service = ref_bank_ue_service | ref_bank_ue_r[engine];
       end
     end
   end
@@ -512,17 +670,20 @@ module oph_formal_csr
     if (!i_rst_n) begin
       ref_bank_ue_r <= '0;
     end else begin
-      ref_bank_ue_r <= (ref_bank_ue_r | walk_ue_banks | scrub_ue_banks) & ~i_load_claim;
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        ref_bank_ue_r[engine] <= (ref_bank_ue_r[engine] | walk_ue_banks[engine] |
+                                  i_scrub_count_ue[engine]) & ~i_load_claim;
+      end
     end
   end
 
-  // Scrub reports that reach the scrub log
+  // Scrub reports that reach the scrub log: no UE of a bank marked in either engine
   logic [NUM_ENGINES-1:0] scrub_logged;
 
   always_comb begin
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
       scrub_logged[engine] = i_scrub_report_valid[engine] &&
-          !(i_scrub_report[engine].uncorrectable && ref_bank_ue_r[i_scrub_report[engine].bank]);
+          !(i_scrub_report[engine].uncorrectable && ref_bank_ue_any[i_scrub_report[engine].bank]);
     end
   end
 
@@ -578,13 +739,15 @@ module oph_formal_csr
   end
 
   // Reference interrupt causes
-  logic [NUM_IRQ-1:0] irq_set;
-  logic [NUM_IRQ-1:0] irq_clear;
-  logic [NUM_IRQ-1:0] ref_irq_status_r;
-  logic [NUM_IRQ-1:0] ref_irq_enable_r;
+  logic [CAUSES-1:0] irq_set;
+  logic [CAUSES-1:0] irq_clear;
+  logic [CAUSES-1:0] ref_irq_status_r;
+  logic [CAUSES-1:0] ref_irq_enable_r;
   logic ref_irq_r;
 
   assign irq_set = {
+    i_fence_refused,
+    i_fence_auto_done,
     i_ce_valid != '0,
     i_swap_refused || swap_both_line_r[REFUSED_DELAY-2],
     i_swap_done,
@@ -592,11 +755,11 @@ module oph_formal_csr
     i_count_framing,
     i_count_overrun,
     i_count_rec_dropped,
-    (i_ue_valid != '0) || ((scrub_ue_banks & ~ref_bank_ue_r) != '0),
+    (i_ue_valid != '0) || ((scrub_ue_banks & ~ref_bank_ue_any) != '0),
     i_load_error,
     i_load_done
   };
-  assign irq_clear = commit_to(OFFSET_IRQ_STATUS) ? write_bits[NUM_IRQ-1:0] : '0;
+  assign irq_clear = commit_to(OFFSET_IRQ_STATUS) ? write_bits[CAUSES-1:0] : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -606,9 +769,65 @@ module oph_formal_csr
     end else begin
       ref_irq_status_r <= (ref_irq_status_r & ~irq_clear) | irq_set;
       if (commit_to(OFFSET_IRQ_ENABLE)) begin
-        ref_irq_enable_r <= (ref_irq_enable_r & ~write_mask[NUM_IRQ-1:0]) | write_bits[NUM_IRQ-1:0];
+        ref_irq_enable_r <= (ref_irq_enable_r & ~write_mask[CAUSES-1:0]) | write_bits[CAUSES-1:0];
       end
       ref_irq_r <= (ref_irq_status_r & ref_irq_enable_r) != '0;
+    end
+  end
+
+  // Reference fence control and status, and the end of each load
+  // REFUSED and AUTO_FENCED are set by their pulses and cleared by writing 1, a set
+  // winning over a clear in the same cycle.
+  logic ref_fence_auto_r;
+  logic ref_refused_r;
+  logic ref_auto_fenced_r;
+  logic ref_auto_engine_r;
+  logic refused_in_r;
+  logic auto_done_in_r;
+  logic [3:0] ref_load_code_r;
+  logic ref_load_done_r;
+  logic ref_load_error_r;
+  logic [NUM_ENGINES-1:0] ref_rb_fail_r;
+  logic ref_start_ignored_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_fence_auto_r <= 1'b0;
+      ref_refused_r <= 1'b0;
+      ref_auto_fenced_r <= 1'b0;
+      ref_auto_engine_r <= 1'b0;
+      refused_in_r <= 1'b0;
+      auto_done_in_r <= 1'b0;
+      ref_load_code_r <= '0;
+      ref_load_done_r <= 1'b0;
+      ref_load_error_r <= 1'b0;
+      ref_rb_fail_r <= '0;
+      ref_start_ignored_r <= 1'b0;
+    end else begin
+      if (commit_to(OFFSET_FENCE_CTRL) && write_strb_r[1]) begin
+        ref_fence_auto_r <= write_data_r[FENCE_AUTO];
+      end
+      ref_refused_r <= i_fence_refused || (ref_refused_r && !(commit_to(
+          OFFSET_FENCE_STATUS
+      ) && write_bits[FENCE_REFUSED]));
+      ref_auto_fenced_r <= i_fence_auto_done || (ref_auto_fenced_r && !(commit_to(
+          OFFSET_FENCE_STATUS
+      ) && write_bits[FENCE_AUTO_FENCED]));
+      if (i_fence_auto_done) begin
+        ref_auto_engine_r <= i_fence_auto_engine;
+      end
+      refused_in_r   <= i_fence_refused;
+      auto_done_in_r <= i_fence_auto_done;
+      if (i_load_done || i_load_error) begin
+        ref_load_code_r <= 4'(i_load_error_code);
+        ref_load_done_r <= i_load_done;
+        ref_load_error_r <= i_load_error;
+        ref_rb_fail_r <= i_readback_failed;
+      end
+      ref_start_ignored_r <= i_load_start_ignored || load_both_line_r[IGNORED_DELAY-2] ||
+          (ref_start_ignored_r && !(commit_to(
+          OFFSET_LOAD_STATUS
+      ) && write_bits[16]));
     end
   end
 
@@ -717,11 +936,13 @@ module oph_formal_csr
   end
 
   // Expected read value of the registers modelled here, taken as the block takes it
-  logic  read_known;
+  logic read_known;
   word_t read_expected;
-  logic  read_known_r;
-  logic  read_mapped_r;
+  logic read_known_r;
+  logic read_mapped_r;
   word_t read_expected_r;
+  logic [4:0] read_owner_r;
+  logic read_group_r;
 
   always_comb begin
     read_known = 1'b1;
@@ -729,6 +950,34 @@ module oph_formal_csr
     case (read_address)
       OFFSET_ID: read_expected = ID_VALUE;
       OFFSET_VERSION: read_expected = VERSION_VALUE;
+      OFFSET_LOAD_STATUS:
+      read_expected = {
+        10'd0,
+        ref_rb_fail_r,
+        3'd0,
+        ref_start_ignored_r,
+        3'd0,
+        i_load_bank,
+        2'd0,
+        ref_load_error_r,
+        ref_load_done_r,
+        4'd0,
+        ref_load_code_r
+      };
+      OFFSET_FENCE_CTRL: read_expected = {23'd0, ref_fence_auto_r, 6'd0, i_fenced};
+      OFFSET_FENCE_STATUS:
+      read_expected = {
+        19'd0,
+        ref_auto_engine_r,
+        2'd0,
+        ref_auto_fenced_r,
+        ref_refused_r,
+        3'd0,
+        i_fenced != '0,
+        i_engine_busy,
+        i_fenced
+      };
+      OFFSET_COPY_STATUS: read_expected = {20'd0, ref_bank_ue_r, 4'd0, i_copy_valid};
       OFFSET_IRQ_STATUS: read_expected = word_t'(ref_irq_status_r);
       OFFSET_IRQ_ENABLE: read_expected = word_t'(ref_irq_enable_r);
       OFFSET_UE_STATUS:
@@ -748,7 +997,7 @@ module oph_formal_csr
                                  ref_ce_r.address);
       OFFSET_CE_SEQ: read_expected = ref_ce_r.seq;
       OFFSET_SCRUB_CTRL: read_expected = ref_scrub_ctrl_r;
-      OFFSET_SCRUB_STATUS: read_expected = word_t'(ref_bank_ue_r);
+      OFFSET_SCRUB_STATUS: read_expected = word_t'(ref_bank_ue_service);
       OFFSET_SCRUB_POSITION:
       read_expected = {5'd0, i_scrub_position[0][1], 5'd0, i_scrub_position[0][0]};
       OFFSET_SCRUB_POSITION + 12'h4:
@@ -757,7 +1006,6 @@ module oph_formal_csr
       OFFSET_SCRUB_SWEEPS + 12'h4: read_expected = {i_scrub_sweeps[1][1], i_scrub_sweeps[1][0]};
       OFFSET_INJECT_WHERE: read_expected = ref_where_r;
       OFFSET_INJECT_BITS: read_expected = ref_bits_r;
-      OFFSET_INJECT_CTRL: read_expected = '0;
       OFFSET_INJECT_STATUS: read_expected = word_t'(ref_state_r);
       OFFSET_SCRUB_LOG_STATUS:
       read_expected = {
@@ -776,7 +1024,10 @@ module oph_formal_csr
         ref_scrub_r.memory,
         ref_scrub_r.address
       );
-      default: read_known = !is_mapped(read_address);
+      default: begin
+        read_known = owned_by_counters(read_address);
+        read_expected = count_values[read_address[5:2]];
+      end
     endcase
   end
 
@@ -784,7 +1035,15 @@ module oph_formal_csr
     if (read_line_r[0]) begin
       read_known_r <= read_known;
       read_mapped_r <= is_mapped(read_address);
+      read_group_r <= is_mapped(read_address) && !is_hist(read_address);
       read_expected_r <= read_expected;
+      read_owner_r <= {
+        is_decision(read_address),
+        owned_by_scrub(read_address),
+        owned_by_logs(read_address),
+        owned_by_counters(read_address),
+        owned_by_control(read_address)
+      };
     end
   end
 
@@ -794,114 +1053,35 @@ module oph_formal_csr
   assign engine_pulse_legal = engine_pulses == '0 ||
       (ref_state_r == STATE_PENDING && (engine_pulses & (engine_pulses - 1'b1)) == '0);
 
-  // Properties that read as one expression, for the proof and for the simulation
-  // Each write commits one cycle before its BVALID rises
+  // Read phases: the fixed pipeline, or for the histogram window the wait for the answer
+  logic read_phases;
+
+  assign read_phases = read_hist_r ?
+      (u_csr.u_bus.read_busy_r == (read_line_r[0] || read_line_r[1] || hist_open ||
+                                   u_csr.u_bus.hist_load_r[0] || u_csr.u_bus.rvalid_r) &&
+       u_csr.u_bus.hist_wait_r == hist_open &&
+       u_csr.u_bus.hist_load_r[0] == hist_answer_r &&
+       (!u_csr.u_bus.rvalid_r || !(read_line_r[0] || read_line_r[1] || hist_open ||
+                                   u_csr.u_bus.hist_load_r[0]))) :
+      (2'(read_line_r[0]) + 2'(read_line_r[1]) + 2'(u_csr.u_bus.rvalid_r) ==
+       2'(u_csr.u_bus.read_busy_r) && !hist_open && !u_csr.u_bus.hist_load_r[0]);
+
+  // Core: the bus buffers against the captured requests, which every proof needs for its
+  // induction
   commit_p :
   assert property (@(posedge i_clk) !i_rst_n || b_rise == commit_r)
   else $error("oph_formal_csr: BVALID rise %0d without a commit a cycle before", b_rise);
 
-  // Every response carries the status of the map
-  write_resp_p :
-  assert property (@(posedge i_clk) !i_rst_n || !b_rise || bresp == (is_mapped(
-      write_address
-  ) ? 2'b00 : 2'b10))
-  else $error("oph_formal_csr: BRESP %b for address 0x%03h", bresp, write_address);
-
-  read_resp_p :
-  assert property (@(posedge i_clk) !i_rst_n || !o_csr_rvalid ||
-                   (rresp == (read_mapped_r ? 2'b00 : 2'b10) && (read_mapped_r || rdata == '0)))
-  else
-    $error(
-        "oph_formal_csr: RRESP %b or RDATA 0x%08h for address 0x%03h", rresp, rdata, read_address
-    );
-
-  // Reads of the logs, the interrupt, the scrub and the injection registers
-  read_value_p :
-  assert property (@(posedge i_clk) !i_rst_n || !o_csr_rvalid || !read_known_r ||
-                   rdata == read_expected_r)
-  else
-    $error(
-        "oph_formal_csr: read 0x%08h from 0x%03h, expected 0x%08h",
-        rdata,
-        read_address,
-        read_expected_r
-    );
-
-  // The logs keep the first report and count the others as overflow
-  logs_p :
+  write_match_p :
   assert property (@(posedge i_clk) !i_rst_n ||
-                   (u_csr.u_logs.ue_valid_r == ref_ue_valid_r &&
-                    u_csr.u_logs.ue_overflow_r == ref_ue_overflow_r &&
-                    u_csr.u_logs.ue_report_r == ref_ue_r &&
-                    u_csr.u_logs.ce_valid_r == ref_ce_valid_r &&
-                    u_csr.u_logs.ce_overflow_r == ref_ce_overflow_r &&
-                    u_csr.u_logs.ce_report_r == ref_ce_r &&
-                    u_csr.u_logs.scrub_valid_r == ref_scrub_valid_r &&
-                    u_csr.u_logs.scrub_overflow_r == ref_scrub_overflow_r &&
-                    u_csr.u_logs.scrub_report_r == ref_scrub_r))
-  else $error("oph_formal_csr: a log differs from its first report");
+                   (writes_open_r == 2'(u_csr.u_bus.aw_full_r) + 2'(u_csr.u_bus.bvalid_r) &&
+                    data_open_r == 2'(u_csr.u_bus.w_full_r) + 2'(u_csr.u_bus.bvalid_r) &&
+                    (!u_csr.u_bus.aw_full_r ||
+                     (u_csr.u_bus.aw_decision_r == write_decision &&
+                      u_csr.u_bus.aw_bank_r == write_bank &&
+                      u_csr.u_bus.aw_hist_r == write_hist))))
+  else $error("oph_formal_csr: open writes differ from the write buffers");
 
-  // Bank error flags and interrupt causes
-  bank_ue_p :
-  assert property (@(posedge i_clk) !i_rst_n || bank_ue == ref_bank_ue_r)
-  else $error("oph_formal_csr: BANK_UE %b, expected %b", bank_ue, ref_bank_ue_r);
-
-  irq_p :
-  assert property (@(posedge i_clk) !i_rst_n ||
-                   (u_csr.u_logs.irq_status_r == ref_irq_status_r &&
-                    u_csr.u_logs.irq_enable_r == ref_irq_enable_r && irq == ref_irq_r))
-  else
-    $error(
-        "oph_formal_csr: interrupt status %b, expected %b",
-        u_csr.u_logs.irq_status_r,
-        ref_irq_status_r
-    );
-
-  // Scrub control and the injection registers, state and requests
-  scrub_ctrl_p :
-  assert property (@(posedge i_clk) !i_rst_n ||
-                   (scrub_enable == ref_scrub_ctrl_r[0] &&
-                    scrub_interval == ref_scrub_ctrl_r[31:16]))
-  else $error("oph_formal_csr: scrub enable or interval differs from SCRUB_CTRL");
-
-  inject_registers_p :
-  assert property (@(posedge i_clk) !i_rst_n ||
-                   (u_csr.u_scrub.where_engine_r == where_engine &&
-                    u_csr.u_scrub.where_bank_r == where_bank &&
-                    u_csr.u_scrub.where_lane_r == where_lane &&
-                    u_csr.u_scrub.where_memory_r == where_memory &&
-                    u_csr.u_scrub.where_address_r == where_address &&
-                    u_csr.u_scrub.first_r == first_bit && u_csr.u_scrub.second_r == second_bit &&
-                    u_csr.u_scrub.two_r == two_bits))
-  else $error("oph_formal_csr: ECC_INJECT_WHERE or ECC_INJECT_BITS differs");
-
-  inject_state_p :
-  assert property (@(posedge i_clk) !i_rst_n || u_csr.u_scrub.state_r == ref_state_r)
-  else
-    $error("oph_formal_csr: injection state %0d, expected %0d", u_csr.u_scrub.state_r, ref_state_r);
-
-  inject_request_p :
-  assert property (@(posedge i_clk) !i_rst_n ||
-                   (inject_start == ref_start_r && inject_cancel == ref_cancel_r &&
-                    (ref_start_r == '0 || inject_request == ref_request_r)))
-  else
-    $error(
-        "oph_formal_csr: injection start %b cancel %0d, expected %b %0d",
-        inject_start,
-        inject_cancel,
-        ref_start_r,
-        ref_cancel_r
-    );
-
-  // Strengthen the induction: reference registers hold their writable bits only
-  reference_range_p :
-  assert property (@(posedge i_clk) !i_rst_n ||
-                   ((ref_scrub_ctrl_r & ~SCRUB_CTRL_MASK) == '0 &&
-                    (ref_where_r & ~WHERE_MASK) == '0 && (ref_bits_r & ~BITS_MASK) == '0 &&
-                    ref_state_r <= STATE_ABORTED))
-  else $error("oph_formal_csr: reference register out of range");
-
-  // Strengthen the induction: the write and read buffers against the captured requests
   write_held_p :
   assert property (@(posedge i_clk) !i_rst_n ||
                    (((!u_csr.u_bus.aw_full_r && !b_rise) ||
@@ -911,16 +1091,475 @@ module oph_formal_csr
                       u_csr.u_bus.w_strb_r == write_strb_r))))
   else $error("oph_formal_csr: buffered write differs from the captured one");
 
-  read_held_p :
-  assert property (@(posedge i_clk) !i_rst_n || !u_csr.u_bus.read_busy_r ||
-                   (u_csr.u_bus.read_word_r == read_word_r &&
-                    (!read_line_r[1] ||
-                     (u_csr.u_bus.read_hit_r == read_mapped_r &&
-                      (!read_known_r || !read_mapped_r ||
-                       u_csr.read_data == read_expected_r))) &&
-                    (!u_csr.u_bus.rvalid_r || !read_known_r || !read_mapped_r ||
-                     u_csr.u_bus.rdata_r == read_expected_r)))
-  else $error("oph_formal_csr: read pipeline differs from the captured read");
+  read_match_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   (reads_open_r == 2'(u_csr.u_bus.read_busy_r) &&
+                    u_csr.u_bus.read_step1_r == read_line_r[0] &&
+                    u_csr.u_bus.read_step2_r == read_line_r[1] &&
+                    (!u_csr.u_bus.read_busy_r ||
+                     (u_csr.u_bus.read_word_r == read_word_r &&
+                      u_csr.u_bus.read_hist_r == read_hist_r &&
+                      read_hist_r == is_hist(
+      read_address
+  ) && (read_line_r[0] || read_mapped_r == is_mapped(
+      read_address
+  ))))))
+  else $error("oph_formal_csr: open read differs from the read pipeline");
+
+  read_phase_p :
+  assert property (@(posedge i_clk) !i_rst_n || read_phases)
+  else $error("oph_formal_csr: read pipeline out of its phases");
+
+  // Bank error flags per engine, which the logs and COPY_STATUS read
+  bank_ue_p :
+  assert property (@(posedge i_clk) !i_rst_n || engine_bank_ue == ref_bank_ue_r)
+  else $error("oph_formal_csr: BANK_UE %b, expected %b", engine_bank_ue, ref_bank_ue_r);
+
+  // Bus: handshakes, responses and their timing, and the histogram window
+  if (PROVE_BUS) begin : gen_bus
+    // Every response carries the status of the map
+    write_resp_p :
+    assert property (@(posedge i_clk) !i_rst_n || !b_rise || bresp == (is_mapped(
+        write_address
+    ) ? 2'b00 : 2'b10))
+    else $error("oph_formal_csr: BRESP %b for address 0x%03h", bresp, write_address);
+
+    read_resp_p :
+    assert property (@(posedge i_clk) !i_rst_n || !o_csr_rvalid ||
+                     (rresp == (read_mapped_r ? 2'b00 : 2'b10) && (read_mapped_r || rdata == '0)))
+    else
+      $error(
+          "oph_formal_csr: RRESP %b or RDATA 0x%08h for address 0x%03h", rresp, rdata, read_address
+      );
+
+    // Each read returns the groups' merge of its third cycle, or the histogram unit's answer
+    read_data_p :
+    assert property (@(posedge i_clk) !i_rst_n || !o_csr_rvalid || rdata == read_data_ref_r)
+    else
+      $error(
+          "oph_formal_csr: read 0x%08h from 0x%03h, expected 0x%08h",
+          rdata,
+          read_address,
+          read_data_ref_r
+      );
+
+    // Every response answers a request, and no request waits on a second one
+    b_request_p :
+    assert property (@(posedge i_clk) !i_rst_n || !o_csr_bvalid ||
+                     (writes_open_r != '0 && data_open_r != '0))
+    else $error("oph_formal_csr: write response without a request");
+
+    write_open_p :
+    assert property (@(posedge i_clk) !i_rst_n || (writes_open_r <= 2'd2 && data_open_r <= 2'd2))
+    else $error("oph_formal_csr: %0d addresses and %0d data open", writes_open_r, data_open_r);
+
+    r_request_p :
+    assert property (@(posedge i_clk) !i_rst_n || !o_csr_rvalid || reads_open_r == 2'd1)
+    else $error("oph_formal_csr: read response with %0d reads open", reads_open_r);
+
+    read_open_p :
+    assert property (@(posedge i_clk) !i_rst_n || reads_open_r <= 2'd1)
+    else $error("oph_formal_csr: %0d reads open", reads_open_r);
+
+    // Responses hold until taken
+    b_held_p :
+    assert property (@(posedge i_clk) !i_rst_n || !b_stalled_r ||
+                     (o_csr_bvalid && bresp == bresp_r))
+    else $error("oph_formal_csr: BVALID or BRESP moved before BREADY");
+
+    r_held_p :
+    assert property (@(posedge i_clk) !i_rst_n || !r_stalled_r ||
+                     (o_csr_rvalid && rdata == rdata_r && rresp == rresp_r))
+    else $error("oph_formal_csr: RVALID, RDATA or RRESP moved before RREADY");
+
+    // A read outside the histogram window answers READ_STEPS cycles after its address and no
+    // earlier, as before the window
+    read_latency_p :
+    assert property (@(posedge i_clk) !i_rst_n || read_hist_r ||
+                     (o_csr_rvalid == (u_csr.u_bus.read_busy_r && !read_line_r[0] &&
+                                       !read_line_r[1])))
+    else $error("oph_formal_csr: read outside the window not answered in cycle %0d", READ_STEPS);
+
+    // A complete write that is not held answers in the next cycle
+    write_latency_p :
+    assert property (@(posedge i_clk) !i_rst_n || !write_ready_r || o_csr_bvalid)
+    else $error("oph_formal_csr: complete write not answered");
+
+    // Writes commit only without a hold
+    write_unheld_p :
+    assert property (@(posedge i_clk) !i_rst_n || !commit || !write_held)
+    else $error("oph_formal_csr: held write committed");
+
+    // Histogram writes: pending while complete in the buffers, sent in the commit cycle
+    // without the unit's hold, and never for the read-only registers
+    hist_pending_p :
+    assert property (@(posedge i_clk) !i_rst_n ||
+                     (hist_write_pending == (write_waiting && write_hist) &&
+                      hist_write == (commit && write_hist) &&
+                      (!hist_write_pending ||
+                       (hist_write_address == write_word_r[2+:HIST_REG_ADDR_W] &&
+                        hist_write_data == write_data_r && hist_write_strobe == write_strb_r))))
+    else $error("oph_formal_csr: histogram write request differs from the buffered write");
+
+    hist_hold_p :
+    assert property (@(posedge i_clk) !i_rst_n || !hist_write || !i_hist_write_hold)
+    else $error("oph_formal_csr: histogram write sent under the unit's hold");
+
+    hist_held_response_p :
+    assert property (@(posedge i_clk) !i_rst_n || !b_rise || !write_hist || !hist_hold_r)
+    else $error("oph_formal_csr: histogram write answered after a held cycle");
+
+    // Histogram reads: one request in the cycle after the address, one response two
+    // cycles after the unit's answer, and none before it
+    hist_request_p :
+    assert property (@(posedge i_clk) !i_rst_n ||
+                     (hist_read == (read_line_r[0] && read_hist_r) &&
+                      (!hist_read || hist_read_address == read_word_r[2+:HIST_REG_ADDR_W])))
+    else $error("oph_formal_csr: histogram read request differs from the read");
+
+    hist_response_p :
+    assert property (@(posedge i_clk) !i_rst_n || !read_hist_r ||
+                     o_csr_rvalid == (u_csr.u_bus.read_busy_r && hist_answered_r &&
+                                      !hist_answer_r))
+    else $error("oph_formal_csr: histogram read answered before the unit or not after it");
+
+    // No transfer is accepted or offered in the cycle after a reset cycle
+    reset_quiet_bus_p :
+    assert property (@(posedge i_clk) !i_rst_n || !reset_r ||
+                     !(o_csr_awready || o_csr_wready || o_csr_arready || o_csr_bvalid ||
+                       o_csr_rvalid || hist_write || hist_read || hist_write_pending))
+    else $error("oph_formal_csr: port active after a reset cycle");
+
+    // Strengthen the induction
+    hist_copies_p :
+    assert property (@(posedge i_clk) !i_rst_n ||
+                     (((!u_csr.u_bus.aw_full_r && !b_rise) ||
+                       u_csr.u_bus.hist_write_word_r == write_word_r[2+:HIST_REG_ADDR_W]) &&
+                      ((!u_csr.u_bus.w_full_r && !b_rise) ||
+                       (u_csr.u_bus.hist_write_data_r == write_data_r &&
+                        u_csr.u_bus.hist_write_strobe_r == write_strb_r)) &&
+                      (!u_csr.u_bus.read_busy_r ||
+                       ((read_line_r[0] ||
+                         (u_csr.u_bus.read_hit_r == read_mapped_r &&
+                          u_csr.u_bus.rdata_hit_r == {8{read_mapped_r && !read_hist_r}})) &&
+                        u_csr.u_bus.hist_read_word_r == read_word_r[2+:HIST_REG_ADDR_W])) &&
+                      (!u_csr.u_bus.rvalid_r ||
+                       rresp == (u_csr.u_bus.read_hit_r ? 2'b00 : 2'b10))))
+    else $error("oph_formal_csr: histogram copies differ from the captured requests");
+
+    read_data_held_p :
+    assert property (@(posedge i_clk) !i_rst_n || !u_csr.u_bus.rvalid_r ||
+                     u_csr.u_bus.rdata == read_data_ref_r)
+    else $error("oph_formal_csr: held read data differs from the captured read");
+
+    // Reachability
+    read_c :
+    cover property (@(posedge i_clk) i_rst_n && r_fire && !reset_r);
+
+    write_c :
+    cover property (@(posedge i_clk) i_rst_n && b_fire && writes_open_r == 2'd2);
+
+    hist_write_held_c :
+    cover property (@(posedge i_clk) i_rst_n && hist_hold_r && hist_write);
+
+    hist_read_wait_c :
+    cover property (@(posedge i_clk) i_rst_n && r_fire && read_hist_r && read_data_ref_r[31] &&
+                    rdata[31]);
+
+    hist_read_at_once_c :
+    cover property (@(posedge i_clk) i_rst_n && hist_read && hist_read_valid);
+
+    read_write_c :
+    cover property (@(posedge i_clk) i_rst_n && hist_open && b_rise && write_hist);
+  end
+
+  // Control, load, swap and fence registers
+  if (PROVE_CONTROL) begin : gen_control
+    // Requests go with a write response, one at a time and never in consecutive cycles
+    command_p :
+    assert property (@(posedge i_clk) !i_rst_n || commands == '0 ||
+                     (b_rise && commands_r == '0 && (commands & (commands - 7'd1)) == '0))
+    else $error("oph_formal_csr: request %b outside its write response", commands);
+
+    reset_quiet_p :
+    assert property (@(posedge i_clk) !i_rst_n || !reset_r || (commands == '0 && !fence_auto))
+    else $error("oph_formal_csr: request after a reset cycle");
+
+    // LOAD_CTRL and SWAP_CTRL with both bits start nothing and are refused
+    load_both_p :
+    assert property (@(posedge i_clk) !i_rst_n ||
+                     ((!(b_rise && load_both) || !load_start) &&
+                      (!load_both_line_r[IGNORED_DELAY-1] || u_csr.u_control.start_ignored_r)))
+    else $error("oph_formal_csr: LOAD_CTRL with both bits not ignored");
+
+    swap_both_p :
+    assert property (@(posedge i_clk) !i_rst_n ||
+                     ((!(b_rise && swap_both) || (!swap_arm && !swap_cancel)) &&
+                      (!swap_both_line_r[REFUSED_DELAY-1] ||
+                       (u_csr.u_control.swap_refused_r &&
+                        u_csr.u_logs.irq_status_r[CAUSE_SWAP_ERR]))))
+    else $error("oph_formal_csr: SWAP_CTRL with both bits not refused");
+
+    // Each request matches the write it answers
+    request_match_p :
+    assert property (@(posedge i_clk) !i_rst_n ||
+                     ((!load_start ||
+                       (write_address == OFFSET_LOAD_CTRL && load_shadow ==
+                        write_bits[LOAD_CTRL_SHADOW] && load_shadow != write_bits[LOAD_CTRL_START]))
+                      && (!swap_seq_write || write_address == OFFSET_SWAP_SEQ) &&
+                      (!swap_arm || (write_address == OFFSET_SWAP_CTRL &&
+                                     write_bits[SWAP_CTRL_ARM] && !write_bits[SWAP_CTRL_CANCEL])) &&
+                      (!swap_cancel || (write_address == OFFSET_SWAP_CTRL &&
+                                        !write_bits[SWAP_CTRL_ARM] &&
+                                        write_bits[SWAP_CTRL_CANCEL]))))
+    else $error("oph_formal_csr: request %b differs from the write it answers", commands);
+
+    // A fence request goes with every FENCE_CTRL write whose byte 0 is enabled, and only
+    // with one, and carries its FENCE field. AUTO follows byte 1.
+    fence_request_p :
+    assert property (@(posedge i_clk) !i_rst_n ||
+                     (fence_write == (b_rise && write_address == OFFSET_FENCE_CTRL &&
+                                      write_strb_r[0]) &&
+                      (!fence_write || fence_value == write_data_r[NUM_ENGINES-1:0]) &&
+                      fence_auto == ref_fence_auto_r))
+    else
+      $error(
+          "oph_formal_csr: fence request %0d or AUTO %0d differs from the writes",
+          fence_write,
+          fence_auto
+      );
+
+    // REFUSED and AUTO_FENCED are sticky, cleared by writing 1, and a set wins
+    fence_status_p :
+    assert property (@(posedge i_clk) !i_rst_n ||
+                     (u_csr.u_control.fence_refused_r == ref_refused_r &&
+                      u_csr.u_control.auto_fenced_r == ref_auto_fenced_r &&
+                      u_csr.u_control.auto_engine_r == ref_auto_engine_r))
+    else $error("oph_formal_csr: FENCE_STATUS differs from its pulses and clears");
+
+    load_status_p :
+    assert property (@(posedge i_clk) !i_rst_n ||
+                     (u_csr.u_control.load_code_r == ref_load_code_r &&
+                      u_csr.u_control.load_done_r == ref_load_done_r &&
+                      u_csr.u_control.load_error_r == ref_load_error_r &&
+                      u_csr.u_control.rb_fail_r == ref_rb_fail_r &&
+                      u_csr.u_control.start_ignored_r == ref_start_ignored_r))
+    else $error("oph_formal_csr: LOAD_STATUS differs from the load ends and its clears");
+
+    fence_set_wins_p :
+    assert property (@(posedge i_clk) !i_rst_n || reset_r ||
+                     ((!refused_in_r || u_csr.u_control.fence_refused_r) &&
+                      (!auto_done_in_r || u_csr.u_control.auto_fenced_r)))
+    else $error("oph_formal_csr: a fence outcome lost to the clear of its cycle");
+
+    // Reads of the control group
+    control_read_p :
+    assert property (@(posedge i_clk) !i_rst_n || !read_line_r[1] || !read_group_r ||
+                     (read_owner_r[0] ? (!read_known_r || u_csr.read_control == read_expected_r) :
+                      u_csr.read_control == '0))
+    else
+      $error(
+          "oph_formal_csr: control group read 0x%08h from 0x%03h, expected 0x%08h",
+          u_csr.read_control,
+          read_address,
+          read_expected_r
+      );
+
+    command_c :
+    cover property (@(posedge i_clk) i_rst_n && fence_write && fence_value == 2'b10);
+
+    fence_auto_only_c :
+    cover property (@(posedge i_clk) i_rst_n && b_rise && write_address == OFFSET_FENCE_CTRL &&
+                    !write_strb_r[0] && write_strb_r[1] && write_data_r[FENCE_AUTO]);
+
+    refused_clear_c :
+    cover property (@(posedge i_clk) i_rst_n && i_fence_refused && ref_refused_r && commit_to(
+        OFFSET_FENCE_STATUS
+    ) && write_bits[FENCE_REFUSED]);
+  end
+
+  // Decision registers and their write hold
+  if (PROVE_DECISION) begin : gen_decision
+    // A held write never completes while its bank is inactive and busy, or may
+    // become so as the write takes effect
+    write_hold_p :
+    assert property (@(posedge i_clk) !i_rst_n || !b_rise || !write_decision ||
+                     bank_open_r[write_bank])
+    else $error("oph_formal_csr: write to bank %0d answered with its events in flight", write_bank);
+
+    bank_kept_p :
+    assert property (@(posedge i_clk) !i_rst_n || reset_r || bank_kept == '1)
+    else $error("oph_formal_csr: decision registers of a busy inactive bank changed");
+
+    decision_read_p :
+    assert property (@(posedge i_clk) !i_rst_n || !read_line_r[1] || !read_group_r ||
+                     read_owner_r[4] ||
+                     u_csr.read_decision == '0)
+    else
+      $error(
+          "oph_formal_csr: decision group read 0x%08h from 0x%03h",
+          u_csr.read_decision,
+          read_address
+      );
+
+    held_c :
+    cover property (@(posedge i_clk) i_rst_n && held_r && write_waiting && !write_held);
+  end
+
+  // Counter table
+  if (PROVE_COUNTERS) begin : gen_counters
+    counters_read_p :
+    assert property (@(posedge i_clk) !i_rst_n || !read_line_r[1] || !read_group_r ||
+                     (read_owner_r[1] ? u_csr.read_counters == read_expected_r :
+                      u_csr.read_counters == '0))
+    else
+      $error(
+          "oph_formal_csr: counter read 0x%08h from 0x%03h, expected 0x%08h",
+          u_csr.read_counters,
+          read_address,
+          read_expected_r
+      );
+
+    scrub_count_c :
+    cover property (@(posedge i_clk) i_rst_n && increments[8] == STEP_W'(4));
+  end
+
+  // Logs, bank error flags and interrupt
+  if (PROVE_LOGS) begin : gen_logs
+    // The logs keep the first report and count the others as overflow
+    logs_p :
+    assert property (@(posedge i_clk) !i_rst_n ||
+                     (u_csr.u_logs.ue_valid_r == ref_ue_valid_r &&
+                      u_csr.u_logs.ue_overflow_r == ref_ue_overflow_r &&
+                      u_csr.u_logs.ue_report_r == ref_ue_r &&
+                      u_csr.u_logs.ce_valid_r == ref_ce_valid_r &&
+                      u_csr.u_logs.ce_overflow_r == ref_ce_overflow_r &&
+                      u_csr.u_logs.ce_report_r == ref_ce_r &&
+                      u_csr.u_logs.scrub_valid_r == ref_scrub_valid_r &&
+                      u_csr.u_logs.scrub_overflow_r == ref_scrub_overflow_r &&
+                      u_csr.u_logs.scrub_report_r == ref_scrub_r))
+    else $error("oph_formal_csr: a log differs from its first report");
+
+    // Interrupt causes
+    irq_p :
+    assert property (@(posedge i_clk) !i_rst_n ||
+                     (u_csr.u_logs.irq_status_r == ref_irq_status_r &&
+                      u_csr.u_logs.irq_enable_r == ref_irq_enable_r && irq == ref_irq_r))
+    else
+      $error(
+          "oph_formal_csr: interrupt status %b, expected %b",
+          u_csr.u_logs.irq_status_r,
+          ref_irq_status_r
+      );
+
+    logs_read_p :
+    assert property (@(posedge i_clk) !i_rst_n || !read_line_r[1] || !read_group_r ||
+                     (read_owner_r[2] ? (!read_known_r || u_csr.read_logs == read_expected_r) :
+                      u_csr.read_logs == '0))
+    else
+      $error(
+          "oph_formal_csr: log group read 0x%08h from 0x%03h, expected 0x%08h",
+          u_csr.read_logs,
+          read_address,
+          read_expected_r
+      );
+
+    read_log_c :
+    cover property (@(posedge i_clk) i_rst_n && read_line_r[1] && read_known_r &&
+                    read_expected_r[0] && read_address == OFFSET_UE_STATUS);
+
+    log_clear_capture_c :
+    cover property (@(posedge i_clk) i_rst_n && ue_clear && ref_ue_valid_r && i_ue_valid != '0);
+
+    log_both_c :
+    cover property (@(posedge i_clk) i_rst_n && scrub_logged == '1 && !ref_scrub_valid_r);
+
+    scrub_filtered_c :
+    cover property (@(posedge i_clk) i_rst_n && i_scrub_report_valid[0] &&
+                    scrub_logged == '0 && !ref_scrub_valid_r);
+
+    bank_ue_claim_c :
+    cover property (@(posedge i_clk) i_rst_n && ref_bank_ue_r[1][1] && i_load_claim[1] &&
+                    walk_ue_banks[1][1]);
+
+    bank_ue_fenced_c :
+    cover property (@(posedge i_clk) i_rst_n && read_line_r[1] &&
+                    read_address == OFFSET_SCRUB_STATUS && ref_bank_ue_any[0] &&
+                    !read_expected_r[0]);
+  end
+
+  // Scrub control and injection
+  if (PROVE_SCRUB) begin : gen_scrub
+    scrub_ctrl_p :
+    assert property (@(posedge i_clk) !i_rst_n ||
+                     (scrub_enable == ref_scrub_ctrl_r[0] &&
+                      scrub_interval == ref_scrub_ctrl_r[31:16]))
+    else $error("oph_formal_csr: scrub enable or interval differs from SCRUB_CTRL");
+
+    inject_registers_p :
+    assert property (@(posedge i_clk) !i_rst_n ||
+                     (u_csr.u_scrub.where_engine_r == where_engine &&
+                      u_csr.u_scrub.where_bank_r == where_bank &&
+                      u_csr.u_scrub.where_lane_r == where_lane &&
+                      u_csr.u_scrub.where_memory_r == where_memory &&
+                      u_csr.u_scrub.where_address_r == where_address &&
+                      u_csr.u_scrub.first_r == first_bit && u_csr.u_scrub.second_r == second_bit &&
+                      u_csr.u_scrub.two_r == two_bits))
+    else $error("oph_formal_csr: ECC_INJECT_WHERE or ECC_INJECT_BITS differs");
+
+    inject_state_p :
+    assert property (@(posedge i_clk) !i_rst_n || u_csr.u_scrub.state_r == ref_state_r)
+    else
+      $error(
+          "oph_formal_csr: injection state %0d, expected %0d", u_csr.u_scrub.state_r, ref_state_r
+      );
+
+    inject_request_p :
+    assert property (@(posedge i_clk) !i_rst_n ||
+                     (inject_start == ref_start_r && inject_cancel == ref_cancel_r &&
+                      (ref_start_r == '0 || inject_request == ref_request_r)))
+    else
+      $error(
+          "oph_formal_csr: injection start %b cancel %0d, expected %b %0d",
+          inject_start,
+          inject_cancel,
+          ref_start_r,
+          ref_cancel_r
+      );
+
+    // Strengthen the induction: reference registers hold their writable bits only
+    reference_range_p :
+    assert property (@(posedge i_clk) !i_rst_n ||
+                     ((ref_scrub_ctrl_r & ~SCRUB_CTRL_MASK) == '0 &&
+                      (ref_where_r & ~WHERE_MASK) == '0 && (ref_bits_r & ~BITS_MASK) == '0 &&
+                      ref_state_r <= STATE_ABORTED))
+    else $error("oph_formal_csr: reference register out of range");
+
+    scrub_read_p :
+    assert property (@(posedge i_clk) !i_rst_n || !read_line_r[1] || !read_group_r ||
+                     (read_owner_r[3] ? (!read_known_r || u_csr.read_scrub == read_expected_r) :
+                      u_csr.read_scrub == '0))
+    else
+      $error(
+          "oph_formal_csr: scrub group read 0x%08h from 0x%03h, expected 0x%08h",
+          u_csr.read_scrub,
+          read_address,
+          read_expected_r
+      );
+
+    inject_start_c :
+    cover property (@(posedge i_clk) i_rst_n && inject_start[1] && inject_request.flip[28] &&
+                    inject_request.flip[0]);
+
+    inject_refused_c :
+    cover property (@(posedge i_clk) i_rst_n && go && !request_ok && where_lane == 5'd1);
+
+    inject_ignored_c :
+    cover property (@(posedge i_clk) i_rst_n && go && ref_state_r == STATE_PENDING);
+
+    inject_done_c :
+    cover property (@(posedge i_clk) i_rst_n && i_inject_done[0] && cancel);
+  end
 
 `ifdef FORMAL
   // Start in reset
@@ -941,163 +1580,28 @@ module oph_formal_csr
   inject_pulse_m :
   assume property (@(posedge i_clk) !i_rst_n || engine_pulse_legal);
 
-  // Every response answers a request, and no request waits on a second one
-  b_request_p :
-  assert property (@(posedge i_clk) !i_rst_n || !o_csr_bvalid ||
-                   (writes_open_r != '0 && data_open_r != '0));
-
-  write_open_p :
-  assert property (@(posedge i_clk) !i_rst_n || (writes_open_r <= 2'd2 && data_open_r <= 2'd2));
-
-  r_request_p :
-  assert property (@(posedge i_clk) !i_rst_n || !o_csr_rvalid || reads_open_r == 2'd1);
-
-  read_open_p :
-  assert property (@(posedge i_clk) !i_rst_n || reads_open_r <= 2'd1);
-
-  // Responses hold until taken
-  b_held_p :
-  assert property (@(posedge i_clk) !i_rst_n || !b_stalled_r || (o_csr_bvalid && bresp == bresp_r));
-
-  r_held_p :
-  assert property (@(posedge i_clk) !i_rst_n || !r_stalled_r ||
-                   (o_csr_rvalid && rdata == rdata_r && rresp == rresp_r));
-
-  // No transfer is accepted or offered in the cycle after a reset cycle
-  reset_quiet_p :
-  assert property (@(posedge i_clk) init_r || !reset_r ||
-                   !(o_csr_awready || o_csr_wready || o_csr_arready || o_csr_bvalid ||
-                     o_csr_rvalid || commands != '0));
-
-  // A read answers READ_STEPS cycles after its address, a complete write that is
-  // not held in the next cycle
-  read_latency_p :
-  assert property (@(posedge i_clk) !i_rst_n || !read_line_r[READ_STEPS-1] || o_csr_rvalid);
-
-  write_latency_p :
-  assert property (@(posedge i_clk) !i_rst_n || !write_ready_r || o_csr_bvalid);
-
-  // A held write never completes while its bank is inactive and busy, or may
-  // become so as the write takes effect
-  write_hold_p :
-  assert property (@(posedge i_clk) !i_rst_n || !b_rise || !write_decision ||
-                   bank_open_r[write_bank]);
-
-  bank_kept_p :
-  assert property (@(posedge i_clk) !i_rst_n || reset_r || bank_kept == '1);
-
-  // Requests go with a write response, one at a time and never in consecutive cycles
-  command_p :
-  assert property (@(posedge i_clk) !i_rst_n || commands == '0 ||
-                   (b_rise && commands_r == '0 && (commands & (commands - 6'd1)) == '0));
-
-  // LOAD_CTRL and SWAP_CTRL with both bits start nothing and are refused
-  load_both_p :
-  assert property (@(posedge i_clk) !i_rst_n ||
-                   ((!(b_rise && load_both) || !load_start) &&
-                    (!load_both_line_r[IGNORED_DELAY-1] || u_csr.u_control.start_ignored_r)));
-
-  swap_both_p :
-  assert property (@(posedge i_clk) !i_rst_n ||
-                   ((!(b_rise && swap_both) || (!swap_arm && !swap_cancel)) &&
-                    (!swap_both_line_r[REFUSED_DELAY-1] ||
-                     (u_csr.u_control.swap_refused_r &&
-                      u_csr.u_logs.irq_status_r[IRQ_SWAP_ERR]))));
-
-  // Each request matches the write it answers
-  request_match_p :
-  assert property (@(posedge i_clk) !i_rst_n ||
-                   ((!load_start ||
-                     (write_address == OFFSET_LOAD_CTRL && load_shadow ==
-                      write_bits[LOAD_CTRL_SHADOW] && load_shadow != write_bits[LOAD_CTRL_START]))
-                    && (!swap_seq_write || write_address == OFFSET_SWAP_SEQ) &&
-                    (!swap_arm || (write_address == OFFSET_SWAP_CTRL &&
-                                   write_bits[SWAP_CTRL_ARM] && !write_bits[SWAP_CTRL_CANCEL])) &&
-                    (!swap_cancel || (write_address == OFFSET_SWAP_CTRL &&
-                                      !write_bits[SWAP_CTRL_ARM] && write_bits[SWAP_CTRL_CANCEL]))));
-
-  // Strengthen the induction
-  write_match_p :
-  assert property (@(posedge i_clk) !i_rst_n ||
-                   (writes_open_r == 2'(u_csr.u_bus.aw_full_r) + 2'(u_csr.u_bus.bvalid_r) &&
-                    data_open_r == 2'(u_csr.u_bus.w_full_r) + 2'(u_csr.u_bus.bvalid_r) &&
-                    (!u_csr.u_bus.aw_full_r ||
-                     (u_csr.u_bus.aw_decision_r == write_decision &&
-                      u_csr.u_bus.aw_bank_r == write_bank))));
-
-  read_match_p :
-  assert property (@(posedge i_clk) !i_rst_n ||
-                   (reads_open_r == 2'(u_csr.u_bus.read_busy_r) &&
-                    u_csr.u_bus.read_step1_r == read_line_r[0] &&
-                    u_csr.u_bus.read_step2_r == read_line_r[1] &&
-                    (!read_line_r[2] || u_csr.u_bus.rvalid_r) &&
-                    2'(read_line_r[0]) + 2'(read_line_r[1]) + 2'(u_csr.u_bus.rvalid_r) ==
-                    2'(u_csr.u_bus.read_busy_r)));
-
   // Counters step by their increment, stop or wrap at the limit, and a clear keeps an
   // increment of its cycle
-  for (genvar i = 0; i < COUNTERS; i++) begin : gen_count_formal
-    logic [CSR_DATA_W:0] sum;
+  if (PROVE_COUNTERS) begin : gen_count_formal
+    for (genvar i = 0; i < COUNTERS; i++) begin : gen_counter
+      logic [CSR_DATA_W:0] sum;
 
-    assign sum = {1'b0, count_values_r[i]} + (CSR_DATA_W + 1)'(increments_r[i]);
+      assign sum = {1'b0, count_values_r[i]} + (CSR_DATA_W + 1)'(increments_r[i]);
 
-    count_step_p :
-    assert property (@(posedge i_clk) !i_rst_n || reset_r || count_clear[i] ||
-                     count_values[i] == ((sum[CSR_DATA_W] && !COUNTER_WRAPS[i]) ?
-                                         '1 : sum[CSR_DATA_W-1:0]));
+      count_step_p :
+      assert property (@(posedge i_clk) !i_rst_n || reset_r || count_clear[i] ||
+                       count_values[i] == ((sum[CSR_DATA_W] && !COUNTER_WRAPS[i]) ?
+                                           '1 : sum[CSR_DATA_W-1:0]));
 
-    count_clear_p :
-    assert property (@(posedge i_clk) !i_rst_n || reset_r || !count_clear[i] ||
-                     count_values[i] == CSR_DATA_W'(increments_r[i]));
+      count_clear_p :
+      assert property (@(posedge i_clk) !i_rst_n || reset_r || !count_clear[i] ||
+                       count_values[i] == CSR_DATA_W'(increments_r[i]));
 
-    count_clear_increment_c :
-    cover property (@(posedge i_clk) i_rst_n && !reset_r && count_clear[i] &&
-                    increments_r[i] != '0);
+      count_clear_increment_c :
+      cover property (@(posedge i_clk) i_rst_n && !reset_r && count_clear[i] &&
+                      increments_r[i] != '0);
+    end
   end
-
-  // Reachability of the checked events
-  read_c :
-  cover property (@(posedge i_clk) i_rst_n && r_fire && !reset_r);
-
-  write_c :
-  cover property (@(posedge i_clk) i_rst_n && b_fire && writes_open_r == 2'd2);
-
-  held_c :
-  cover property (@(posedge i_clk) i_rst_n && held_r && write_waiting && !write_held);
-
-  read_log_c :
-  cover property (@(posedge i_clk) i_rst_n && o_csr_rvalid && read_known_r &&
-                  read_expected_r[0] && read_address == OFFSET_UE_STATUS);
-
-  log_clear_capture_c :
-  cover property (@(posedge i_clk) i_rst_n && ue_clear && ref_ue_valid_r && i_ue_valid != '0);
-
-  log_both_c :
-  cover property (@(posedge i_clk) i_rst_n && scrub_logged == '1 && !ref_scrub_valid_r);
-
-  scrub_filtered_c :
-  cover property (@(posedge i_clk) i_rst_n && i_scrub_report_valid[0] &&
-                  scrub_logged == '0 && !ref_scrub_valid_r);
-
-  bank_ue_claim_c :
-  cover property (@(posedge i_clk) i_rst_n && ref_bank_ue_r[1] && i_load_claim[1] &&
-                  walk_ue_banks[1]);
-
-  scrub_count_c :
-  cover property (@(posedge i_clk) i_rst_n && increments[8] == STEP_W'(4));
-
-  inject_start_c :
-  cover property (@(posedge i_clk) i_rst_n && inject_start[1] && inject_request.flip[28] &&
-                  inject_request.flip[0]);
-
-  inject_refused_c :
-  cover property (@(posedge i_clk) i_rst_n && go && !request_ok && where_lane == 5'd1);
-
-  inject_ignored_c :
-  cover property (@(posedge i_clk) i_rst_n && go && ref_state_r == STATE_PENDING);
-
-  inject_done_c :
-  cover property (@(posedge i_clk) i_rst_n && i_inject_done[0] && cancel);
 `else
   default clocking @(posedge i_clk);
   endclocking
@@ -1112,29 +1616,24 @@ module oph_formal_csr
   assert property (engine_pulse_legal)
   else $error("oph_formal_csr: injection result %b with state %0d", engine_pulses, ref_state_r);
 
-  // Every response answers a request, and no request waits on a second one
-  b_request_p :
-  assert property (o_csr_bvalid |-> writes_open_r != '0 && data_open_r != '0)
-  else $error("oph_formal_csr: write response without a request");
-
-  write_open_p :
-  assert property (writes_open_r <= 2'd2 && data_open_r <= 2'd2)
-  else $error("oph_formal_csr: %0d addresses and %0d data open", writes_open_r, data_open_r);
-
-  r_request_p :
-  assert property (o_csr_rvalid |-> reads_open_r == 2'd1)
-  else $error("oph_formal_csr: read response with %0d reads open", reads_open_r);
-
-  read_open_p :
-  assert property (ar_fire |-> reads_open_r == '0)
-  else $error("oph_formal_csr: second read taken before the first was answered");
+  // Each read returns the value of its register, through the whole block
+  read_value_p :
+  assert property (o_csr_rvalid && read_known_r && read_mapped_r && !read_hist_r |->
+                   rdata == read_expected_r)
+  else
+    $error(
+        "oph_formal_csr: read 0x%08h from 0x%03h, expected 0x%08h",
+        rdata,
+        read_address,
+        read_expected_r
+    );
 
   // Responses hold until taken
-  b_held_p :
+  b_held_a :
   assert property (i_rst_n && (o_csr_bvalid && !i_csr_bready) |=> o_csr_bvalid && $stable(bresp))
   else $error("oph_formal_csr: BVALID or BRESP moved before BREADY");
 
-  r_held_p :
+  r_held_a :
   assert property (i_rst_n && (o_csr_rvalid && !i_csr_rready) |=> o_csr_rvalid && $stable(
       rdata
   ) && $stable(
@@ -1142,60 +1641,28 @@ module oph_formal_csr
   ))
   else $error("oph_formal_csr: RVALID, RDATA or RRESP moved before RREADY");
 
-  // No transfer is accepted or offered in the cycle after a reset cycle
-  reset_quiet_p :
-  assert property (disable iff (1'b0) !i_rst_n |=>
-                   !(o_csr_awready || o_csr_wready || o_csr_arready || o_csr_bvalid ||
-                     o_csr_rvalid || commands != '0))
-  else $error("oph_formal_csr: port active after a reset cycle");
-
-  // A read answers READ_STEPS cycles after its address, a complete write that is
-  // not held in the next cycle
-  read_latency_p :
-  assert property (i_rst_n && ar_fire |-> ##READ_STEPS o_csr_rvalid)
+  // A read outside the histogram window answers READ_STEPS cycles after its address
+  read_latency_a :
+  assert property (i_rst_n && ar_fire && !is_hist(
+      i_csr_araddr & ~address_t'(3)
+  ) |-> ##READ_STEPS o_csr_rvalid)
   else $error("oph_formal_csr: read not answered %0d cycles after its address", READ_STEPS);
 
-  write_latency_p :
-  assert property (write_ready_r |-> o_csr_bvalid)
-  else $error("oph_formal_csr: complete write not answered");
-
-  // A held write never completes while its bank is inactive and busy, or may
-  // become so as the write takes effect
-  write_hold_p :
-  assert property (b_rise && write_decision |-> bank_open_r[write_bank])
-  else $error("oph_formal_csr: write to bank %0d answered with its events in flight", write_bank);
-
-  bank_kept_p :
-  assert property (i_rst_n && !reset_r |-> bank_kept == '1)
-  else $error("oph_formal_csr: decision registers of a busy inactive bank changed");
-
-  // Requests go with a write response, one at a time and never in consecutive cycles
-  command_p :
-  assert property (commands != '0 |-> b_rise && $onehot(commands) && $past(commands) == '0)
-  else $error("oph_formal_csr: request %b outside its write response", commands);
+  // A histogram read answers two cycles after the unit
+  hist_answer_a :
+  assert property (i_rst_n && hist_read_valid |-> ##2 o_csr_rvalid && $rose(o_csr_rvalid))
+  else $error("oph_formal_csr: histogram read not answered two cycles after the unit");
 
   // LOAD_CTRL and SWAP_CTRL with both bits start nothing and are refused
-  load_both_p :
+  load_both_a :
   assert property (b_rise && load_both |-> !load_start ##IGNORED_DELAY
                    u_csr.u_control.start_ignored_r)
   else $error("oph_formal_csr: LOAD_CTRL with both bits not ignored");
 
-  swap_both_p :
+  swap_both_a :
   assert property (b_rise && swap_both |-> !swap_arm && !swap_cancel ##REFUSED_DELAY
-                   u_csr.u_control.swap_refused_r && u_csr.u_logs.irq_status_r[IRQ_SWAP_ERR])
+                   u_csr.u_control.swap_refused_r && u_csr.u_logs.irq_status_r[CAUSE_SWAP_ERR])
   else $error("oph_formal_csr: SWAP_CTRL with both bits not refused");
-
-  // Each request matches the write it answers
-  request_match_p :
-  assert property ((!load_start || (write_address == OFFSET_LOAD_CTRL &&
-                                    load_shadow == write_bits[LOAD_CTRL_SHADOW] &&
-                                    load_shadow != write_bits[LOAD_CTRL_START])) &&
-                   (!swap_seq_write || write_address == OFFSET_SWAP_SEQ) &&
-                   (!swap_arm || (write_address == OFFSET_SWAP_CTRL &&
-                                  write_bits[SWAP_CTRL_ARM] && !write_bits[SWAP_CTRL_CANCEL])) &&
-                   (!swap_cancel || (write_address == OFFSET_SWAP_CTRL &&
-                                     !write_bits[SWAP_CTRL_ARM] && write_bits[SWAP_CTRL_CANCEL])))
-  else $error("oph_formal_csr: request %b differs from the write it answers", commands);
 
   // Move each counter near its limit now and then, because random traffic never takes it there.
   // A deposit waits for an edge that left the counter alone, so that the counter's own assertions
