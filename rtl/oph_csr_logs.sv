@@ -71,10 +71,10 @@ module oph_csr_logs
   logic scrub_first_ue;
 
   // Interrupt
-  logic [NUM_CAUSES-1:0] irq_status_r;
-  logic [NUM_CAUSES-1:0] irq_enable_r;
-  logic [NUM_CAUSES-1:0] irq_set;
-  logic [NUM_CAUSES-1:0] irq_clear;
+  logic [NUM_IRQ-1:0] irq_status_r;
+  logic [NUM_IRQ-1:0] irq_enable_r;
+  logic [NUM_IRQ-1:0] irq_set;
+  logic [NUM_IRQ-1:0] irq_clear;
   logic irq_pending;
   logic irq_r;
 
@@ -197,10 +197,10 @@ module oph_csr_logs
   assign irq_set[IRQ_SWAP_DONE] = i_swap_done;
   assign irq_set[IRQ_SWAP_ERR] = i_swap_refused;
   assign irq_set[IRQ_ECC_CE] = |i_ce_valid;
-  assign irq_set[CAUSE_FENCE] = i_fence_auto_done;
-  assign irq_set[CAUSE_FENCE_ERR] = i_fence_refused;
+  assign irq_set[IRQ_FENCE] = i_fence_auto_done;
+  assign irq_set[IRQ_FENCE_ERR] = i_fence_refused;
   assign irq_pending = |(irq_status_r & irq_enable_r);
-  assign irq_clear = select_irq_status ? write_bits[NUM_CAUSES-1:0] : '0;
+  assign irq_clear = select_irq_status ? write_bits[NUM_IRQ-1:0] : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -211,7 +211,7 @@ module oph_csr_logs
       irq_status_r <= (irq_status_r & ~irq_clear) | irq_set;
       if (select_irq_enable) begin
         irq_enable_r <=
-            NUM_CAUSES'(merge_bytes(CSR_DATA_W'(irq_enable_r), i_write_data, i_write_strobe));
+            NUM_IRQ'(merge_bytes(CSR_DATA_W'(irq_enable_r), i_write_data, i_write_strobe));
       end
       irq_r <= irq_pending;
     end
@@ -222,8 +222,8 @@ module oph_csr_logs
   always_comb begin
     read_value = '0;
     case (i_read_address)
-      OFFSET_IRQ_STATUS: read_value[NUM_CAUSES-1:0] = irq_status_r;
-      OFFSET_IRQ_ENABLE: read_value[NUM_CAUSES-1:0] = irq_enable_r;
+      OFFSET_IRQ_STATUS: read_value[NUM_IRQ-1:0] = irq_status_r;
+      OFFSET_IRQ_ENABLE: read_value[NUM_IRQ-1:0] = irq_enable_r;
       OFFSET_UE_STATUS: begin
         read_value[LOG_STATUS_VALID] = ue_valid_r;
         read_value[LOG_STATUS_OVERFLOW] = ue_overflow_r;

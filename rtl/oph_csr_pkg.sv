@@ -161,11 +161,6 @@ package oph_csr_pkg;
   localparam int COPY_STATUS_COPY_VALID = 0;
   localparam int COPY_STATUS_BANK_UE = 8;
 
-  // Interrupt causes of the fencing, above those of the unit package
-  localparam int CAUSE_FENCE = 10;
-  localparam int CAUSE_FENCE_ERR = 11;
-  localparam int NUM_CAUSES = 12;
-
   // Fields of the WHERE registers
   localparam int WHERE_ENGINE = 0;
   localparam int WHERE_BANK = 1;

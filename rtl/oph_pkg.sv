@@ -424,7 +424,9 @@ package oph_pkg;
   localparam int IRQ_SWAP_DONE = 7;
   localparam int IRQ_SWAP_ERR = 8;
   localparam int IRQ_ECC_CE = 9;
-  localparam int NUM_IRQ = 10;
+  localparam int IRQ_FENCE = 10;
+  localparam int IRQ_FENCE_ERR = 11;
+  localparam int NUM_IRQ = 12;
 
   // Hsiao check matrix, one odd-weight column per data bit. Leaf words use columns 0 to 15.
   // Bit j of a column is set when check bit j covers that data bit.
