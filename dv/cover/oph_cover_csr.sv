@@ -154,7 +154,7 @@ endmodule
 
 bind oph_csr oph_cover_csr #(
   .NUM_COUNTERS(oph_csr_pkg::NUM_COUNTERS),
-  .NUM_CAUSES  (oph_csr_pkg::NUM_CAUSES)
+  .NUM_CAUSES  (oph_pkg::NUM_IRQ)
 ) u_cover (
   .i_clk                (i_clk),
   .i_rst_n              (i_rst_n),
