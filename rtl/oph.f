@@ -1,6 +1,8 @@
 rtl/oph_pkg.sv
 rtl/oph_csr_pkg.sv
 rtl/oph_ram_flops.sv
+rtl/oph_slice_reg.sv
+rtl/oph_slice_mux.sv
 rtl/oph_ram_sp.sv
 rtl/oph_ram_1r1w.sv
 rtl/oph_fifo.sv
@@ -31,6 +33,7 @@ rtl/oph_merge.sv
 rtl/oph_decide.sv
 rtl/oph_rec.sv
 rtl/oph_hist.sv
+rtl/oph_hist_bin.sv
 rtl/oph_load.sv
 rtl/oph_csr.sv
 rtl/oph_top.sv

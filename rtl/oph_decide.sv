@@ -57,6 +57,7 @@ module oph_decide
   localparam int DECISION_GROUPS = (DECISION_W + GROUP_W - 1) / GROUP_W;
   localparam int GROUPS_PER_COPY = 16;
   localparam int STAGE4_COPIES = (DECISION_GROUPS + GROUPS_PER_COPY - 1) / GROUPS_PER_COPY;
+  localparam int PART_W = GROUPS_PER_COPY * GROUP_W;
 
   // Stage 1, configuration of the event's bank and region
   logic s1_valid_r;
@@ -84,8 +85,6 @@ module oph_decide
 
   // Stage 6, trigger register
   logic decision_valid_r;
-  logic [DECISION_GROUPS-1:0] group_loads;
-  logic [DECISION_GROUPS-1:0] decision_load_r;
   decision_t decision_nxt;
   logic [DECISION_W-1:0] decision_bits;
   logic [DECISION_W-1:0] decision_r;
@@ -100,11 +99,6 @@ module oph_decide
     $error("oph_decide argmax tree is built for eight classes");
   end
 
-  // Give each decision group the stage 4 copy that serves it
-  for (genvar g = 0; g < DECISION_GROUPS; g++) begin : gen_group_load
-    assign group_loads[g] = s4_load_r[g/GROUPS_PER_COPY];
-  end
-
   // Advance valid bits
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -114,7 +108,6 @@ module oph_decide
       s4_valid_r <= 1'b0;
       s5_valid_r <= 1'b0;
       s4_load_r <= '0;
-      decision_load_r <= '0;
       decision_valid_r <= 1'b0;
     end else begin
       s1_valid_r <= i_event_valid;
@@ -123,7 +116,6 @@ module oph_decide
       s4_valid_r <= s3_valid_r;
       s5_valid_r <= s4_valid_r;
       s4_load_r <= {STAGE4_COPIES{s3_valid_r}};
-      decision_load_r <= group_loads;
       decision_valid_r <= s5_valid_r;
     end
   end
@@ -200,16 +192,21 @@ module oph_decide
     class_en_r <= s5_payload_r.class_en;
   end
 
-  // Load each group of the decision under its own valid copy
-  for (genvar g = 0; g < DECISION_GROUPS; g++) begin : gen_decision_group
-    localparam int LSB = g * GROUP_W;
-    localparam int WIDTH = (DECISION_W - LSB < GROUP_W) ? DECISION_W - LSB : GROUP_W;
+  // Load each group of the decision under its own valid copy, a part per stage 4 copy
+  for (genvar c = 0; c < STAGE4_COPIES; c++) begin : gen_decision_part
+    localparam int LSB = c * PART_W;
+    localparam int WIDTH = (DECISION_W - LSB < PART_W) ? DECISION_W - LSB : PART_W;
 
-    always_ff @(posedge i_clk) begin
-      if (decision_load_r[g]) begin
-        decision_r[LSB+:WIDTH] <= decision_bits[LSB+:WIDTH];
-      end
-    end
+    oph_slice_reg #(
+      .WIDTH(WIDTH),
+      .SLICE(GROUP_W)
+    ) u_decision (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_load_early(s4_load_r[c]),
+      .i_data      (decision_bits[LSB+:WIDTH]),
+      .o_data      (decision_r[LSB+:WIDTH])
+    );
   end
 
   assign o_decision_valid = decision_valid_r;
@@ -253,9 +250,14 @@ module oph_decide
 
   // Every copy of the load enable follows stage 5
   decision_load_a :
-  assert property (s4_load_r == {STAGE4_COPIES{s4_valid_r}}
-                   && decision_load_r == {DECISION_GROUPS{s5_valid_r}})
-  else $error("oph_decide: decision load copies differ from the stage 5 valid bit");
+  assert property (s4_load_r == {STAGE4_COPIES{s4_valid_r}})
+  else $error("oph_decide: decision load copies differ from the stage 4 valid bit");
+
+  for (genvar c = 0; c < STAGE4_COPIES; c++) begin : gen_part_check
+    part_load_a :
+    assert property (gen_decision_part[c].u_decision.load_r[0] == s5_valid_r)
+    else $error("oph_decide: decision part %0d loads apart from the stage 5 valid bit", c);
+  end
 
   // The trigger port holds between decisions
   decision_held_a :

@@ -27,16 +27,17 @@ module oph_fbuf
 
   // Copy load enables. An enabled register bit takes two loads of its enable, and three where
   // synthesis merges the enable into a wider cell, so one enable register loads ENABLE_BITS
-  // bits of a group's entries. A branch register feeds at most 32 enable registers.
+  // bits of a group's entries. A branch register feeds the enables of whole groups, at most
+  // 32 of them.
   localparam int MAX_LOADS = 32;
   localparam int ENABLE_BITS = 10;
   localparam int ENTRY_W = $bits(feature_t);
-  localparam int ENABLES_PER_GROUP = (GROUP_SIZE * ENTRY_W + ENABLE_BITS - 1) / ENABLE_BITS;
-  localparam int SET_ENABLES = NUM_GROUPS * ENABLES_PER_GROUP;
-  localparam int NUM_BRANCHES = (SET_ENABLES + MAX_LOADS - 1) / MAX_LOADS;
-  localparam int ENABLES_PER_BRANCH = (SET_ENABLES + NUM_BRANCHES - 1) / NUM_BRANCHES;
+  localparam int GROUP_BITS = GROUP_SIZE * ENTRY_W;
+  localparam int ENABLES_PER_GROUP = (GROUP_BITS + ENABLE_BITS - 1) / ENABLE_BITS;
+  localparam int GROUPS_PER_BRANCH = MAX_LOADS / ENABLES_PER_GROUP;
+  localparam int NUM_BRANCHES = (NUM_GROUPS + GROUPS_PER_BRANCH - 1) / GROUPS_PER_BRANCH;
 
-  if (3 * ENABLE_BITS > MAX_LOADS) begin : gen_enable_check
+  if (3 * ENABLE_BITS > MAX_LOADS || ENABLES_PER_GROUP > MAX_LOADS) begin : gen_enable_check
     $error("oph_fbuf: a copy load enable drives more than %0d loads", MAX_LOADS);
   end
 
@@ -80,50 +81,41 @@ module oph_fbuf
   // cycle after its i_copy_load.
   for (genvar c = 0; c < NUM_COPIES; c++) begin : gen_set
     logic [NUM_BRANCHES-1:0] branch_load_r[DEPTH];
-    logic [SET_ENABLES-1:0] copy_load_r[DEPTH];
 
     for (genvar k = 0; k < DEPTH; k++) begin : gen_copy_control
-      logic [SET_ENABLES-1:0] branch_enables;
-
-      for (genvar e = 0; e < SET_ENABLES; e++) begin : gen_enable
-        assign branch_enables[e] = branch_load_r[k][e/ENABLES_PER_BRANCH];
-      end
-
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
           branch_load_r[k] <= '0;
-          copy_load_r[k] <= '0;
         end else begin
           branch_load_r[k] <= {NUM_BRANCHES{i_copy_load[k]}};
-          copy_load_r[k] <= branch_enables;
         end
       end
     end
 
     // Load each copy from the one above it, level 0 from staging
     for (genvar k = 0; k < DEPTH; k++) begin : gen_copy
-      feature_t source[NUM_FEATURES];
-      feature_t copy_r[NUM_FEATURES];
-      feature_t load_mask[NUM_FEATURES];
+      feature_t [NUM_GROUPS-1:0][GROUP_SIZE-1:0] source;
+      feature_t [NUM_GROUPS-1:0][GROUP_SIZE-1:0] copy_r;
 
       if (k == 0) begin : gen_source
-        assign source = staging_r;
+        for (genvar f = 0; f < NUM_FEATURES; f++) begin : gen_entry
+          assign source[f/GROUP_SIZE][f%GROUP_SIZE] = staging_r[f];
+        end
       end else begin : gen_source
         assign source = gen_copy[k-1].copy_r;
       end
 
-      // Spread each slice enable over the bits that it loads
-      for (genvar f = 0; f < NUM_FEATURES; f++) begin : gen_mask
-        for (genvar b = 0; b < ENTRY_W; b++) begin : gen_bit
-          assign load_mask[f][b] = copy_load_r[k][(f/GROUP_SIZE)*ENABLES_PER_GROUP
-              +((f%GROUP_SIZE)*ENTRY_W+b)/ENABLE_BITS];
-        end
-      end
-
-      always_ff @(posedge i_clk) begin
-        for (int f = 0; f < NUM_FEATURES; f++) begin
-          copy_r[f] <= (copy_r[f] & ~load_mask[f]) | (source[f] & load_mask[f]);
-        end
+      for (genvar g = 0; g < NUM_GROUPS; g++) begin : gen_group
+        oph_slice_reg #(
+          .WIDTH(GROUP_BITS),
+          .SLICE(ENABLE_BITS)
+        ) u_copy (
+          .i_clk       (i_clk),
+          .i_rst_n     (i_rst_n),
+          .i_load_early(branch_load_r[k][g/GROUPS_PER_BRANCH]),
+          .i_data      (source[g]),
+          .o_data      (copy_r[g])
+        );
       end
     end
   end
@@ -140,8 +132,7 @@ module oph_fbuf
       // Pick one of eight within every group
       for (genvar g = 0; g < NUM_GROUPS; g++) begin : gen_group
         always_ff @(posedge i_clk) begin
-          candidate_r[g] <=
-              gen_set[SET].gen_copy[k].copy_r[g*GROUP_SIZE+int'(i_index[l][k][BEAT_W-1:0])];
+          candidate_r[g] <= gen_set[SET].gen_copy[k].copy_r[g][i_index[l][k][BEAT_W-1:0]];
         end
       end
 
@@ -179,15 +170,15 @@ module oph_fbuf
   // The staging buffer is stable while level 0 copies it
   a_stage_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && gen_set[0].copy_load_r[0][0] |-> !stage_we_r)
+      i_rst_n && gen_set[0].branch_load_r[0][0] |=> !stage_we_r)
   else $error("oph_fbuf: staging written while the level 0 copy loads");
 
-  // Every enable of every set loads its copy in the same cycle
+  // Every branch of every set loads its copies in the same cycle
   for (genvar c = 0; c < NUM_COPIES; c++) begin : gen_set_check
     for (genvar k = 0; k < DEPTH; k++) begin : gen_level
       a_sets_together :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          gen_set[c].copy_load_r[k] == {SET_ENABLES{gen_set[0].copy_load_r[k][0]}})
+          gen_set[c].branch_load_r[k] == {NUM_BRANCHES{gen_set[0].branch_load_r[k][0]}})
       else $error("oph_fbuf: level %0d copy enables of set %0d load apart", k, c);
     end
   end

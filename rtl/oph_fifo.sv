@@ -63,31 +63,42 @@ module oph_fifo #(
   end
 
   // Read the head word
-  if (SELECT_COPIES > 1) begin : gen_head
-    logic [SELECT_COPIES-1:0][ADDR_W-1:0] read_select_r;
+  if (SELECT_COPIES > 1 && DEPTH > 1) begin : gen_head
+    logic [DEPTH-1:0][WIDTH-1:0] words;
+    logic select_load;
+    logic [ADDR_W-1:0] select_next;
 
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n || i_flush) begin
-        read_select_r <= '0;
-      end else if (pop) begin
-        read_select_r <= {SELECT_COPIES{read_next}};
-      end
+    for (genvar d = 0; d < DEPTH; d++) begin : gen_word
+      assign words[d] = storage_r[d];
     end
 
-    for (genvar i = 0; i < WIDTH; i++) begin : gen_bit
-      assign o_data[i] = storage_r[read_select_r[i/SELECT_SLICE]][i];
-    end
+    // Follow the read pointer, back to word 0 on a flush
+    assign select_load = pop || i_flush;
+    assign select_next = i_flush ? '0 : read_next;
+
+    oph_slice_mux #(
+      .WIDTH(WIDTH),
+      .SLICE(SELECT_SLICE),
+      .WAYS (DEPTH)
+    ) u_head (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_select_load (select_load),
+      .i_select_early(select_next),
+      .i_data        (words),
+      .o_data        (o_data)
+    );
 
     // Check the copies against the pointer, in simulation and in the proofs
 `ifndef SYNTHESIS
     select_copies_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        read_select_r == {SELECT_COPIES{read_addr_r}})
+        u_head.select_r == {SELECT_COPIES{read_addr_r}})
     else $error("oph_fifo: read pointer copies differ");
 `endif
 `ifdef FORMAL
     select_copies_p :
-    assert property (@(posedge i_clk) !i_rst_n || read_select_r == {SELECT_COPIES{read_addr_r}});
+    assert property (@(posedge i_clk) !i_rst_n || u_head.select_r == {SELECT_COPIES{read_addr_r}});
 `endif
   end else begin : gen_head
     assign o_data = storage_r[read_addr_r];

@@ -37,9 +37,14 @@ module oph_lane
   // Copies of the walk's bank select per level, each steering a slice of the word
   localparam int SELECT_COPIES = 4;
   localparam int SELECT_SLICE = (NODE_W + SELECT_COPIES - 1) / SELECT_COPIES;
-  // Copies of the write bank and readback selects, each steering a slice of the word
+  // Copies of the write bank select, each steering a slice of the word
   localparam int WORD_SLICE = 10;
-  localparam int WORD_COPIES = (NODE_W + WORD_SLICE - 1) / WORD_SLICE;
+  // Copies of the readback select over every level and bank
+  // Each bit of a copy steers half of the RAMs in every bit of its slice, so the slice is
+  // kept at four bits.
+  localparam int READBACK_WAYS = DEPTH * NUM_BANKS;
+  localparam int READBACK_SELECT_W = $clog2(READBACK_WAYS);
+  localparam int READBACK_SLICE = 4;
 
   // Corrected node word waiting for a free cycle of its RAM
   typedef struct packed {
@@ -59,18 +64,16 @@ module oph_lane
   node_word_t [NUM_BANKS-1:0] write_data_nxt;
   node_word_t [NUM_BANKS-1:0] write_data_r;
   logic write_r;
-  bank_t [WORD_COPIES-1:0] write_bank_r;
   node_word_t written_word;
   logic readback_r;
   logic [LEVEL_W-1:0] readback_level_r;
+  logic [READBACK_SELECT_W-1:0] readback_select;
   logic readback_data_valid_r;
-  logic [DEPTH-1:0][NUM_BANKS-1:0][WORD_COPIES-1:0] readback_select_r;
-  logic [DEPTH-1:0][NUM_BANKS-1:0][NODE_W-1:0] readback_mask;
   node_word_t readback_word;
   logic readback_word_valid_r;
   node_word_t readback_word_r;
   ecc_check_t readback_syndrome;
-  node_word_t read_data[DEPTH][NUM_BANKS];
+  node_word_t [DEPTH-1:0][NUM_BANKS-1:0] read_data;
   logic readback_ecc_r;
   logic mismatch_r;
   logic [SIGNATURE_W-1:0] write_signature;
@@ -127,18 +130,7 @@ module oph_lane
   end
 
   always_ff @(posedge i_clk) begin
-    write_bank_r <= {WORD_COPIES{i_load_bank}};
     readback_level_r <= i_node_level;
-  end
-
-  // Decode the RAM that a readback reads, one copy per level, bank and word slice
-  always_ff @(posedge i_clk) begin
-    for (int k = 0; k < DEPTH; k++) begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        readback_select_r[k][b] <= {WORD_COPIES{readback_r && (readback_level_r == LEVEL_W'(k))
-            && (readback_bank_r == bank_t'(b))}};
-      end
-    end
   end
 
   // Fill each bank's write word from the load, the injection or the queue head
@@ -192,7 +184,6 @@ module oph_lane
     logic [ADDR_W-1:0] addr0_r;
     bank_t bank0_r;
     logic [ADDR_W-1:0] addr1_r;
-    bank_t [SELECT_COPIES-1:0] bank1_r;
 
     // Bank select and syndrome
     node_word_t selected;
@@ -399,13 +390,21 @@ module oph_lane
       bank0_r <= i_read_bank[k];
 
       addr1_r <= addr0_r;
-      bank1_r <= {SELECT_COPIES{bank0_r}};
     end
 
     // Select the walk's bank and form the syndrome beside it
-    for (genvar i = 0; i < NODE_W; i++) begin : gen_select
-      assign selected[i] = read_data[k][bank1_r[i/SELECT_SLICE]][i];
-    end
+    oph_slice_mux #(
+      .WIDTH(NODE_W),
+      .SLICE(SELECT_SLICE),
+      .WAYS (NUM_BANKS)
+    ) u_bank_select (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_select_load (1'b1),
+      .i_select_early(bank0_r),
+      .i_data        (read_data[k]),
+      .o_data        (selected)
+    );
 
     assign syndrome = ecc_syndrome(ecc_data_t'(selected.data), selected.check);
     assign select_flip = node_data_t'(ecc_flip_mask(syndrome, NODE_DATA_W));
@@ -579,32 +578,40 @@ module oph_lane
     assign o_writeback_busy[b] = queued;
   end
 
-  // Capture the word read back, from the RAM that the readback decode selects
-  for (genvar k = 0; k < DEPTH; k++) begin : gen_readback_mask
-    for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_bank
-      for (genvar i = 0; i < NODE_W; i++) begin : gen_bit
-        assign readback_mask[k][b][i] = readback_select_r[k][b][i/WORD_SLICE];
-      end
-    end
-  end
+  // Capture the word read back, from the RAM of the read's level and bank
+  // The word is taken only under its valid bit, so the select holds between readbacks.
+  assign readback_select = READBACK_SELECT_W'({readback_level_r, readback_bank_r});
 
-  always_comb begin
-    readback_word = '0;
-    for (int k = 0; k < DEPTH; k++) begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        readback_word = readback_word | (read_data[k][b] & readback_mask[k][b]);
-      end
-    end
-  end
+  oph_slice_mux #(
+    .WIDTH(NODE_W),
+    .SLICE(READBACK_SLICE),
+    .WAYS (READBACK_WAYS)
+  ) u_readback_select (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_select_load (readback_r),
+    .i_select_early(readback_select),
+    .i_data        (read_data),
+    .o_data        (readback_word)
+  );
 
   always_ff @(posedge i_clk) begin
     readback_word_r <= readback_word;
   end
 
   // Take the written word from its bank, one copy of the bank per slice
-  for (genvar i = 0; i < NODE_W; i++) begin : gen_written_bit
-    assign written_word[i] = write_data_r[write_bank_r[i/WORD_SLICE]][i];
-  end
+  oph_slice_mux #(
+    .WIDTH(NODE_W),
+    .SLICE(WORD_SLICE),
+    .WAYS (NUM_BANKS)
+  ) u_write_select (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_select_load (1'b1),
+    .i_select_early(i_load_bank),
+    .i_data        (write_data_r),
+    .o_data        (written_word)
+  );
 
   // Signatures of the stored words written and read back
   oph_signature #(

@@ -51,12 +51,10 @@ module oph_leaf
   localparam int SELECT_SLICE = (LEAF_WORD_W + SELECT_COPIES - 1) / SELECT_COPIES;
   // Copies of the load bank, each steering a slice of a word or of the tag table
   localparam int WORD_SLICE = 8;
-  localparam int WORD_COPIES = (LEAF_WORD_W + WORD_SLICE - 1) / WORD_SLICE;
   localparam int TAG_SLICE = 12;
-  localparam int TAG_COPIES = (TAG_TABLE_W + TAG_SLICE - 1) / TAG_SLICE;
   // Copies of the result strobe per class, each loading a slice of the sum
   localparam int RESULT_SLICE = LOW_W;
-  localparam int RESULT_COPIES = (LANE_SUM_W + RESULT_SLICE - 1) / RESULT_SLICE;
+  localparam int FLAGS_W = 2;
 
   // Corrected leaf word waiting for a free cycle of its RAM
   typedef struct packed {
@@ -72,17 +70,14 @@ module oph_leaf
   // Load bank copies
   bank_t command_bank_r;
   bank_t [NUM_BANKS-1:0] data_bank_r;
-  bank_t [WORD_COPIES-1:0] readback_bank_r;
-  bank_t [TAG_COPIES-1:0] tag_bank_r;
 
   // RAM ports
   logic load_select;
   leaf_word_t load_word;
   leaf_word_t [NUM_BANKS-1:0] write_data_r;
   logic write_r;
-  bank_t [WORD_COPIES-1:0] write_bank_r;
   leaf_word_t written_word;
-  leaf_word_t read_data[NUM_BANKS];
+  leaf_word_t [NUM_BANKS-1:0] read_data;
 
   // Injection
   logic inject_match;
@@ -104,7 +99,6 @@ module oph_leaf
   memory_t walk_memory0_r;
   ecc_check_t walk_syndrome0_r;
   model_addr_t addr1_r;
-  bank_t [SELECT_COPIES-1:0] bank1_r;
   bank_t tag_walk_bank_r;
   logic walk_ue1_r;
   logic walk_ce1_r;
@@ -146,12 +140,10 @@ module oph_leaf
 
   // Report and result
   slot_report_t slot_report_r;
-  logic [NUM_CLASSES-1:0][RESULT_COPIES-1:0] result_load_r;
   lane_sums_t result_sum;
-  lane_sums_t result_mask;
   lane_sums_t result_r;
-  logic result_uncorrectable_r;
-  logic result_corrected_r;
+  logic [FLAGS_W-1:0] flags;
+  logic [FLAGS_W-1:0] result_flags_r;
 
   // Readback
   logic readback_r;
@@ -171,8 +163,6 @@ module oph_leaf
   always_ff @(posedge i_clk) begin
     command_bank_r <= i_load_bank;
     data_bank_r <= {NUM_BANKS{i_load_bank}};
-    readback_bank_r <= {WORD_COPIES{i_load_bank}};
-    tag_bank_r <= {TAG_COPIES{i_load_bank}};
   end
 
   // Write the slot tags of the loaded bank
@@ -187,9 +177,18 @@ module oph_leaf
     assign tag_bits[b] = tag_r[b];
   end
 
-  for (genvar i = 0; i < TAG_TABLE_W; i++) begin : gen_tag_read
-    assign tag_read_data[i] = tag_bits[tag_bank_r[i/TAG_SLICE]][i];
-  end
+  oph_slice_mux #(
+    .WIDTH(TAG_TABLE_W),
+    .SLICE(TAG_SLICE),
+    .WAYS (NUM_BANKS)
+  ) u_tag_select (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_select_load (1'b1),
+    .i_select_early(i_load_bank),
+    .i_data        (tag_bits),
+    .o_data        (tag_read_data)
+  );
 
   // Encode the load word at the write-data register
   assign load_select = i_leaf_write || i_leaf_read;
@@ -218,10 +217,6 @@ module oph_leaf
       readback_data_valid_r <= readback_r;
       readback_word_valid_r <= readback_data_valid_r;
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    write_bank_r <= {WORD_COPIES{i_load_bank}};
   end
 
   // Fill each bank's write word from the load, the injection or the queue head
@@ -430,7 +425,6 @@ module oph_leaf
     walk_syndrome0_r <= i_walk_syndrome;
 
     addr1_r <= addr0_r;
-    bank1_r <= {SELECT_COPIES{bank0_r}};
     tag_walk_bank_r <= bank0_r;
     walk_ue1_r <= walk_ue0_r;
     walk_ce1_r <= walk_ce0_r;
@@ -439,9 +433,18 @@ module oph_leaf
   end
 
   // Select the walk's bank with the syndrome beside it, and look up the slot's tag
-  for (genvar i = 0; i < LEAF_WORD_W; i++) begin : gen_select
-    assign selected[i] = read_data[bank1_r[i/SELECT_SLICE]][i];
-  end
+  oph_slice_mux #(
+    .WIDTH(LEAF_WORD_W),
+    .SLICE(SELECT_SLICE),
+    .WAYS (NUM_BANKS)
+  ) u_bank_select (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_select_load (1'b1),
+    .i_select_early(bank0_r),
+    .i_data        (read_data),
+    .o_data        (selected)
+  );
 
   always_ff @(posedge i_clk) begin
     value2_r <= selected.value;
@@ -478,12 +481,10 @@ module oph_leaf
       first3_r <= '0;
       accumulate_r <= '0;
       flag_accumulate_r <= 1'b0;
-      result_load_r <= '0;
     end else begin
       first3_r <= {NUM_CLASSES{i_first_next}};
       accumulate_r <= {(NUM_CLASSES * 2) {i_accumulate_next}};
       flag_accumulate_r <= i_accumulate_next;
-      result_load_r <= {(NUM_CLASSES * RESULT_COPIES) {i_result_next}};
     end
   end
 
@@ -544,31 +545,62 @@ module oph_leaf
   assign o_slot_report = slot_report_r;
 
   // Hold the event's sums after its last slot, with the last carry added
-  for (genvar c = 0; c < NUM_CLASSES; c++) begin : gen_result_mask
-    for (genvar i = 0; i < LANE_SUM_W; i++) begin : gen_bit
-      assign result_mask[c][i] = result_load_r[c][i/RESULT_SLICE];
-    end
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : gen_result
+    oph_slice_reg #(
+      .WIDTH(LANE_SUM_W),
+      .SLICE(RESULT_SLICE)
+    ) u_result (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_load_early(i_result_next),
+      .i_data      (result_sum[c]),
+      .o_data      (result_r[c])
+    );
   end
 
-  always_ff @(posedge i_clk) begin
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      result_r[c] <= (result_r[c] & ~result_mask[c]) | (result_sum[c] & result_mask[c]);
-    end
-    if (result_load_r[0][0]) begin
-      result_uncorrectable_r <= uncorrectable_r;
-      result_corrected_r <= corrected_r;
-    end
-  end
+  assign flags = {uncorrectable_r, corrected_r};
+
+  oph_slice_reg #(
+    .WIDTH(FLAGS_W),
+    .SLICE(FLAGS_W)
+  ) u_result_flags (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_load_early(i_result_next),
+    .i_data      (flags),
+    .o_data      (result_flags_r)
+  );
 
   assign o_sums = result_r;
-  assign o_uncorrectable = result_uncorrectable_r;
-  assign o_corrected = result_corrected_r;
+  assign o_uncorrectable = result_flags_r[1];
+  assign o_corrected = result_flags_r[0];
 
-  // Capture the word read back from the loaded bank, one copy of the bank per slice
-  for (genvar i = 0; i < LEAF_WORD_W; i++) begin : gen_readback_bit
-    assign readback_word[i] = read_data[readback_bank_r[i/WORD_SLICE]][i];
-    assign written_word[i] = write_data_r[write_bank_r[i/WORD_SLICE]][i];
-  end
+  // Capture the word read back from the loaded bank, and the word written to it
+  oph_slice_mux #(
+    .WIDTH(LEAF_WORD_W),
+    .SLICE(WORD_SLICE),
+    .WAYS (NUM_BANKS)
+  ) u_readback_select (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_select_load (1'b1),
+    .i_select_early(i_load_bank),
+    .i_data        (read_data),
+    .o_data        (readback_word)
+  );
+
+  oph_slice_mux #(
+    .WIDTH(LEAF_WORD_W),
+    .SLICE(WORD_SLICE),
+    .WAYS (NUM_BANKS)
+  ) u_write_select (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_select_load (1'b1),
+    .i_select_early(i_load_bank),
+    .i_data        (write_data_r),
+    .o_data        (written_word)
+  );
 
   always_ff @(posedge i_clk) begin
     readback_word_r <= readback_word;

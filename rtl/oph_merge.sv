@@ -15,6 +15,15 @@ module oph_merge
 );
 
   localparam int META_W = $bits(event_meta_t);
+  localparam int EVENT_W = $bits(merged_event_t);
+  // Slices of the merged event, each steered by its own copy of the result valid bit
+  localparam int EVENT_SLICE = 16;
+  localparam int EVENT_WAYS = 2;
+  localparam int WAY_HELD = 0;
+  localparam int WAY_TAKEN = 1;
+  // Engine fencing, one event slot between any two results and two between one engine's
+  localparam int RESULT_GAP = EVENT_SLOT_CYCLES;
+  localparam int ENGINE_RESULT_GAP = NUM_ENGINES * EVENT_SLOT_CYCLES;
 
   // Metadata queue
   logic queue_empty;
@@ -29,7 +38,11 @@ module oph_merge
 
   // Merge stage
   logic event_valid_r;
-  merged_event_t event_r;
+  merged_event_t event_nxt;
+  merged_event_t taken_r;
+  merged_event_t held_r;
+  logic [EVENT_WAYS-1:0][EVENT_W-1:0] event_ways;
+  merged_event_t event_out;
 
   // Stage counts that this unit implements
   if (MERGE_STAGES != 1) begin : gen_stage_check
@@ -73,17 +86,39 @@ module oph_merge
     end
   end
 
+  // Take the join in every cycle, and hold the last merged event beside it
+  // Neither register has an enable. Registered copies of the result valid bit pick the
+  // taken join in the cycle after a result and the held event otherwise, so that the valid
+  // bits of the engines drive no wide enable. The copies take no reset, so that a result in
+  // reset still replaces the merged event, as it would in a plain enabled register.
+  assign event_nxt.corrected = result.corrected;
+  assign event_nxt.uncorrectable = result.uncorrectable;
+  assign event_nxt.meta = head;
+  assign event_nxt.scores = result.scores;
+
   always_ff @(posedge i_clk) begin
-    if (result_any) begin
-      event_r.corrected <= result.corrected;
-      event_r.uncorrectable <= result.uncorrectable;
-      event_r.meta <= head;
-      event_r.scores <= result.scores;
-    end
+    taken_r <= event_nxt;
+    held_r  <= event_out;
   end
 
+  assign event_ways[WAY_HELD]  = held_r;
+  assign event_ways[WAY_TAKEN] = taken_r;
+
+  oph_slice_mux #(
+    .WIDTH(EVENT_W),
+    .SLICE(EVENT_SLICE),
+    .WAYS (EVENT_WAYS)
+  ) u_event_select (
+    .i_clk         (i_clk),
+    .i_rst_n       (1'b1),
+    .i_select_load (1'b1),
+    .i_select_early(result_any),
+    .i_data        (event_ways),
+    .o_data        (event_out)
+  );
+
   assign o_event_valid = event_valid_r;
-  assign o_event = event_r;
+  assign o_event = event_out;
   assign o_idle = queue_empty && !event_valid_r;
 
 `ifndef SYNTHESIS
@@ -108,8 +143,30 @@ module oph_merge
   end
 
   result_spacing_a :
-  assert property (i_rst_n && result_any |=> !result_any [* (EVENT_SLOT_CYCLES - 1)])
+  assert property (i_rst_n && result_any |=> !result_any [* (RESULT_GAP - 1)])
   else $error("oph_merge: two results within an event slot");
+
+  // Engine fencing
+  engine0_spacing_a :
+  assert property (i_rst_n && i_result_valid[0] |=> !i_result_valid[0] [* (ENGINE_RESULT_GAP - 1)])
+  else $error("oph_merge: engine 0 results closer than %0d cycles", ENGINE_RESULT_GAP);
+
+  engine1_spacing_a :
+  assert property (i_rst_n && i_result_valid[1] |=> !i_result_valid[1] [* (ENGINE_RESULT_GAP - 1)])
+  else $error("oph_merge: engine 1 results closer than %0d cycles", ENGINE_RESULT_GAP);
+
+  engine0_fence_a :
+  assert property (i_rst_n && i_result_valid[0] |=> !i_result_valid[1] [* (RESULT_GAP - 1)])
+  else $error("oph_merge: engine 1 result within %0d cycles of engine 0", RESULT_GAP);
+
+  engine1_fence_a :
+  assert property (i_rst_n && i_result_valid[1] |=> !i_result_valid[0] [* (RESULT_GAP - 1)])
+  else $error("oph_merge: engine 0 result within %0d cycles of engine 1", RESULT_GAP);
+
+  // The event select copies follow the merge stage
+  event_select_a :
+  assert property (event_valid_r |-> u_event_select.select_r[0])
+  else $error("oph_merge: merged event valid without its select");
 
   // Every result matches the oldest queued event
   result_queued_a :
@@ -140,6 +197,15 @@ module oph_merge
   idle_a :
   assert property (o_idle |-> !o_event_valid)
   else $error("oph_merge: idle with an event in the merge stage");
+
+  // The merged event holds between results
+  event_held_a :
+  assert property (!result_any |=> o_event === $past(o_event))
+  else $error("oph_merge: merged event changed without a result");
+`endif
+`ifdef FORMAL
+  event_select_p :
+  assert property (@(posedge i_clk) !i_rst_n || !event_valid_r || u_event_select.select_r[0]);
 `endif
 
 endmodule

@@ -39,7 +39,6 @@ module oph_ram_sp #(
   localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   // Copies of the read row, each steering a slice of the word
   localparam int ROW_SLICE = 8;
-  localparam int ROW_COPIES = (WIDTH + ROW_SLICE - 1) / ROW_SLICE;
 
   if (WORDS < 2) begin : gen_size_check
     $error("oph_ram_sp: WORDS must be at least 2, got %0d", WORDS);
@@ -62,20 +61,31 @@ module oph_ram_sp #(
   assign tile_write_data = TILE_WIDTH'(i_write_data);
 
   // Register the row of a read so that the select follows the macro output
+  // The wrapper has no reset, and the row copies hold only read steering, so their reset is
+  // tied off.
   if (ROWS > 1) begin : gen_row_select
-    logic [ROW_COPIES-1:0][ROW_W-1:0] read_row_r;
+    logic [ROWS-1:0][WIDTH-1:0] row_data;
+    logic read_load;
 
     assign row = i_address[TILE_ADDR_W+:ROW_W];
+    assign read_load = i_enable && !i_write;
 
-    always_ff @(posedge i_clk) begin
-      if (i_enable && !i_write) begin
-        read_row_r <= {ROW_COPIES{row}};
-      end
+    for (genvar r = 0; r < ROWS; r++) begin : gen_row_data
+      assign row_data[r] = tile_read_data[r][WIDTH-1:0];
     end
 
-    for (genvar i = 0; i < WIDTH; i++) begin : gen_bit
-      assign o_read_data[i] = tile_read_data[read_row_r[i/ROW_SLICE]][i];
-    end
+    oph_slice_mux #(
+      .WIDTH(WIDTH),
+      .SLICE(ROW_SLICE),
+      .WAYS (ROWS)
+    ) u_row_select (
+      .i_clk         (i_clk),
+      .i_rst_n       (1'b1),
+      .i_select_load (read_load),
+      .i_select_early(row),
+      .i_data        (row_data),
+      .o_data        (o_read_data)
+    );
   end else begin : gen_row_select
     assign row = '0;
     assign o_read_data = tile_read_data[0][WIDTH-1:0];

@@ -22,6 +22,12 @@ module oph_rec
   localparam logic [FILL_W-1:0] FIFO_BEATS = FILL_W'(RECORD_FIFO_BEATS);
   localparam logic [FILL_W-1:0] RECORD_SIZE = FILL_W'(RECORD_BEATS);
   localparam logic [FILL_W-1:0] ACCEPT_LIMIT = FIFO_BEATS - RECORD_SIZE;
+  // Slices of the held scores, each under its own copy of the accept
+  localparam int SCORES_W = $bits(scores_t);
+  localparam int SCORES_SLICE = 10;
+  // Slices of the beat select, each steered by its own copy of the beat
+  localparam int BEAT_WAYS = RECORD_BEATS;
+  localparam int BEAT_SLICE = 16;
 
   typedef logic [FIFO_ADDR_W-1:0] fifo_addr_t;
   typedef logic [FILL_W-1:0] fill_t;
@@ -51,12 +57,14 @@ module oph_rec
   // Write side
   logic accept;
   logic drop;
-  decision_t record_r;
+  decision_t decision_r;
+  scores_t scores_r;
   logic write_active_r;
   logic write_active_nxt;
   record_beat_e write_beat_r;
   record_beat_e write_beat_nxt;
   fifo_addr_t write_pointer_r;
+  logic [BEAT_WAYS-1:0][AXIS_DATA_W-1:0] beats;
   logic [AXIS_DATA_W-1:0] write_data;
   record_head_t head;
 
@@ -117,42 +125,62 @@ module oph_rec
     end
   end
 
-  // Hold the decision while its beats are written
+  // Take every decision, and hold the scores of an accepted one for the score beats
+  // The head beat is written in the cycle after the accept, straight from the decision
+  // register. The scores load a cycle later under registered copies of the accept, in time
+  // for the first score beat, so that the accept drives no wide enable.
   always_ff @(posedge i_clk) begin
-    if (accept) begin
-      record_r <= i_decision;
-    end
+    decision_r <= i_decision;
   end
+
+  oph_slice_reg #(
+    .WIDTH(SCORES_W),
+    .SLICE(SCORES_SLICE)
+  ) u_scores (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_load_early(accept),
+    .i_data      (decision_r.scores),
+    .o_data      (scores_r)
+  );
 
   // Lay out the head beat
   always_comb begin
     head = '0;
-    head.seq = record_r.seq;
-    head.coord = record_r.coord;
-    head.region = record_r.region;
-    head.class_index = record_r.class_index;
-    head.code = record_r.code;
-    head.bank = record_r.bank;
-    head.pass = record_r.pass;
-    head.corrected = record_r.corrected;
-    head.uncorrectable = record_r.uncorrectable;
-    head.score = SCORE_FIELD_W'(record_r.score);
+    head.seq = decision_r.seq;
+    head.coord = decision_r.coord;
+    head.region = decision_r.region;
+    head.class_index = decision_r.class_index;
+    head.code = decision_r.code;
+    head.bank = decision_r.bank;
+    head.pass = decision_r.pass;
+    head.corrected = decision_r.corrected;
+    head.uncorrectable = decision_r.uncorrectable;
+    head.score = SCORE_FIELD_W'(decision_r.score);
+  end
+
+  // Lay out the score beats
+  assign beats[BEAT_HEAD] = head;
+
+  for (genvar slot = 0; slot < SCORES_PER_BEAT; slot++) begin : gen_score_field
+    assign beats[BEAT_LOW][slot*SCORE_FIELD_W+:SCORE_FIELD_W] = SCORE_FIELD_W'(scores_r[slot]);
+    assign beats[BEAT_HIGH][slot*SCORE_FIELD_W+:SCORE_FIELD_W] =
+        SCORE_FIELD_W'(scores_r[SCORES_PER_BEAT+slot]);
   end
 
   // Select the beat being written
-  always_comb begin
-    write_data = head;
-    if (write_beat_r != BEAT_HEAD) begin
-      for (int slot = 0; slot < SCORES_PER_BEAT; slot++) begin
-        if (write_beat_r == BEAT_LOW) begin
-          write_data[slot*SCORE_FIELD_W+:SCORE_FIELD_W] = SCORE_FIELD_W'(record_r.scores[slot]);
-        end else begin
-          write_data[slot*SCORE_FIELD_W+:SCORE_FIELD_W] =
-              SCORE_FIELD_W'(record_r.scores[SCORES_PER_BEAT+slot]);
-        end
-      end
-    end
-  end
+  oph_slice_mux #(
+    .WIDTH(AXIS_DATA_W),
+    .SLICE(BEAT_SLICE),
+    .WAYS (BEAT_WAYS)
+  ) u_beat_select (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_select_load (1'b1),
+    .i_select_early(write_beat_nxt),
+    .i_data        (beats),
+    .o_data        (write_data)
+  );
 
   // Record RAM
   // Its read port holds the output beat, so TDATA comes straight from the RAM
@@ -290,6 +318,12 @@ module oph_rec
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       out_beat_r != BEAT_HEAD |-> reserved_r != '0)
   else $error("oph_rec: partial record at the output");
+
+  // The beat select copies follow the write beat
+  a_beat_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_beat_select.select_r[0] == write_beat_r)
+  else $error("oph_rec: beat select copies differ from the write beat");
 
   a_reset_quiet :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_rec_tvalid && !o_count_sent && !o_count_dropped)

@@ -1,5 +1,7 @@
 rtl/oph_pkg.sv
 rtl/oph_ram_flops.sv
+rtl/oph_slice_reg.sv
+rtl/oph_slice_mux.sv
 rtl/oph_ram_sp.sv
 rtl/oph_fifo.sv
 rtl/oph_signature.sv

@@ -13,10 +13,11 @@ timeout 600
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL oph_pkg.sv oph_decide.sv oph_formal_decide.sv --top oph_formal_decide
+read_slang -D SYNTHESIS -D FORMAL oph_pkg.sv oph_slice_reg.sv oph_decide.sv oph_formal_decide.sv --top oph_formal_decide
 prep -top oph_formal_decide
 
 [files]
 ../../rtl/oph_pkg.sv
+../../rtl/oph_slice_reg.sv
 ../../rtl/oph_decide.sv
 oph_formal_decide.sv

@@ -15,12 +15,13 @@ timeout 600
 smtbmc yices
 
 [script]
-depth3: read_slang -D SYNTHESIS -D FORMAL -G DEPTH=3 -G WIDTH=4 oph_fifo.sv oph_formal_storage.sv oph_formal_fifo.sv --top oph_formal_fifo
-depth4: read_slang -D SYNTHESIS -D FORMAL -G DEPTH=4 -G WIDTH=4 oph_fifo.sv oph_formal_storage.sv oph_formal_fifo.sv --top oph_formal_fifo
-wide3: read_slang -D SYNTHESIS -D FORMAL -G DEPTH=3 -G WIDTH=34 oph_fifo.sv oph_formal_storage.sv oph_formal_fifo.sv --top oph_formal_fifo
+depth3: read_slang -D SYNTHESIS -D FORMAL -G DEPTH=3 -G WIDTH=4 oph_slice_mux.sv oph_fifo.sv oph_formal_storage.sv oph_formal_fifo.sv --top oph_formal_fifo
+depth4: read_slang -D SYNTHESIS -D FORMAL -G DEPTH=4 -G WIDTH=4 oph_slice_mux.sv oph_fifo.sv oph_formal_storage.sv oph_formal_fifo.sv --top oph_formal_fifo
+wide3: read_slang -D SYNTHESIS -D FORMAL -G DEPTH=3 -G WIDTH=34 oph_slice_mux.sv oph_fifo.sv oph_formal_storage.sv oph_formal_fifo.sv --top oph_formal_fifo
 prep -top oph_formal_fifo
 
 [files]
+../../rtl/oph_slice_mux.sv
 ../../rtl/oph_fifo.sv
 oph_formal_storage.sv
 oph_formal_fifo.sv

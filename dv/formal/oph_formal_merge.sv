@@ -21,6 +21,11 @@ module oph_formal_merge
   localparam int META_W = $bits(event_meta_t);
   localparam int SINCE_W = $clog2(EVENT_SLOT_CYCLES + 1);
   localparam logic [SINCE_W-1:0] SINCE_FULL = SINCE_W'(EVENT_SLOT_CYCLES);
+  // Engine fencing, one event slot between any two results and two between one engine's
+  localparam int RESULT_GAP = EVENT_SLOT_CYCLES;
+  localparam int ENGINE_RESULT_GAP = NUM_ENGINES * EVENT_SLOT_CYCLES;
+  localparam int RECENT_W = ENGINE_RESULT_GAP - 1;
+  localparam int TIMELINE_W = ENGINE_STAGES + RECENT_W;
 
   logic event_valid;
   merged_event_t merged;
@@ -191,9 +196,75 @@ module oph_formal_merge
     return agree;
   endfunction
 
+  // Keep each engine's results of the last RECENT_W cycles, newest in bit 0
+  logic [NUM_ENGINES-1:0][RECENT_W-1:0] recent_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      recent_r <= '0;
+    end else begin
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        recent_r[e] <= {recent_r[e][RECENT_W-2:0], i_result_valid[e]};
+      end
+    end
+  end
+
+  // Check past results against the flights, by age along one timeline
+  // Stage s of the flights sits at place s, and the result of j + 1 cycles ago at place
+  // ENGINE_STAGES + j. Results and flights are an event slot apart, and past results take
+  // the engines in turn, the newest the one before the next result's.
+  function automatic logic recent_agrees(input logic [NUM_ENGINES-1:0][RECENT_W-1:0] recent,
+                                         input logic [ENGINE_STAGES:0] flight,
+                                         input logic next_engine);
+    logic agree;
+    logic [TIMELINE_W-1:0] timeline;
+    logic engine;
+    agree = 1'b1;
+    for (int place = 0; place < TIMELINE_W; place++) begin
+      if (place < ENGINE_STAGES) begin
+        timeline[place] = flight[place];
+      end else begin
+        timeline[place] = recent[0][place-ENGINE_STAGES] || recent[1][place-ENGINE_STAGES];
+      end
+    end
+    agree = agree && (timeline[ENGINE_STAGES] == flight[ENGINE_STAGES]);
+    for (int place = 0; place < TIMELINE_W; place++) begin
+      for (int gap = 1; gap < RESULT_GAP; gap++) begin
+        if (place + gap < TIMELINE_W && timeline[place] && timeline[place+gap]) begin
+          agree = 1'b0;
+        end
+      end
+    end
+    engine = !next_engine;
+    for (int age = 0; age < RECENT_W; age++) begin
+      if (recent[0][age] || recent[1][age]) begin
+        agree  = agree && recent[engine][age] && !recent[!engine][age];
+        engine = !engine;
+      end
+    end
+    return agree;
+  endfunction
+
+  // Remember the merged event of the cycle before
+  logic running_r;
+  merged_event_t merged_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= 1'b0;
+    end else begin
+      running_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    merged_last_r <= merged;
+  end
+
   logic [COUNT_W-1:0] flight_count;
   logic queue_ordered_now;
   logic queue_banks_now;
+  logic recent_agrees_now;
 
   assign flight_count = in_flight(flight_r);
   assign queue_ordered_now = queue_ordered(
@@ -202,6 +273,7 @@ module oph_formal_merge
       u_merge.u_meta_queue.count_r,
       result_seq_r
   );
+  assign recent_agrees_now = recent_agrees(recent_r, flight_r, result_seq_r[0]);
   assign queue_banks_now = queue_banks(
       u_merge.u_meta_queue.u_formal_view.flat,
       u_merge.u_meta_queue.read_addr_r,
@@ -280,7 +352,27 @@ module oph_formal_merge
   assert property (@(posedge i_clk) !i_rst_n || !result_any || u_merge.queue_empty ||
                    u_merge.head.bank == u_merge.result.bank);
 
+  // Engine fencing: one engine's results two event slots apart, and the two engines' results
+  // one event slot apart
+  engine_spacing_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   ((!i_result_valid[0] || recent_r[0] == '0) &&
+                    (!i_result_valid[1] || recent_r[1] == '0)));
+
+  engine_fence_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   ((!i_result_valid[0] || recent_r[1][RESULT_GAP-2:0] == '0) &&
+                    (!i_result_valid[1] || recent_r[0][RESULT_GAP-2:0] == '0)));
+
+  // The merged event holds between results
+  event_held_p :
+  assert property (@(posedge i_clk) !i_rst_n || !running_r || event_valid ||
+                   merged == merged_last_r);
+
   // Strengthen the induction
+  recent_match_p :
+  assert property (@(posedge i_clk) !i_rst_n || recent_agrees_now);
+
   count_match_p :
   assert property (@(posedge i_clk) !i_rst_n || u_merge.u_meta_queue.count_r == flight_count);
 

@@ -165,9 +165,9 @@ module oph_miter_lane
       !start && compare && gold_readback_mismatch && gold_readback_ecc_err);
 
   // Load and readback pipeline
-  `OPH_MITER_SAME(write_bank, write_bank_r, 1'b1)
+  `OPH_MITER_SAME(write_bank, u_write_select.select_r, 1'b1)
   `OPH_MITER_SAME(readback_level, readback_level_r, 1'b1)
-  `OPH_MITER_SAME(readback_select, readback_select_r, since_reset >= 2'd1)
+  `OPH_MITER_SAME(readback_select, u_readback_select.select_r, since_reset >= 2'd1)
   `OPH_MITER_SAME(command_bank, command_bank_r, 1'b1)
   `OPH_MITER_SAME(data_bank, data_bank_r, 1'b1)
   `OPH_MITER_SAME(readback_bank, readback_bank_r, 1'b1)
@@ -190,7 +190,7 @@ module oph_miter_lane
     `OPH_MITER_SAME(addr0, gen_level[k].addr0_r, 1'b1)
     `OPH_MITER_SAME(bank0, gen_level[k].bank0_r, 1'b1)
     `OPH_MITER_SAME(addr1, gen_level[k].addr1_r, 1'b1)
-    `OPH_MITER_SAME(bank1, gen_level[k].bank1_r, 1'b1)
+    `OPH_MITER_SAME(bank1, gen_level[k].u_bank_select.select_r, 1'b1)
     `OPH_MITER_SAME(addr2, gen_level[k].addr2_r, 1'b1)
     `OPH_MITER_SAME(feature2, gen_level[k].feature2_r, 1'b1)
     `OPH_MITER_SAME(threshold2, gen_level[k].threshold2_r, 1'b1)
@@ -263,7 +263,7 @@ module oph_miter_lane
     `OPH_MITER_SAME(count, gen_scrub[b].u_queue.count_r, 1'b1)
     `OPH_MITER_SAME(write_pointer, gen_scrub[b].u_queue.write_addr_r, 1'b1)
     `OPH_MITER_SAME(read_pointer, gen_scrub[b].u_queue.read_addr_r, 1'b1)
-    `OPH_MITER_SAME(read_select, gen_scrub[b].u_queue.gen_head.read_select_r, 1'b1)
+    `OPH_MITER_SAME(read_select, gen_scrub[b].u_queue.gen_head.u_head.select_r, 1'b1)
 
     `OPH_MITER_SAME(entry, gen_scrub[b].u_queue.u_formal_view.flat, 1'b1)
   end

@@ -13,12 +13,14 @@ prove: smtbmc --keep-going yices
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL oph_pkg.sv oph_fifo.sv oph_formal_storage.sv oph_signature.sv oph_miter_ram_sp.sv oph_leaf_gold.sv oph_leaf_gate.sv oph_miter_clears.sv oph_miter_tags.sv oph_miter_leaf.sv --top oph_miter_leaf
+read_slang -D SYNTHESIS -D FORMAL oph_pkg.sv oph_slice_reg.sv oph_slice_mux.sv oph_fifo.sv oph_formal_storage.sv oph_signature.sv oph_miter_ram_sp.sv oph_leaf_gold.sv oph_leaf_gate.sv oph_miter_clears.sv oph_miter_tags.sv oph_miter_leaf.sv --top oph_miter_leaf
 cutpoint -blackbox
 prep -top oph_miter_leaf
 
 [files]
 ../rtl/oph_pkg.sv
+../rtl/oph_slice_reg.sv
+../rtl/oph_slice_mux.sv
 ../rtl/oph_fifo.sv
 ../dv/formal/oph_formal_storage.sv
 ../rtl/oph_signature.sv

@@ -188,7 +188,7 @@ module oph_miter_leaf
 
   // Load and readback pipeline
   `OPH_MITER_SAME(write_data, write_data_r, 1'b1)
-  `OPH_MITER_SAME(write_bank, write_bank_r, 1'b1)
+  `OPH_MITER_SAME(write_bank, u_write_select.select_r, 1'b1)
   `OPH_MITER_SAME(readback_word, readback_word_r, 1'b1)
   `OPH_MITER_SAME(write, write_r, since_reset >= 2'd1)
   `OPH_MITER_SAME(readback, readback_r, since_reset >= 2'd1)
@@ -214,7 +214,7 @@ module oph_miter_leaf
   `OPH_MITER_SAME(walk_memory0, walk_memory0_r, 1'b1)
   `OPH_MITER_SAME(walk_syndrome0, walk_syndrome0_r, 1'b1)
   `OPH_MITER_SAME(addr1, addr1_r, 1'b1)
-  `OPH_MITER_SAME(bank1, bank1_r, 1'b1)
+  `OPH_MITER_SAME(bank1, u_bank_select.select_r, 1'b1)
   `OPH_MITER_SAME(walk_ue1, walk_ue1_r, 1'b1)
   `OPH_MITER_SAME(walk_ce1, walk_ce1_r, 1'b1)
   `OPH_MITER_SAME(walk_memory1, walk_memory1_r, 1'b1)
@@ -239,11 +239,11 @@ module oph_miter_leaf
   `OPH_MITER_SAME(first3, first3_r, 1'b1)
   `OPH_MITER_SAME(accumulate, accumulate_r, 1'b1)
   `OPH_MITER_SAME(flag_accumulate, flag_accumulate_r, 1'b1)
-  `OPH_MITER_SAME(result_load, result_load_r, 1'b1)
+  `OPH_MITER_SAME(result_flags_load, u_result_flags.load_r, 1'b1)
   `OPH_MITER_SAME(command_bank, command_bank_r, 1'b1)
   `OPH_MITER_SAME(data_bank, data_bank_r, 1'b1)
-  `OPH_MITER_SAME(readback_bank, readback_bank_r, 1'b1)
-  `OPH_MITER_SAME(tag_bank, tag_bank_r, 1'b1)
+  `OPH_MITER_SAME(readback_bank, u_readback_select.select_r, 1'b1)
+  `OPH_MITER_SAME(tag_bank, u_tag_select.select_r, 1'b1)
   `OPH_MITER_SAME(tag_walk_bank, tag_walk_bank_r, 1'b1)
   `OPH_MITER_SAME(low, low_r, 1'b1)
   `OPH_MITER_SAME(high, high_r, 1'b1)
@@ -254,8 +254,12 @@ module oph_miter_leaf
   // Report and result
   `OPH_MITER_SAME(slot_report, slot_report_r, 1'b1)
   `OPH_MITER_SAME(result, result_r, 1'b1)
-  `OPH_MITER_SAME(result_uncorrectable, result_uncorrectable_r, 1'b1)
-  `OPH_MITER_SAME(result_corrected, result_corrected_r, 1'b1)
+  `OPH_MITER_SAME(result_flags, result_flags_r, 1'b1)
+
+  // Result load copies of each class
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : gen_result
+    `OPH_MITER_SAME(result_load, gen_result[c].u_result.load_r, 1'b1)
+  end
 
   // Ports, scrub reads and write-back queues of each bank, which both copies read as the
   // same cut RAM
@@ -277,7 +281,7 @@ module oph_miter_leaf
     `OPH_MITER_SAME(count, gen_bank[b].u_queue.count_r, 1'b1)
     `OPH_MITER_SAME(write_pointer, gen_bank[b].u_queue.write_addr_r, 1'b1)
     `OPH_MITER_SAME(read_pointer, gen_bank[b].u_queue.read_addr_r, 1'b1)
-    `OPH_MITER_SAME(read_select, gen_bank[b].u_queue.gen_head.read_select_r, 1'b1)
+    `OPH_MITER_SAME(read_select, gen_bank[b].u_queue.gen_head.u_head.select_r, 1'b1)
 
     `OPH_MITER_SAME(entry, gen_bank[b].u_queue.u_formal_view.flat, 1'b1)
 
