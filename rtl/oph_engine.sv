@@ -12,7 +12,7 @@ module oph_engine
   input  logic            [                    BEAT_W-1:0]                     i_stage_beat,
   input  logic            [               AXIS_DATA_W-1:0]                     i_stage_data,
   input  logic            [         FEATURES_PER_BEAT-1:0]                     i_stage_invalid,
-  input  logic                                                                 i_start,
+  input  logic            [              START_COPIES-1:0]                     i_start,
   input  region_t                                                              i_start_region,
   input  seq_t                                                                 i_start_seq,
   input  bank_t                                                                i_start_bank,
@@ -118,6 +118,14 @@ module oph_engine
     seq_t seq;
   } control_t;
 
+  // Slices of the issued slot, one per start copy
+  localparam int ISSUE_W = $bits(control_t);
+  localparam int ISSUE_SLICE_W = (ISSUE_W + START_COPIES - 1) / START_COPIES;
+
+  if (START_COPIES < 1 || ISSUE_SLICE_W * (START_COPIES - 1) >= ISSUE_W) begin : gen_copy_check
+    $error("oph_engine: %0d start copies leave a slice of the issue select empty", START_COPIES);
+  end
+
   // Walk command to every lane
   typedef struct packed {
     logic [DEPTH-1:0] read_next;
@@ -185,6 +193,9 @@ module oph_engine
   control_t control_r[CONTROL_STAGES];
   logic issue_valid_nxt;
   control_t issue_nxt;
+  control_t start_control;
+  control_t next_control;
+  logic issue_continue;
   logic [DEPTH-1:0] copy_load;
 
   // Distribution tree inputs and lane ends
@@ -239,24 +250,37 @@ module oph_engine
   logic lanes_ecc_err;
 
   // Issue slots 0 to 15 on consecutive cycles after a start
+  assign issue_continue = control_valid_r[0] && (control_r[0].slot != LAST_SLOT);
+
   always_comb begin
-    issue_valid_nxt = 1'b0;
-    issue_nxt = control_r[0];
-    issue_nxt.first = 1'b0;
-    issue_nxt.last = 1'b0;
-    if (i_start) begin
-      issue_valid_nxt = 1'b1;
-      issue_nxt.slot = '0;
-      issue_nxt.first = 1'b1;
-      issue_nxt.bank = i_start_bank;
-      issue_nxt.region = i_start_region;
-      issue_nxt.seq = i_start_seq;
-    end else if (control_valid_r[0] && (control_r[0].slot != LAST_SLOT)) begin
-      issue_valid_nxt = 1'b1;
-      issue_nxt.slot  = control_r[0].slot + 1'b1;
-      issue_nxt.last  = (control_r[0].slot + 1'b1) == LAST_SLOT;
+    start_control = '{
+      slot: '0,
+      first: 1'b1,
+      last: 1'b0,
+      bank: i_start_bank,
+      region: i_start_region,
+      seq: i_start_seq
+    };
+    next_control = control_r[0];
+    next_control.first = 1'b0;
+    next_control.last = 1'b0;
+    if (issue_continue) begin
+      next_control.slot = control_r[0].slot + 1'b1;
+      next_control.last = (control_r[0].slot + 1'b1) == LAST_SLOT;
     end
   end
+
+  // Select each slice of the issued slot with its own copy of the start, the valid bit with
+  // the last, so that no copy drives more than MAX_LOADS loads
+  for (genvar c = 0; c < START_COPIES; c++) begin : gen_issue_slice
+    localparam int LSB = c * ISSUE_SLICE_W;
+    localparam int WIDTH = (ISSUE_W - LSB < ISSUE_SLICE_W) ? ISSUE_W - LSB : ISSUE_SLICE_W;
+
+    assign issue_nxt[LSB+:WIDTH] = i_start[c] ? start_control[LSB+:WIDTH] :
+        next_control[LSB+:WIDTH];
+  end
+
+  assign issue_valid_nxt = i_start[START_COPIES-1] || issue_continue;
 
   // Carry every slot down the control pipeline
   always_ff @(posedge i_clk) begin
@@ -658,10 +682,10 @@ module oph_engine
       start_history_r <= '0;
       clear_seen_r <= 1'b0;
     end else begin
-      start_history_r <= {start_history_r[ENGINE_STAGES-2:0], i_start};
+      start_history_r <= {start_history_r[ENGINE_STAGES-2:0], i_start[0]};
       for (int b = 0; b < NUM_BANKS; b++) begin
         events_in_flight[b] <= events_in_flight[b]
-            + int'(i_start && (i_start_bank == bank_t'(b)))
+            + int'(i_start[0] && (i_start_bank == bank_t'(b)))
             - int'(o_result_valid && (result_bank == bank_t'(b)));
       end
       if (i_load_clear) begin
@@ -680,24 +704,28 @@ module oph_engine
   // The loader's bank is busy while it is written or read back
   assign load_bank_active = i_load_we || i_readback_start || readback_busy;
   assign load_bank_walked = (events_in_flight[i_load_bank] != 0)
-      || (i_start && (i_start_bank == i_load_bank));
+      || (i_start[0] && (i_start_bank == i_load_bank));
   assign load_bank_scrubbed = scrub_command[i_load_bank].node_read
       || scrub_command[i_load_bank].leaf_read
       || ((inject_command.read || inject_command.write) && (inject_command.bank == i_load_bank));
 
+  a_start_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start == {START_COPIES{i_start[0]}})
+  else $error("oph_engine: start copies differ");
+
   a_start_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && i_start |=> !i_start [* NUM_SLOTS - 1])
+      i_rst_n && i_start[0] |=> !i_start[0] [* NUM_SLOTS - 1])
   else $error("oph_engine: start within %0d cycles of the previous one", NUM_SLOTS);
 
   a_no_issue_overlap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && i_start |-> !control_valid_r[0] || (control_r[0].slot == LAST_SLOT))
+      i_rst_n && i_start[0] |-> !control_valid_r[0] || (control_r[0].slot == LAST_SLOT))
   else $error("oph_engine: start while slots of the previous event are still to issue");
 
   a_result_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && i_start |-> ##ENGINE_STAGES o_result_valid)
+      i_rst_n && i_start[0] |-> ##ENGINE_STAGES o_result_valid)
   else $error("oph_engine: result missing %0d cycles after the start", ENGINE_STAGES);
 
   a_result_has_start :

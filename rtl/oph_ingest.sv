@@ -3,75 +3,62 @@
 module oph_ingest
   import oph_pkg::*;
 (
-  input  logic                                i_clk,
-  input  logic                                i_rst_n,
-  input  logic                                i_feat_tvalid,
-  output logic                                o_feat_tready,
-  input  logic        [      AXIS_DATA_W-1:0] i_feat_tdata,
-  input  logic        [      FEAT_USER_W-1:0] i_feat_tuser,
-  input  logic                                i_feat_tlast,
-  input  logic        [        NUM_BANKS-1:0] i_bank_valid,
-  input  engine_banks_t                       i_copy_valid,
-  input  engine_banks_t                       i_engine_bank_ue,
-  input  logic                                i_fence_write,
-  input  engine_mask_t                        i_fence_value,
-  input  logic                                i_fence_auto,
-  input  engine_mask_t                        i_walk_ue_valid,
-  input  logic        [      NUM_ENGINES-1:0] i_walk_ue_bank,
-  input  engine_banks_t                       i_scrub_ue,
-  input  logic                                i_hold,
-  input  logic                                i_load_request,
-  input  logic                                i_load_busy,
-  input  logic                                i_swap_seq_write,
-  input  seq_t                                i_swap_seq_data,
-  input  logic                                i_swap_arm,
-  input  logic                                i_swap_cancel,
-  output logic                                o_closed,
-  output logic        [      NUM_ENGINES-1:0] o_stage_we,
-  output logic        [           BEAT_W-1:0] o_stage_beat,
-  output logic        [      AXIS_DATA_W-1:0] o_stage_data,
-  output logic        [FEATURES_PER_BEAT-1:0] o_stage_invalid,
-  output logic        [      NUM_ENGINES-1:0] o_start,
-  output region_t                             o_start_region,
-  output seq_t                                o_start_seq,
-  output bank_t                               o_start_bank,
-  output logic                                o_meta_valid,
-  output event_meta_t                         o_meta,
-  output bank_t                               o_active_bank,
-  output logic                                o_swap_armed,
-  output logic                                o_swap_may_come,
-  output seq_t                                o_swap_seq,
-  output seq_t                                o_next_seq,
-  output logic                                o_swap_done,
-  output seq_t                                o_swap_done_seq,
-  output logic                                o_swap_refused,
-  output logic                                o_count_accepted,
-  output logic                                o_count_overrun,
-  output logic                                o_count_rejected,
-  output logic                                o_count_framing,
-  output engine_mask_t                        o_fenced,
-  output logic                                o_fence_refused,
-  output logic                                o_fence_auto_done,
-  output logic                                o_fence_auto_engine
+  input  logic                                                   i_clk,
+  input  logic                                                   i_rst_n,
+  input  logic                                                   i_feat_tvalid,
+  output logic                                                   o_feat_tready,
+  input  logic          [      AXIS_DATA_W-1:0]                  i_feat_tdata,
+  input  logic          [      FEAT_USER_W-1:0]                  i_feat_tuser,
+  input  logic                                                   i_feat_tlast,
+  input  logic          [        NUM_BANKS-1:0]                  i_bank_valid,
+  input  engine_banks_t                                          i_copy_valid,
+  input  engine_banks_t                                          i_engine_bank_ue,
+  input  logic                                                   i_fence_write,
+  input  engine_mask_t                                           i_fence_value,
+  input  logic                                                   i_fence_auto,
+  input  engine_mask_t                                           i_walk_ue_valid,
+  input  logic          [      NUM_ENGINES-1:0]                  i_walk_ue_bank,
+  input  engine_banks_t                                          i_scrub_ue,
+  input  logic                                                   i_hold,
+  input  logic                                                   i_load_request,
+  input  logic                                                   i_load_busy,
+  input  logic                                                   i_swap_seq_write,
+  input  seq_t                                                   i_swap_seq_data,
+  input  logic                                                   i_swap_arm,
+  input  logic                                                   i_swap_cancel,
+  output logic                                                   o_closed,
+  output logic          [      NUM_ENGINES-1:0]                  o_stage_we,
+  output logic          [           BEAT_W-1:0]                  o_stage_beat,
+  output logic          [      AXIS_DATA_W-1:0]                  o_stage_data,
+  output logic          [FEATURES_PER_BEAT-1:0]                  o_stage_invalid,
+  output logic          [     START_COPIES-1:0][NUM_ENGINES-1:0] o_start,
+  output region_t                                                o_start_region,
+  output seq_t                                                   o_start_seq,
+  output bank_t                                                  o_start_bank,
+  output logic                                                   o_meta_valid,
+  output event_meta_t                                            o_meta,
+  output bank_t                                                  o_active_bank,
+  output logic                                                   o_swap_armed,
+  output logic                                                   o_swap_may_come,
+  output seq_t                                                   o_swap_seq,
+  output seq_t                                                   o_next_seq,
+  output logic                                                   o_swap_done,
+  output seq_t                                                   o_swap_done_seq,
+  output logic                                                   o_swap_refused,
+  output logic                                                   o_count_accepted,
+  output logic                                                   o_count_overrun,
+  output logic                                                   o_count_rejected,
+  output logic                                                   o_count_framing,
+  output engine_mask_t                                           o_fenced,
+  output logic                                                   o_fence_refused,
+  output logic                                                   o_fence_auto_done,
+  output logic                                                   o_fence_auto_engine
 );
-
-  // Bank UE of the engines in service
-  logic [NUM_BANKS-1:0] bank_ue_in_service;
-
-  always_comb begin
-    bank_ue_in_service = '0;
-    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-      bank_ue_in_service |= i_engine_bank_ue[engine];
-    end
-  end
-
-  assign o_fenced = '0;
-  assign o_fence_refused = 1'b0;
-  assign o_fence_auto_done = 1'b0;
-  assign o_fence_auto_engine = 1'b0;
 
   localparam int SINCE_W = $clog2(EVENT_SLOT_CYCLES + 1);
   localparam logic [SINCE_W-1:0] SINCE_FULL = SINCE_W'(EVENT_SLOT_CYCLES);
+  localparam int GAP_W = $clog2(HALF_RATE_GAP + 1);
+  localparam logic [GAP_W-1:0] GAP_FULL = GAP_W'(HALF_RATE_GAP);
   localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(BEATS_PER_EVENT - 1);
 
   // Stream handshake
@@ -86,18 +73,47 @@ module oph_ingest
   logic discard_nxt;
   logic reject_r;
   logic reject_nxt;
+  logic skipped_r;
   logic [BEAT_W-1:0] beat_index_r;
   logic [BEAT_W-1:0] beat_index_nxt;
   logic [SINCE_W-1:0] since_first_r;
   logic [SINCE_W-1:0] since_first_nxt;
+  logic [GAP_W-1:0] since_last_r;
+  logic [GAP_W-1:0] since_last_nxt;
   region_t region_r;
   coord_t coord_r;
 
-  // Acceptance state
+  // Engine choice and acceptance state
   logic target_r;
+  logic event_engine_r;
+  logic first_engine;
+  logic engine_now;
   seq_t seq_r;
   seq_t seq_nxt;
   seq_t seq_inc_r;
+
+  // Fence state and requests, checked in the cycle after their pulse
+  engine_mask_t fenced_r;
+  engine_mask_t fenced_nxt;
+  logic half_rate;
+  logic fence_write_r;
+  engine_mask_t fence_value_r;
+  engine_mask_t walk_ue_r;
+  logic [NUM_ENGINES-1:0] walk_ue_bank_r;
+  engine_banks_t scrub_ue_r;
+
+  // Fence decisions of this cycle
+  logic [NUM_BANKS-1:0] next_banks;
+  engine_mask_t auto_request;
+  engine_mask_t may_return;
+  engine_mask_t auto_granted;
+  engine_mask_t auto_state;
+  engine_mask_t returning;
+  logic auto_refused;
+  logic software_refused;
+  logic fence_refused_r;
+  logic fence_auto_done_r;
+  logic fence_auto_engine_r;
 
   // Swap requests, checked in the cycle after their pulse
   logic seq_write_r;
@@ -121,6 +137,7 @@ module oph_ingest
   logic match_advanced;
   logic behind_kept;
   logic behind_advanced;
+  logic [NUM_BANKS-1:0] bank_ue_in_service;
 
   // Swap decisions of this cycle
   logic seq_write_ok;
@@ -137,6 +154,7 @@ module oph_ingest
   // Outcomes of this cycle
   logic first_beat;
   logic overrun;
+  logic last_counted;
   logic accept;
   logic rejected;
   logic framing;
@@ -149,7 +167,7 @@ module oph_ingest
   logic [BEAT_W-1:0] stage_beat_r;
   logic [AXIS_DATA_W-1:0] stage_data_r;
   logic [FEATURES_PER_BEAT-1:0] stage_invalid_r;
-  logic [NUM_ENGINES-1:0] start_r;
+  logic [START_COPIES-1:0][NUM_ENGINES-1:0] start_r;
   logic meta_valid_r;
   event_meta_t meta_r;
   logic swap_done_r;
@@ -168,6 +186,10 @@ module oph_ingest
     $error("oph_ingest swaps between exactly two banks");
   end
 
+  if (NUM_ENGINES != 2) begin : gen_engine_count_check
+    $error("oph_ingest fences one of exactly two engines");
+  end
+
   // Return the sign of a - b, taken as a signed difference
   function automatic logic seq_behind(input seq_t a, input seq_t b);
     seq_t difference;
@@ -178,9 +200,29 @@ module oph_ingest
   assign beat = i_feat_tvalid && ready_r;
   assign closed_now = i_hold || i_load_request;
   assign first_beat = beat && !active_r;
-  assign overrun = first_beat && (since_first_r < SINCE_FULL);
+
+  // Overrun: the release-1.0 spacing of first beats, then the half-rate gap after a last beat
+  assign half_rate = |fenced_r;
+  assign overrun = first_beat &&
+      ((since_first_r < SINCE_FULL) || (half_rate && (since_last_r < GAP_FULL)));
+
+  // Pick the engine at the first beat, the one in service while the other is fenced
+  // With one bit of FENCED set, bit 0 names the engine in service. The engine of a beat
+  // is taken from the framing state, not from TVALID, to keep the stream input off the
+  // copy select.
+  assign first_engine = half_rate ? fenced_r[0] : target_r;
+  assign engine_now = active_r ? event_engine_r : first_engine;
 
   // Check the swap requests against the state of this cycle
+  always_comb begin
+    bank_ue_in_service = '0;
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      if (!fenced_r[engine]) begin
+        bank_ue_in_service |= i_engine_bank_ue[engine];
+      end
+    end
+  end
+
   assign other_bank = !active_bank_r;
   assign seq_write_ok = seq_write_r && !armed_r;
   assign arm_ok = arm_r && !cancel_r && !armed_r && i_bank_valid[other_bank] &&
@@ -193,7 +235,7 @@ module oph_ingest
   assign armed_now = arm_ok || (armed_r && !cancel_ok);
   assign swap_due = armed_now && seq_match_r;
   assign event_bank = swap_due ? other_bank : active_bank_r;
-  assign bank_ready = i_bank_valid[event_bank];
+  assign bank_ready = i_copy_valid[engine_now][event_bank];
 
   // Flag a swap that the next accepted event can take, for the register block's write hold
   // An arm counts from the cycle it is checked, refused or not. While armed or
@@ -265,6 +307,18 @@ module oph_ingest
     end
   end
 
+  // Count cycles since the TLAST beat of the last event that was not an overrun
+  assign last_counted = beat && i_feat_tlast && (first_beat ? !overrun : !skipped_r);
+
+  always_comb begin
+    since_last_nxt = since_last_r;
+    if (last_counted) begin
+      since_last_nxt = GAP_W'(1);
+    end else if (since_last_r < GAP_FULL) begin
+      since_last_nxt = since_last_r + 1'b1;
+    end
+  end
+
   // Swap and advance on an acceptance
   // The stream input reaches only the selects below. The increment comes from
   // a register, and the SWAP_SEQ compare and the behind check for the next
@@ -289,9 +343,12 @@ module oph_ingest
       active_r <= 1'b0;
       discard_r <= 1'b0;
       reject_r <= 1'b0;
+      skipped_r <= 1'b0;
       beat_index_r <= '0;
       since_first_r <= SINCE_FULL;
+      since_last_r <= GAP_FULL;
       target_r <= 1'b0;
+      event_engine_r <= 1'b0;
       seq_r <= '0;
       closed_r <= 1'b0;
       stage_we_r <= '0;
@@ -308,17 +365,25 @@ module oph_ingest
       reject_r <= reject_nxt;
       beat_index_r <= beat_index_nxt;
       since_first_r <= since_first_nxt;
+      since_last_r <= since_last_nxt;
       seq_r <= seq_nxt;
       closed_r <= i_load_request;
-      stage_we_r <= stage_write ? (NUM_ENGINES'(1) << target_r) : '0;
-      start_r <= accept ? (NUM_ENGINES'(1) << target_r) : '0;
+      stage_we_r <= stage_write ? (NUM_ENGINES'(1) << engine_now) : '0;
+      start_r <= accept ? {START_COPIES{NUM_ENGINES'(1) << event_engine_r}} : '0;
       meta_valid_r <= accept;
       count_accepted_r <= accept;
       count_overrun_r <= overrun;
       count_rejected_r <= rejected;
       count_framing_r <= framing;
+      if (first_beat) begin
+        skipped_r <= overrun;
+      end
+      if (first_beat && !overrun) begin
+        event_engine_r <= first_engine;
+      end
+      // Only acceptances move the alternation, to the engine that did not take the event
       if (accept) begin
-        target_r <= !target_r;
+        target_r <= !event_engine_r;
       end
     end
   end
@@ -374,6 +439,80 @@ module oph_ingest
     end
   end
 
+  // Register the fence requests
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fence_write_r <= 1'b0;
+      walk_ue_r <= '0;
+      scrub_ue_r <= '0;
+    end else begin
+      fence_write_r <= i_fence_write;
+      walk_ue_r <= i_walk_ue_valid;
+      scrub_ue_r <= i_scrub_ue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    fence_value_r  <= i_fence_value;
+    walk_ue_bank_r <= i_walk_ue_bank;
+  end
+
+  // Banks that the next events use: the active bank, and an armed swap's bank
+  assign next_banks = armed_r ? '1 : (NUM_BANKS'(1) << active_bank_r);
+
+  // Form the automatic requests and the engines that may return to service
+  always_comb begin
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      auto_request[engine] = i_fence_auto &&
+          ((walk_ue_r[engine] && next_banks[walk_ue_bank_r[engine]]) ||
+           (|(scrub_ue_r[engine] & next_banks)));
+      may_return[engine] = &(~i_bank_valid |
+                             (i_copy_valid[engine] & ~i_engine_bank_ue[engine]));
+    end
+  end
+
+  // Arbitrate engine 0's automatic request, then engine 1's, then the software request
+  // Each request sees the state the ones before it left, so a fence granted in this cycle
+  // already counts as fenced.
+  always_comb begin
+    auto_state = fenced_r;
+    auto_granted = '0;
+    auto_refused = 1'b0;
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      if (auto_request[engine] && !auto_state[engine]) begin
+        if (|auto_state) begin
+          auto_refused = 1'b1;
+        end else begin
+          auto_state[engine] = 1'b1;
+          auto_granted[engine] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign returning = auto_state & ~fence_value_r;
+  assign software_refused = fence_write_r && (fence_value_r != auto_state) &&
+      ((fence_value_r == '1) || ((fence_value_r ^ auto_state) == '1) ||
+       (|(returning & ~may_return)));
+  assign fenced_nxt = (fence_write_r && !software_refused) ? fence_value_r : auto_state;
+
+  // Fence state and outcomes
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fenced_r <= '0;
+      fence_refused_r <= 1'b0;
+      fence_auto_done_r <= 1'b0;
+      fence_auto_engine_r <= 1'b0;
+    end else begin
+      fenced_r <= fenced_nxt;
+      fence_refused_r <= auto_refused || software_refused;
+      fence_auto_done_r <= |auto_granted;
+      if (|auto_granted) begin
+        fence_auto_engine_r <= auto_granted[1];
+      end
+    end
+  end
+
   // Capture the first beat's region and coordinate
   always_ff @(posedge i_clk) begin
     if (first_beat && !overrun) begin
@@ -394,7 +533,7 @@ module oph_ingest
   // and o_meta_valid, in the cycle after the acceptance, and leaving out the
   // enable keeps the stream input off these flops.
   always_ff @(posedge i_clk) begin
-    meta_r.engine <= target_r;
+    meta_r.engine <= event_engine_r;
     meta_r.bank <= event_bank;
     meta_r.region <= region_r;
     meta_r.coord <= coord_r;
@@ -425,6 +564,10 @@ module oph_ingest
   assign o_count_overrun = count_overrun_r;
   assign o_count_rejected = count_rejected_r;
   assign o_count_framing = count_framing_r;
+  assign o_fenced = fenced_r;
+  assign o_fence_refused = fence_refused_r;
+  assign o_fence_auto_done = fence_auto_done_r;
+  assign o_fence_auto_engine = fence_auto_engine_r;
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
@@ -433,12 +576,24 @@ module oph_ingest
 
   logic after_reset_r;
   logic [3:0] outcomes;
+  logic [NUM_ENGINES-1:0] start;
+  logic last_accepted_r;
 
   always_ff @(posedge i_clk) begin
     after_reset_r <= i_rst_n;
   end
 
   assign outcomes = {o_count_accepted, o_count_overrun, o_count_rejected, o_count_framing};
+  assign start = o_start[0];
+
+  // Track the engine of the last accepted event, engine 1 before the first
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_accepted_r <= 1'b1;
+    end else if (accept) begin
+      last_accepted_r <= event_engine_r;
+    end
+  end
 
   // Ready follows reset by one cycle
   ready_high_a :
@@ -454,31 +609,35 @@ module oph_ingest
   assert property ($onehot0(outcomes))
   else $error("oph_ingest: two outcomes in one cycle");
 
-  // Starts are one-hot, an event slot apart and match the queue push
+  // Starts are one-hot, an event slot apart, copied alike and match the queue push
   start_onehot_a :
-  assert property ($onehot0(o_start))
+  assert property ($onehot0(start))
   else $error("oph_ingest: start to both engines");
 
+  start_copies_a :
+  assert property (o_start == {START_COPIES{start}})
+  else $error("oph_ingest: start copies differ");
+
   start_spacing_a :
-  assert property (i_rst_n && |o_start |=> !(|o_start) [* (EVENT_SLOT_CYCLES - 1)])
+  assert property (i_rst_n && |start |=> !(|start) [* (EVENT_SLOT_CYCLES - 1)])
   else $error("oph_ingest: two starts within an event slot");
 
   start_meta_a :
-  assert property (o_meta_valid == (|o_start) && o_count_accepted == (|o_start))
+  assert property (o_meta_valid == (|start) && o_count_accepted == (|start))
   else $error("oph_ingest: start, metadata push and accepted count differ");
 
-  // Starts alternate between engines
+  // A start goes to the engine of its event, and the alternation points away from it
   start_engine_a :
-  assert property (|o_start |-> !o_start[target_r] && o_meta.engine != target_r)
-  else $error("oph_ingest: start to the engine not due");
+  assert property (|start |-> start[o_meta.engine] && target_r != o_meta.engine)
+  else $error("oph_ingest: start to engine %b, metadata names %0d", start, o_meta.engine);
 
   alternation_a :
-  assert property (after_reset_r && $changed(target_r) |-> |o_start)
+  assert property (after_reset_r && $changed(target_r) |-> |start)
   else $error("oph_ingest: alternation moved without a start");
 
   // The eighth beat's staging write goes with its start
   start_stage_a :
-  assert property (|o_start |-> o_stage_we == o_start && o_stage_beat == LAST_BEAT)
+  assert property (|start |-> o_stage_we == start && o_stage_beat == LAST_BEAT)
   else $error("oph_ingest: start without the eighth staging write");
 
   stage_onehot_a :
@@ -516,10 +675,11 @@ module oph_ingest
   assert property (!(i_swap_seq_write && (i_swap_arm || i_swap_cancel)))
   else $error("oph_ingest: SWAP_SEQ write together with an arm or cancel");
 
-  // Every accepted event uses a valid bank
+  // Every accepted event uses a copy of its bank that its own engine verified
   accept_bank_a :
-  assert property (accept |-> i_bank_valid[event_bank])
-  else $error("oph_ingest: event accepted with bank %0d not valid", event_bank);
+  assert property (accept |-> i_copy_valid[event_engine_r][event_bank])
+  else $error("oph_ingest: event accepted on engine %0d with its copy of bank %0d not valid",
+              event_engine_r, event_bank);
 
   // A swap flips the bank, disarms and reports the SWAP_SEQ it matched
   swap_a :
@@ -539,7 +699,7 @@ module oph_ingest
   assert property (o_swap_may_come == ((armed_r || arm_r) && (o_swap_seq == o_next_seq)))
   else $error("oph_ingest: swap flag differs from SWAP_SEQ and NEXT_SEQ");
 
-  // An arm to a bank with an uncorrectable error is refused
+  // An arm to a bank with an uncorrectable error in an engine in service is refused
   arm_bank_ue_a :
   assert property (arm_r && bank_ue_in_service[other_bank] |-> refused)
   else $error("oph_ingest: arm taken to bank %0d with an uncorrectable error", other_bank);
@@ -554,6 +714,49 @@ module oph_ingest
       active_bank_r
   ))
   else $error("oph_ingest: refused swap request changed the swap state");
+
+  // Never both engines fenced
+  fence_one_a :
+  assert property (o_fenced != '1)
+  else $error("oph_ingest: both engines fenced");
+
+  // FENCED changes only through a request checked in the cycle before
+  fence_change_a :
+  assert property (after_reset_r && $changed(fenced_r) |-> $past(
+      fence_write_r || (|auto_granted)
+  ))
+  else $error("oph_ingest: FENCED changed to %b with no request", fenced_r);
+
+  // A refused request leaves FENCED alone, and no engine returns that may not
+  fence_refused_a :
+  assert property (i_rst_n && software_refused && auto_granted == '0 |=> $stable(fenced_r))
+  else $error("oph_ingest: refused fence request changed FENCED");
+
+  fence_return_a :
+  assert property (i_rst_n && fence_write_r |=>
+                   (($past(fenced_r) & ~fenced_r & ~$past(may_return)) == '0))
+  else $error("oph_ingest: engine returned to service with a copy not loaded and checked");
+
+  // No event starts on a fenced engine, and with both in service the alternation decides
+  first_fenced_a :
+  assert property (first_beat && !overrun |-> !fenced_r[first_engine])
+  else $error("oph_ingest: event started on fenced engine %0d", first_engine);
+
+  first_pointer_a :
+  assert property (first_beat && !overrun && !half_rate |-> first_engine != last_accepted_r)
+  else $error("oph_ingest: event sent to engine %0d, which took the last accepted event",
+              first_engine);
+
+  // Each engine's starts are 16 cycles apart, and its staging rests for 8 cycles after one
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : gen_engine_check
+    engine_spacing_a :
+    assert property (i_rst_n && start[engine] |=> !start[engine] [* (NUM_SLOTS - 1)])
+    else $error("oph_ingest: two starts of engine %0d within %0d cycles", engine, NUM_SLOTS);
+
+    engine_staging_a :
+    assert property (i_rst_n && start[engine] |=> !o_stage_we[engine] [* EVENT_SLOT_CYCLES])
+    else $error("oph_ingest: staging write to engine %0d under its last event", engine);
+  end
 `endif
 
 endmodule

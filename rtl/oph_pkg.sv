@@ -37,7 +37,7 @@ package oph_pkg;
   // Engine fencing: fewest cycles from a last beat to the next first beat at half rate, and
   // the registered copies of each engine's start, one per slice of its issue select
   localparam int HALF_RATE_GAP = 9;
-  localparam int START_COPIES = 4;
+  localparam int START_COPIES = 5;
 
   // Arithmetic widths
   localparam int THRESHOLD_W = 16;

@@ -66,7 +66,8 @@ module oph_top
   logic [BEAT_W-1:0] stage_beat;
   logic [AXIS_DATA_W-1:0] stage_data;
   logic [FEATURES_PER_BEAT-1:0] stage_invalid;
-  logic [NUM_ENGINES-1:0] start;
+  logic [START_COPIES-1:0][NUM_ENGINES-1:0] start;
+  logic [NUM_ENGINES-1:0][START_COPIES-1:0] engine_start;
   region_t start_region;
   seq_t start_seq;
   bank_t start_bank;
@@ -195,57 +196,64 @@ module oph_top
 
   // Ingest
   oph_ingest u_ingest (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_feat_tvalid   (i_feat_tvalid),
-    .o_feat_tready   (o_feat_tready),
-    .i_feat_tdata    (i_feat_tdata),
-    .i_feat_tuser    (i_feat_tuser),
-    .i_feat_tlast    (i_feat_tlast),
-    .i_bank_valid    (bank_valid),
-    .i_hold          (hold),
-    .i_load_request  (load_request),
-    .i_load_busy     (load_busy),
-    .i_swap_seq_write(csr_swap_seq_write),
-    .i_swap_seq_data (csr_swap_seq_data),
-    .i_swap_arm      (csr_swap_arm),
-    .i_swap_cancel   (csr_swap_cancel),
-    .i_copy_valid    (copy_valid),
-    .i_engine_bank_ue(engine_bank_ue),
-    .i_fence_write   (csr_fence_write),
-    .i_fence_value   (csr_fence_value),
-    .i_fence_auto    (csr_fence_auto),
-    .i_walk_ue_valid (ue_valid),
-    .i_walk_ue_bank  (walk_ue_bank),
-    .i_scrub_ue      (scrub_count_ue),
-    .o_closed        (ingest_closed),
-    .o_stage_we      (stage_we),
-    .o_stage_beat    (stage_beat),
-    .o_stage_data    (stage_data),
-    .o_stage_invalid (stage_invalid),
-    .o_start         (start),
-    .o_start_region  (start_region),
-    .o_start_seq     (start_seq),
-    .o_start_bank    (start_bank),
-    .o_meta_valid    (meta_valid),
-    .o_meta          (meta),
-    .o_active_bank   (active_bank),
-    .o_swap_armed    (swap_armed),
-    .o_swap_seq      (swap_seq),
-    .o_next_seq      (next_seq),
-    .o_swap_done     (swap_done),
-    .o_swap_done_seq (swap_done_seq),
-    .o_swap_refused  (swap_refused),
-    .o_swap_may_come (swap_may_come),
-    .o_count_accepted(count_accepted),
-    .o_count_overrun (count_overrun),
-    .o_count_rejected(count_rejected),
-    .o_count_framing (count_framing),
-    .o_fenced        (fenced),
-    .o_fence_refused (fence_refused),
-    .o_fence_auto_done(fence_auto_done),
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_feat_tvalid      (i_feat_tvalid),
+    .o_feat_tready      (o_feat_tready),
+    .i_feat_tdata       (i_feat_tdata),
+    .i_feat_tuser       (i_feat_tuser),
+    .i_feat_tlast       (i_feat_tlast),
+    .i_bank_valid       (bank_valid),
+    .i_hold             (hold),
+    .i_load_request     (load_request),
+    .i_load_busy        (load_busy),
+    .i_swap_seq_write   (csr_swap_seq_write),
+    .i_swap_seq_data    (csr_swap_seq_data),
+    .i_swap_arm         (csr_swap_arm),
+    .i_swap_cancel      (csr_swap_cancel),
+    .i_copy_valid       (copy_valid),
+    .i_engine_bank_ue   (engine_bank_ue),
+    .i_fence_write      (csr_fence_write),
+    .i_fence_value      (csr_fence_value),
+    .i_fence_auto       (csr_fence_auto),
+    .i_walk_ue_valid    (ue_valid),
+    .i_walk_ue_bank     (walk_ue_bank),
+    .i_scrub_ue         (scrub_count_ue),
+    .o_closed           (ingest_closed),
+    .o_stage_we         (stage_we),
+    .o_stage_beat       (stage_beat),
+    .o_stage_data       (stage_data),
+    .o_stage_invalid    (stage_invalid),
+    .o_start            (start),
+    .o_start_region     (start_region),
+    .o_start_seq        (start_seq),
+    .o_start_bank       (start_bank),
+    .o_meta_valid       (meta_valid),
+    .o_meta             (meta),
+    .o_active_bank      (active_bank),
+    .o_swap_armed       (swap_armed),
+    .o_swap_seq         (swap_seq),
+    .o_next_seq         (next_seq),
+    .o_swap_done        (swap_done),
+    .o_swap_done_seq    (swap_done_seq),
+    .o_swap_refused     (swap_refused),
+    .o_swap_may_come    (swap_may_come),
+    .o_count_accepted   (count_accepted),
+    .o_count_overrun    (count_overrun),
+    .o_count_rejected   (count_rejected),
+    .o_count_framing    (count_framing),
+    .o_fenced           (fenced),
+    .o_fence_refused    (fence_refused),
+    .o_fence_auto_done  (fence_auto_done),
     .o_fence_auto_engine(fence_auto_engine)
   );
+
+  // Gather each engine's start copies
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : gen_engine_start
+    for (genvar c = 0; c < START_COPIES; c++) begin : gen_copy
+      assign engine_start[e][c] = start[c][e];
+    end
+  end
 
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : gen_walk_ue_bank
     assign walk_ue_bank[e] = ue_report[e].bank;
@@ -253,17 +261,17 @@ module oph_top
 
   // Events in flight per bank
   oph_inflight u_inflight (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_accept     (meta_valid),
-    .i_accept_bank(meta.bank),
-    .i_retire     (decision_valid),
-    .i_retire_bank(decision.bank),
-    .o_bank_busy  (bank_busy),
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_accept       (meta_valid),
+    .i_accept_bank  (meta.bank),
+    .i_retire       (decision_valid),
+    .i_retire_bank  (decision.bank),
+    .o_bank_busy    (bank_busy),
     .i_accept_engine(meta.engine),
-    .i_result_valid(event_valid),
+    .i_result_valid (event_valid),
     .i_result_engine(merged_event.meta.engine),
-    .o_engine_busy(engine_busy)
+    .o_engine_busy  (engine_busy)
   );
 
   // Engines
@@ -278,7 +286,7 @@ module oph_top
       .i_stage_beat         (stage_beat),
       .i_stage_data         (stage_data),
       .i_stage_invalid      (stage_invalid),
-      .i_start              (start[e]),
+      .i_start              (engine_start[e]),
       .i_start_region       (start_region),
       .i_start_seq          (start_seq),
       .i_start_bank         (start_bank),
@@ -576,7 +584,7 @@ module oph_top
   logic any_start;
   logic readback_open_r;
 
-  assign any_start = |start;
+  assign any_start = |start[0];
 
   // Track the readback of a load, from its start to its result
   always_ff @(posedge i_clk) begin
@@ -598,11 +606,11 @@ module oph_top
   // Every engine start returns its result ENGINE_STAGES later
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : gen_engine_check
     result_made_a :
-    assert property (i_rst_n && start[e] |-> ##ENGINE_STAGES result_valid[e])
+    assert property (i_rst_n && start[0][e] |-> ##ENGINE_STAGES result_valid[e])
     else $error("oph_top: engine %0d result missing after its start", e);
 
     result_source_a :
-    assert property (result_valid[e] |-> $past(start[e], ENGINE_STAGES))
+    assert property (result_valid[e] |-> $past(start[0][e], ENGINE_STAGES))
     else $error("oph_top: engine %0d result without a start", e);
   end
 

@@ -10,6 +10,8 @@ module oph_cover_bank
   input logic                    i_arm_ok,
   input logic                    i_other_valid,
   input logic                    i_other_ue,
+  input logic                    i_other_ue_fenced,
+  input logic                    i_half_rate,
   input logic                    i_seq_write,
   input logic                    i_armed,
   input logic                    i_accept,
@@ -33,6 +35,13 @@ module oph_cover_bank
   // An arm to a valid bank marked with an uncorrectable error
   c_arm_bank_ue :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_arm && i_other_valid && i_other_ue);
+
+  // An arm taken although a fenced engine marks the bank, and a swap at half rate
+  c_arm_fenced_ue :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_arm_ok && i_other_ue_fenced);
+
+  c_swap_half_rate :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_swap_done && i_half_rate);
 
   c_seq_write_refused :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_seq_write && i_armed);
@@ -59,11 +68,14 @@ bind oph_ingest oph_cover_bank u_cover_bank (
   .i_arm_ok      (arm_ok),
   .i_other_valid (i_bank_valid[other_bank]),
   .i_other_ue    (bank_ue_in_service[other_bank]),
+  .i_other_ue_fenced((fenced_r[0] && i_engine_bank_ue[0][other_bank]) ||
+                     (fenced_r[1] && i_engine_bank_ue[1][other_bank])),
+  .i_half_rate   (half_rate),
   .i_seq_write   (seq_write_r),
   .i_armed       (armed_r),
   .i_accept      (accept),
   .i_load_busy   (i_load_busy),
   .i_load_request(i_load_request),
-  .i_start       (o_start),
+  .i_start       (o_start[0]),
   .i_start_bank  (o_start_bank)
 );

@@ -97,7 +97,7 @@ bind oph_engine oph_cover_engine u_cover (
   .i_stage_we                  (i_stage_we),
   .i_stage_beat                (i_stage_beat),
   .i_stage_invalid             (i_stage_invalid),
-  .i_start                     (i_start),
+  .i_start                     (i_start[0]),
   .i_ue_valid                  (o_ue_valid),
   .i_ue_memory                 (o_ue.memory),
   .i_ue_bank                   (o_ue.bank),

@@ -78,7 +78,7 @@ module oph_tb_engine
     .i_stage_beat        (i_stage_beat),
     .i_stage_data        (i_stage_data),
     .i_stage_invalid     (i_stage_invalid),
-    .i_start             (i_start),
+    .i_start             ({START_COPIES{i_start}}),
     .i_start_region      (i_start_region),
     .i_start_seq         (i_start_seq),
     .i_start_bank        (i_start_bank),

@@ -14,6 +14,7 @@ module oph_formal_decide
 
   logic decision_valid;
   decision_t decision;
+  logic [NUM_CLASSES-1:0] class_en;
   logic idle;
 
   oph_decide u_decide (
@@ -26,6 +27,7 @@ module oph_formal_decide
     .i_code          (i_code),
     .o_decision_valid(decision_valid),
     .o_decision      (decision),
+    .o_class_en      (class_en),
     .o_idle          (idle)
   );
 
@@ -34,6 +36,7 @@ module oph_formal_decide
   event_meta_t [DECIDE_STAGES-1:0] meta_line_r;
   logic [DECIDE_STAGES-1:0][1:0] error_line_r;
   scores_t [DECIDE_STAGES-1:0] scores_line_r;
+  logic [DECIDE_STAGES-1:0][NUM_CLASSES-1:0] class_en_line_r;
   event_meta_t meta_due;
 
   always_ff @(posedge i_clk) begin
@@ -48,10 +51,12 @@ module oph_formal_decide
     meta_line_r[0]   <= i_event.meta;
     error_line_r[0] <= {i_event.corrected, i_event.uncorrectable};
     scores_line_r[0] <= i_event.scores;
+    class_en_line_r[0] <= i_class_en[i_event.meta.bank][i_event.meta.region];
     for (int stage = 1; stage < DECIDE_STAGES; stage++) begin
       meta_line_r[stage]   <= meta_line_r[stage-1];
       error_line_r[stage] <= error_line_r[stage-1];
       scores_line_r[stage] <= scores_line_r[stage-1];
+      class_en_line_r[stage] <= class_en_line_r[stage-1];
     end
   end
 
@@ -155,6 +160,11 @@ module oph_formal_decide
                    (decision.pass == verdict_due.pass && decision.code == verdict_due.code &&
                     decision.score == verdict_due.score &&
                     decision.class_index == verdict_due.class_index));
+
+  // The class enables beside the decision are those its verdict used
+  class_en_p :
+  assert property (@(posedge i_clk) !i_rst_n || !decision_valid ||
+                   class_en == class_en_line_r[DECIDE_STAGES-1]);
 
   idle_p :
   assert property (@(posedge i_clk) !i_rst_n || idle == (valid_line_r == '0));

@@ -133,7 +133,17 @@ module oph_tb_formal
   logic [FEAT_USER_W-1:0] ingest_tuser;
   logic ingest_tlast;
   logic [NUM_BANKS-1:0] ingest_bank_valid;
-  logic [NUM_BANKS-1:0] ingest_bank_ue;
+  engine_banks_t ingest_copy_valid;
+  engine_banks_t ingest_engine_bank_ue;
+  logic ingest_fence_write;
+  engine_mask_t ingest_fence_value;
+  logic ingest_fence_auto;
+  engine_mask_t ingest_walk_ue_valid;
+  logic [NUM_ENGINES-1:0] ingest_walk_ue_bank;
+  engine_banks_t ingest_scrub_ue;
+  engine_mask_t ingest_fenced;
+  int ingest_fence_wait;
+  int ingest_stream_percent;
   logic ingest_hold;
   logic ingest_load_request;
   logic ingest_load_busy;
@@ -155,7 +165,14 @@ module oph_tb_formal
     .i_feat_tuser    (ingest_tuser),
     .i_feat_tlast    (ingest_tlast),
     .i_bank_valid    (ingest_bank_valid),
-    .i_bank_ue       (ingest_bank_ue),
+    .i_copy_valid    (ingest_copy_valid),
+    .i_engine_bank_ue(ingest_engine_bank_ue),
+    .i_fence_write   (ingest_fence_write),
+    .i_fence_value   (ingest_fence_value),
+    .i_fence_auto    (ingest_fence_auto),
+    .i_walk_ue_valid (ingest_walk_ue_valid),
+    .i_walk_ue_bank  (ingest_walk_ue_bank),
+    .i_scrub_ue      (ingest_scrub_ue),
     .i_hold          (ingest_hold),
     .i_load_request  (ingest_load_request),
     .i_load_busy     (ingest_load_busy),
@@ -164,14 +181,18 @@ module oph_tb_formal
     .i_swap_arm      (ingest_swap_arm),
     .i_swap_cancel   (ingest_swap_cancel),
     .o_feat_tready   (ingest_tready),
-    .o_next_seq      (ingest_next_seq)
+    .o_next_seq      (ingest_next_seq),
+    .o_fenced        (ingest_fenced)
   );
 
   // Events in flight per bank
   logic inflight_accept;
   bank_t inflight_accept_bank;
+  logic inflight_accept_engine;
   logic inflight_allowed;
   logic [NUM_BANKS-1:0] inflight_busy;
+  engine_mask_t inflight_engine_busy;
+  engine_mask_t inflight_engine_busy_r;
   int inflight_percent;
   int inflight_bank_percent;
   logic [NUM_BANKS-1:0] inflight_busy_r;
@@ -181,8 +202,10 @@ module oph_tb_formal
     .i_rst_n         (rst_n && run_inflight),
     .i_accept        (inflight_accept),
     .i_accept_bank   (inflight_accept_bank),
+    .i_accept_engine (inflight_accept_engine),
     .o_accept_allowed(inflight_allowed),
-    .o_bank_busy     (inflight_busy)
+    .o_bank_busy     (inflight_busy),
+    .o_engine_busy   (inflight_engine_busy)
   );
 
   // Decide
@@ -266,6 +289,16 @@ module oph_tb_formal
   logic [NUM_ENGINES-1:0] csr_inject_refused;
   logic [NUM_ENGINES-1:0] csr_inject_aborted;
   logic csr_inject_pending;
+  engine_mask_t csr_fenced;
+  engine_mask_t csr_engine_busy;
+  logic csr_fence_refused;
+  logic csr_fence_auto_done;
+  logic csr_fence_auto_engine;
+  engine_banks_t csr_copy_valid;
+  engine_mask_t csr_readback_failed;
+  logic csr_hist_write_hold;
+  logic csr_hist_answer;
+  logic [CSR_DATA_W-1:0] csr_hist_read_data;
   logic csr_awready;
   logic csr_wready;
   logic csr_bvalid;
@@ -325,6 +358,16 @@ module oph_tb_formal
     .i_inject_done       (csr_inject_done),
     .i_inject_refused    (csr_inject_refused),
     .i_inject_aborted    (csr_inject_aborted),
+    .i_fenced            (csr_fenced),
+    .i_engine_busy       (csr_engine_busy),
+    .i_fence_refused     (csr_fence_refused),
+    .i_fence_auto_done   (csr_fence_auto_done),
+    .i_fence_auto_engine (csr_fence_auto_engine),
+    .i_copy_valid        (csr_copy_valid),
+    .i_readback_failed   (csr_readback_failed),
+    .i_hist_write_hold   (csr_hist_write_hold),
+    .i_hist_answer       (csr_hist_answer),
+    .i_hist_read_data    (csr_hist_read_data),
     .o_csr_awready       (csr_awready),
     .o_csr_wready        (csr_wready),
     .o_csr_bvalid        (csr_bvalid),
@@ -350,6 +393,7 @@ module oph_tb_formal
   logic [NUM_ENGINES-1:0] load_readback_mismatch;
   logic [NUM_ENGINES-1:0] load_readback_ecc_err;
   logic [NUM_BANKS-1:0] load_release_go;
+  engine_mask_t load_fenced;
   logic load_closed;
   logic load_burst_open;
   logic load_burst_last;
@@ -379,6 +423,7 @@ module oph_tb_formal
     .i_readback_mismatch  (load_readback_mismatch),
     .i_readback_ecc_err   (load_readback_ecc_err),
     .i_release_go         (load_release_go),
+    .i_fenced             (load_fenced),
     .o_ingest_closed      (load_closed),
     .o_burst_open         (load_burst_open),
     .o_burst_last         (load_burst_last),
@@ -395,6 +440,14 @@ module oph_tb_formal
   seq_t banks_swap_seq_data;
   logic banks_swap_arm;
   logic banks_swap_cancel;
+  engine_banks_t banks_engine_bank_ue;
+  logic banks_fence_write;
+  engine_mask_t banks_fence_value;
+  logic banks_fence_auto;
+  engine_mask_t banks_walk_ue_valid;
+  logic [NUM_ENGINES-1:0] banks_walk_ue_bank;
+  engine_banks_t banks_scrub_ue;
+  int banks_fence_wait;
   logic banks_start;
   logic banks_start_shadow;
   logic [AXI_ADDR_W-1:0] banks_start_addr;
@@ -446,6 +499,13 @@ module oph_tb_formal
     .i_swap_seq_data      (banks_swap_seq_data),
     .i_swap_arm           (banks_swap_arm),
     .i_swap_cancel        (banks_swap_cancel),
+    .i_engine_bank_ue     (banks_engine_bank_ue),
+    .i_fence_write        (banks_fence_write),
+    .i_fence_value        (banks_fence_value),
+    .i_fence_auto         (banks_fence_auto),
+    .i_walk_ue_valid      (banks_walk_ue_valid),
+    .i_walk_ue_bank       (banks_walk_ue_bank),
+    .i_scrub_ue           (banks_scrub_ue),
     .i_start              (banks_start),
     .i_start_shadow       (banks_start_shadow),
     .i_start_addr         (banks_start_addr),
@@ -550,11 +610,15 @@ module oph_tb_formal
       merge_banks.push_back(merge_meta.bank);
     end
 
-    // Ingest: mostly whole events, some short, long or early ones
+    // Ingest: mostly whole events, some short, long or early ones, in phases of unbroken
+    // and of paused traffic
     if (ingest_tvalid && ingest_tready) begin
       ingest_beats_left = ingest_beats_left - 1;
     end
-    ingest_tvalid = chance(90);
+    if (chance(1)) begin
+      ingest_stream_percent = chance(50) ? 100 : $urandom_range(40, 95);
+    end
+    ingest_tvalid = chance(ingest_stream_percent);
     if (ingest_beats_left <= 0) begin
       ingest_beats_left = chance(80) ? BEATS_PER_EVENT : $urandom_range(1, 11);
     end
@@ -569,8 +633,32 @@ module oph_tb_formal
       ingest_bank_valid = chance(60) ? '1 : NUM_BANKS'($urandom());
     end
     if (chance(2)) begin
-      ingest_bank_ue = chance(70) ? '0 : NUM_BANKS'($urandom());
+      ingest_copy_valid = chance(70) ? {NUM_ENGINES{ingest_bank_valid}} :
+          ((NUM_ENGINES * NUM_BANKS)'($urandom()) & {NUM_ENGINES{ingest_bank_valid}});
     end
+    if (chance(2)) begin
+      ingest_engine_bank_ue = chance(70) ? '0 : (NUM_ENGINES * NUM_BANKS)'($urandom());
+    end
+
+    // Ingest: fence and unfence requests at least two cycles apart, mostly of one engine, and
+    // walk and scrub UE reports that the automatic fence can take
+    ingest_fence_write = 1'b0;
+    ingest_fence_value = engine_mask_t'($urandom());
+    if (ingest_fence_wait > 0) begin
+      ingest_fence_wait = ingest_fence_wait - 1;
+    end else if (chance(3)) begin
+      ingest_fence_wait = 1;
+      ingest_fence_write = 1'b1;
+      if (chance(80)) begin
+        ingest_fence_value = (ingest_fenced != '0) ? '0 : engine_mask_t'(1 << $urandom_range(1));
+      end
+    end
+    if (chance(1)) begin
+      ingest_fence_auto = chance(60);
+    end
+    ingest_walk_ue_valid = engine_mask_t'($urandom()) & {NUM_ENGINES{chance(2)}};
+    ingest_walk_ue_bank = NUM_ENGINES'($urandom());
+    ingest_scrub_ue = (NUM_ENGINES * NUM_BANKS)'($urandom()) & {(NUM_ENGINES * NUM_BANKS){chance(1)}};
     if (chance(2)) begin
       ingest_load_busy = !ingest_load_busy && chance(30);
     end
@@ -608,6 +696,7 @@ module oph_tb_formal
     end
     inflight_accept = inflight_allowed && chance(inflight_percent);
     inflight_accept_bank = chance(inflight_bank_percent) ? bank_t'(1) : bank_t'(0);
+    inflight_accept_engine = chance(inflight_bank_percent) ? 1'b0 : 1'b1;
 
     // Decide: events at any rate and changing thresholds
     decide_event_valid = chance(40);
@@ -687,6 +776,24 @@ module oph_tb_formal
     end
     csr_swap_may_come = chance(20);
 
+    // Fence state, engine results and histogram answers
+    if (chance(2)) begin
+      csr_fenced = chance(50) ? '0 : engine_mask_t'(1 << $urandom_range(1));
+    end
+    csr_engine_busy = engine_mask_t'($urandom());
+    csr_fence_refused = chance(2);
+    csr_fence_auto_done = chance(2);
+    csr_fence_auto_engine = 1'($urandom());
+    if (chance(2)) begin
+      csr_copy_valid = (NUM_ENGINES * NUM_BANKS)'($urandom());
+    end
+    if (chance(2)) begin
+      csr_readback_failed = engine_mask_t'($urandom());
+    end
+    csr_hist_write_hold = chance(30);
+    csr_hist_answer = chance(40);
+    csr_hist_read_data = $urandom();
+
     // Error reports and scrub results, a scrub UE report with the count of its bank
     csr_ue_valid = NUM_ENGINES'($urandom()) & {NUM_ENGINES{chance(5)}};
     csr_ce_valid = NUM_ENGINES'($urandom()) & {NUM_ENGINES{chance(5)}};
@@ -737,6 +844,9 @@ module oph_tb_formal
     end
     if (chance(2)) begin
       load_swap_armed = !load_swap_armed;
+    end
+    if (chance(1)) begin
+      load_fenced = chance(50) ? '0 : engine_mask_t'(1 << $urandom_range(1));
     end
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       if (chance(5)) begin
@@ -795,6 +905,29 @@ module oph_tb_formal
       banks_tdata = {4{$urandom()}};
       banks_tuser = FEAT_USER_W'({$urandom(), $urandom()});
       banks_hold = chance(1);
+
+      // Fence requests, mostly of one engine, and rare walk and scrub UE reports
+      banks_fence_write = 1'b0;
+      banks_fence_value = engine_mask_t'($urandom());
+      if (banks_fence_wait > 0) begin
+        banks_fence_wait = banks_fence_wait - 1;
+      end else if (chance(1)) begin
+        banks_fence_wait = 1;
+        banks_fence_write = 1'b1;
+        if (chance(80)) begin
+          banks_fence_value = (u_banks.fenced != '0) ? '0 : engine_mask_t'(1 << $urandom_range(1));
+        end
+      end
+      if (chance(1)) begin
+        banks_fence_auto = chance(50);
+      end
+      if (chance(1)) begin
+        banks_engine_bank_ue = chance(80) ? '0 : (NUM_ENGINES * NUM_BANKS)'($urandom());
+      end
+      banks_walk_ue_valid = engine_mask_t'($urandom()) & {NUM_ENGINES{chance(1)}};
+      banks_walk_ue_bank = NUM_ENGINES'($urandom());
+      banks_scrub_ue = (NUM_ENGINES * NUM_BANKS)'($urandom()) &
+          {(NUM_ENGINES * NUM_BANKS){chance(1) && chance(20)}};
 
       // Requests at least two cycles apart and one at a time, as the register block sends them
       banks_swap_seq_write = 1'b0;
@@ -1211,6 +1344,15 @@ module oph_tb_formal
   int seen_framing;
   int seen_swap;
   int seen_refused;
+  int seen_fence;
+  int seen_unfence;
+  int seen_auto_fence[NUM_ENGINES];
+  int seen_fence_refused;
+  int seen_half_rate_overrun;
+  int seen_half_rate_start;
+  int seen_copy_rejected;
+  int seen_engines_busy;
+  int seen_engine_idle;
   int seen_both_busy;
   int seen_bank_idle;
   int seen_decision;
@@ -1251,6 +1393,20 @@ module oph_tb_formal
       seen_framing += int'(u_ingest.count_framing);
       seen_swap += int'(u_ingest.swap_done);
       seen_refused += int'(u_ingest.swap_refused);
+      seen_fence += int'(u_ingest.ref_software_grant && u_ingest.request_value_r != '0);
+      seen_unfence += int'(u_ingest.ref_software_grant && u_ingest.request_value_r == '0);
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        seen_auto_fence[engine] += int'(u_ingest.fence_auto_done &&
+                                        u_ingest.fence_auto_engine == 1'(engine));
+      end
+      seen_fence_refused += int'(u_ingest.fence_refused);
+      seen_half_rate_overrun += int'(u_ingest.ref_overrun &&
+                                     u_ingest.since_first_r == u_ingest.SINCE_FULL);
+      seen_half_rate_start += int'(u_ingest.start_any && u_ingest.fenced != '0 &&
+                                   u_ingest.start == u_ingest.last_start_r);
+      seen_copy_rejected += int'(u_ingest.ref_rejected && !u_ingest.blocked_now);
+      seen_engines_busy += int'(inflight_engine_busy == '1);
+      seen_engine_idle += $countones(inflight_engine_busy_r & ~inflight_engine_busy);
       seen_both_busy += int'(inflight_busy == '1);
       seen_bank_idle += $countones(inflight_busy_r & ~inflight_busy);
       seen_decision += int'(u_decide.decision_valid);
@@ -1293,6 +1449,7 @@ module oph_tb_formal
 
   always @(posedge clk) begin
     inflight_busy_r <= inflight_busy;
+    inflight_engine_busy_r <= inflight_engine_busy;
   end
 
   always @(posedge clk) begin
@@ -1350,7 +1507,11 @@ module oph_tb_formal
     ingest_beats_left = 0;
     ingest_load_request = 1'b0;
     ingest_bank_valid = '1;
-    ingest_bank_ue = '0;
+    ingest_copy_valid = '1;
+    ingest_engine_bank_ue = '0;
+    ingest_fence_wait = 0;
+    ingest_fence_auto = 1'b0;
+    ingest_stream_percent = 90;
     ingest_load_busy = 1'b0;
     ingest_request_wait = 0;
     inflight_percent = 50;
@@ -1364,6 +1525,13 @@ module oph_tb_formal
     load_readback_wait = 0;
     load_active_bank = 1'b0;
     load_swap_armed = 1'b0;
+    load_fenced = '0;
+    csr_fenced = '0;
+    csr_copy_valid = '1;
+    csr_readback_failed = '0;
+    banks_fence_wait = 0;
+    banks_fence_auto = 1'b0;
+    banks_engine_bank_ue = '0;
     load_bank_busy = '0;
     csr_active_bank = 1'b0;
     csr_bank_busy = '0;
@@ -1439,11 +1607,21 @@ module oph_tb_formal
       expect_seen("framing error", seen_framing, 10);
       expect_seen("swap", seen_swap, 10);
       expect_seen("refused swap request", seen_refused, 10);
+      expect_seen("software fence", seen_fence, 20);
+      expect_seen("unfence", seen_unfence, 20);
+      expect_seen("automatic fence of engine 0", seen_auto_fence[0], 5);
+      expect_seen("automatic fence of engine 1", seen_auto_fence[1], 5);
+      expect_seen("refused fence request", seen_fence_refused, 20);
+      expect_seen("half-rate overrun", seen_half_rate_overrun, 20);
+      expect_seen("two starts in a row on one engine", seen_half_rate_start, 50);
+      expect_seen("event rejected for its engine's copy", seen_copy_rejected, 10);
     end
     if (run_decide) expect_seen("decision", seen_decision, 1000);
     if (run_inflight) begin
       expect_seen("cycle with both banks busy", seen_both_busy, 100);
       expect_seen("bank going idle", seen_bank_idle, 50);
+      expect_seen("cycle with both engines busy", seen_engines_busy, 100);
+      expect_seen("engine going idle", seen_engine_idle, 50);
     end
     if (run_rec) begin
       expect_seen("record sent", seen_sent, 300);

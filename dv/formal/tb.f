@@ -1,6 +1,8 @@
 rtl/oph_pkg.sv
 rtl/oph_csr_pkg.sv
 rtl/oph_ram_flops.sv
+rtl/oph_slice_reg.sv
+rtl/oph_slice_mux.sv
 rtl/oph_ram_1r1w.sv
 rtl/oph_ram_sp.sv
 rtl/oph_signature.sv
