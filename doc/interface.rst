@@ -1101,7 +1101,8 @@ n + 1 against the state of that cycle. A granted request changes ``FENCED``
 from cycle n + 2, so it applies to every event whose first beat is in cycle
 n + 2 or later, and events whose first beat is in cycle n + 1 or earlier keep
 the state before it. ``FENCE_STATUS`` and the ``FENCE_ERR`` cause show the
-outcome from cycle n + 3. ``FENCE_CTRL.AUTO`` takes effect in cycle n + 1.
+outcome from cycle n + 3. ``FENCE_CTRL.AUTO`` takes effect in cycle n, as
+every register write does.
 
 Automatic fence
 ~~~~~~~~~~~~~~~
@@ -1114,7 +1115,8 @@ to fence engine e:
 * a scrub read of engine e in cycle r that finds a UE in bank b, whether or
   not it reaches the scrub log,
 
-when, in cycle r + 1, b is the active bank or the bank of an armed swap. A
+when, in cycle r + 1, ``AUTO`` is 1 and b is the active bank or the bank of an
+armed swap. A
 walk UE of an event of the old bank after a swap therefore does not fence,
 and a scrub UE in the bank of an armed swap does.
 

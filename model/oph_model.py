@@ -1343,15 +1343,17 @@ def _tree_reports(status, syndrome, address):
 
 
 def expect_with_errors(recipes, events, error_plan=(), swap_seqs=(), active_bank=0,
-                       num_lanes=32, first_seq=0, seqs=None):
+                       num_lanes=32, first_seq=0, seqs=None, engines=None, banks=None):
     """Expected decisions and walk reports with planned errors in the stored words.
 
     recipes, swap_seqs and active_bank are as for expect_swap. Each event takes its sequence
     number from first_seq upwards, or from seqs, where -1 marks an event that the plan does
     not apply to. An event of sequence number n runs on engine n mod 2, in its bank, and
-    sees every flip of that engine and bank in effect at n. Returns the decisions, with
-    parity_err set on events with a UE and corrected on events with a CE, and the reports
-    as a REPORT_DTYPE array ordered by event, slot and kind.
+    sees every flip of that engine and bank in effect at n. engines and banks, one entry per
+    event, replace the engine and bank of each event where an engine was fenced or the banks
+    come from an ingest run (see ingest). Returns the decisions, with parity_err set on events
+    with a UE and corrected on events with a CE, and the reports as a REPORT_DTYPE array
+    ordered by event, slot and kind.
     """
     if len(recipes) != NUM_BANKS:
         raise ValueError(f"recipes need one entry per bank, got {len(recipes)}")
@@ -1364,8 +1366,22 @@ def expect_with_errors(recipes, events, error_plan=(), swap_seqs=(), active_bank
         seqs = np.asarray(seqs, dtype=np.int64)
         if seqs.shape != (count,):
             raise ValueError(f"seqs has {seqs.size} entries for {count} events")
-    banks = banks_of_seqs(seqs, swap_seqs, active_bank)
-    engines = engine_of_seq(seqs)
+    if banks is None:
+        banks = banks_of_seqs(seqs, swap_seqs, active_bank)
+    else:
+        banks = np.asarray(banks, dtype=np.int64)
+        if banks.shape != (count,) or ((banks < 0) | (banks >= NUM_BANKS)).any():
+            raise ValueError(f"banks needs one bank 0 to {NUM_BANKS - 1} per event")
+        banks = banks.astype(np.uint8)
+    if engines is None:
+        engines = engine_of_seq(seqs)
+    else:
+        engines = np.asarray(engines, dtype=np.int64)
+        if engines.shape != (count,):
+            raise ValueError(f"engines has {engines.size} entries for {count} events")
+        engines = np.where(seqs >= 0, engines, 0)
+        if ((engines < 0) | (engines >= NUM_ENGINES)).any():
+            raise ValueError(f"engines must be 0 to {NUM_ENGINES - 1}")
     with_seq = seqs >= 0
 
     # Clean sums of each bank's events
@@ -1448,6 +1464,406 @@ def expect_with_errors(recipes, events, error_plan=(), swap_seqs=(), active_bank
     decisions["parity_err"] = ue
     decisions["corrected"] = ce
     return decisions, reports
+
+
+# ---------------------------------------------------------------------------
+# Ingest: event outcomes, engine choice and fencing
+
+# Outcomes, in the codes of the testbench's event files
+OUTCOME_ACCEPTED = 0
+OUTCOME_OVERRUN = 1
+OUTCOME_REJECTED = 2
+OUTCOME_FRAMING = 3
+OUTCOME_NAMES = ("accepted", "overrun", "rejected", "framing")
+
+# Cycle rules of the interface specification
+BEATS_PER_EVENT = 8
+EVENT_SLOT_CYCLES = 8
+HALF_RATE_GAP = 9
+LATENCY = 73
+UE_REPORT_DELAY = 46
+
+# Load error codes that a readback can give
+LOAD_OK = 0
+LOAD_READBACK = 5
+LOAD_ECC = 6
+
+# FENCE_CTRL values
+FENCE_NONE = 0
+FENCE_BOTH = 3
+
+# One change at the registers or loader, by the cycle in which it happens: the BVALID cycle of
+# a register write, the report cycle of a scrub UE, the end cycle E of a load
+IngestOp = collections.namedtuple("IngestOp", ("cycle", "kind", "args"))
+
+
+def op_fence(cycle, fence, auto=0):
+    """FENCE_CTRL write with byte 0 enabled: FENCE and AUTO as written."""
+    return IngestOp(int(cycle), "fence", {"fence": int(fence) & 3, "auto": int(bool(auto))})
+
+
+def op_hold(cycle, hold):
+    return IngestOp(int(cycle), "hold", {"hold": int(bool(hold))})
+
+
+def op_load_start(cycle, background=False):
+    return IngestOp(int(cycle), "load_start", {"background": bool(background)})
+
+
+def op_load_end(cycle, rb_fail=0, rb_code=LOAD_ECC, error=LOAD_OK):
+    """End E of the running load. rb_fail has a bit per engine whose readback found an error
+    of kind rb_code, and error is an error code that ends the load before its readback."""
+    return IngestOp(int(cycle), "load_end", {"rb_fail": int(rb_fail) & 3, "rb_code": int(rb_code),
+                                             "error": int(error)})
+
+
+def op_arm(cycle, swap_seq):
+    """SWAP_SEQ written and SWAP_CTRL.ARM with its BVALID in the cycle given."""
+    return IngestOp(int(cycle), "arm", {"seq": int(swap_seq) & SEQ_MASK})
+
+
+def op_cancel(cycle):
+    return IngestOp(int(cycle), "cancel", {})
+
+
+def op_scrub_ue(cycle, engine, bank):
+    """A scrub read of an engine that finds a UE in a bank, in the cycle given."""
+    return IngestOp(int(cycle), "scrub_ue", {"engine": _check_int("engine", engine, 0, 1),
+                                             "bank": _check_bank(bank)})
+
+
+class IngestState:
+    """Register and loader state that the ingest sees, as it stands after reset."""
+
+    def __init__(self):
+        self.fenced = FENCE_NONE
+        self.auto = 0
+        self.bank_valid = [0] * NUM_BANKS
+        self.copy_valid = [[0] * NUM_BANKS for _ in range(NUM_ENGINES)]
+        self.bank_ue = [[0] * NUM_BANKS for _ in range(NUM_ENGINES)]
+        self.active_bank = 0
+        self.armed = False
+        self.swap_seq = 0
+        self.next_seq = 0
+        self.last_engine = NUM_ENGINES - 1
+        self.hold = 0
+        self.load = None
+
+        # FENCE_STATUS flags and the two fence causes, set until software clears them
+        self.auto_engine = 0
+        self.refused = 0
+        self.auto_fenced = 0
+
+        # Framing at the port and closures of the ingest, kept across calls of ingest
+        self.current = None
+        self.previous_first = None
+        self.last_end = None
+        self.closures = []
+        self.hold_from = None
+        self.load_closed_from = None
+
+    @classmethod
+    def loaded(cls, banks=(0,)):
+        """State after good loads of the given banks with both engines in service."""
+        state = cls()
+        for bank in banks:
+            state.bank_valid[bank] = 1
+            for engine in range(NUM_ENGINES):
+                state.copy_valid[engine][bank] = 1
+        return state
+
+    def fence_status(self):
+        """FENCE_STATUS with no engine busy."""
+        return (self.fenced | int(self.fenced != FENCE_NONE) << 4 | self.refused << 8
+                | self.auto_fenced << 9 | self.auto_engine << 12)
+
+    def copy_status(self):
+        value = 0
+        for engine in range(NUM_ENGINES):
+            for bank in range(NUM_BANKS):
+                value |= self.copy_valid[engine][bank] << (2 * engine + bank)
+                value |= self.bank_ue[engine][bank] << (8 + 2 * engine + bank)
+        return value
+
+    def in_service(self):
+        return [engine for engine in range(NUM_ENGINES) if not self.fenced >> engine & 1]
+
+    def swap_bank(self):
+        return 1 - self.active_bank
+
+    def bank_ue_in_service(self, bank):
+        """SCRUB_STATUS.BANK_UE of a bank: the OR over the engines in service."""
+        return int(any(self.bank_ue[e][bank] for e in self.in_service()))
+
+    def may_return(self, engine):
+        """An engine may return when its copy of every valid bank is valid and has no UE."""
+        return all(self.copy_valid[engine][b] and not self.bank_ue[engine][b]
+                   for b in range(NUM_BANKS) if self.bank_valid[b])
+
+
+def _closed_between(closures, low, high):
+    return any(begin <= high and end > low for begin, end in closures)
+
+
+def ingest(beats, ops=(), state=None, ue_slots=None, end_cycle=None):
+    """Outcome, engine, sequence number and bank of every event of a beat stream.
+
+    beats lists the beats at the feature port in order as (cycle, tlast) pairs, one beat
+    per cycle at most. ops lists IngestOp changes (op_fence and the others). state is the
+    IngestState before the first beat (reset values when None) and is updated in place.
+    ue_slots(first_beat, engine, bank) gives the slots whose UE report an accepted event
+    sends, first_beat being the index of its first beat in beats. The model runs cycle by
+    cycle to end_cycle, or until every report and trigger has left.
+
+    Returns a dict: "events", one dict per event with first_beat, first, last (its TLAST
+    beat's cycle, None while open), decide, outcome, engine (None for an overrun), bank, seq
+    and trigger (None unless accepted); "fenced", the FENCED value from each cycle on where
+    it changes; "requests", every fence request checked, with its cycle, source, value and
+    result; "loads", the result of every load end; "arms"; "reports", the UE reports; and the
+    counter totals. A request's cycle is the cycle in which it is checked, so a granted one
+    changes FENCED from the next cycle, and FENCE_STATUS and its cause show it from the cycle
+    after that.
+    """
+    state = IngestState() if state is None else state
+    beats = [(int(c), bool(t)) for c, t in beats]
+    for k in range(1, len(beats)):
+        if beats[k][0] <= beats[k - 1][0]:
+            raise ValueError(f"beat {k} at cycle {beats[k][0]} is not after the one before")
+    ops = sorted(ops, key=lambda op: op.cycle)
+    cycles = [c for c, _ in beats] + [op.cycle for op in ops]
+    if not cycles:
+        return {"events": [], "fenced": [], "requests": [], "loads": [], "arms": [],
+                "reports": [], "totals": {n: 0 for n in OUTCOME_NAMES}}
+    start = min(cycles)
+    last_input = max(cycles)
+    if end_cycle is None:
+        end_cycle = last_input + LATENCY + NUM_SLOTS + UE_REPORT_DELAY + 8
+
+    beat_at = {c: (k, t) for k, (c, t) in enumerate(beats)}
+    ops_at = collections.defaultdict(list)
+    for op in ops:
+        ops_at[op.cycle].append(op)
+
+    events = []
+    fenced_log = [(start, state.fenced)]
+    requests = []
+    loads = []
+    arms = []
+    reports = []
+    scheduled = collections.defaultdict(list)
+    report_at = collections.defaultdict(list)
+    software_at = {}
+    arm_at = {}
+
+    def schedule(cycle, action):
+        scheduled[cycle].append(action)
+
+    def request_software(cycle, value, pending):
+        wanted = value
+        if wanted == pending:
+            result = "none"
+        elif wanted == FENCE_BOTH or wanted ^ pending == FENCE_BOTH:
+            result = "refused"
+        elif pending == FENCE_NONE:
+            result = "granted"
+        elif state.may_return(pending.bit_length() - 1):
+            result = "granted"
+        else:
+            result = "refused"
+        requests.append({"cycle": cycle, "source": "software", "value": wanted,
+                         "result": result})
+        if result == "refused":
+            state.refused = 1
+        return wanted if result == "granted" else pending
+
+    def request_auto(cycle, engine, pending):
+        if pending >> engine & 1:
+            result = "none"
+        elif pending:
+            result = "refused"
+        else:
+            result = "granted"
+        requests.append({"cycle": cycle, "source": "auto", "value": 1 << engine,
+                         "result": result})
+        if result == "refused":
+            state.refused = 1
+        elif result == "granted":
+            state.auto_fenced = 1
+            state.auto_engine = engine
+        return (1 << engine) if result == "granted" else pending
+
+    for cycle in range(start, end_cycle + 1):
+        # Changes that take effect in this cycle
+        for action in scheduled.pop(cycle, []):
+            action()
+
+        # Register writes and loader events with their BVALID or end in this cycle
+        for op in ops_at.get(cycle, []):
+            args = op.args
+            if op.kind == "fence":
+                software_at[cycle + 1] = args["fence"]
+                # AUTO is in effect from the write's BVALID cycle, like every register
+                state.auto = args["auto"]
+            elif op.kind == "hold":
+                if args["hold"] and state.hold_from is None:
+                    state.hold_from = cycle
+                elif not args["hold"] and state.hold_from is not None:
+                    state.closures.append((state.hold_from, cycle))
+                    state.hold_from = None
+                state.hold = args["hold"]
+            elif op.kind == "load_start":
+                if state.load is not None or state.armed:
+                    loads.append({"cycle": cycle, "kind": "start", "result": "ignored"})
+                    continue
+                bank = state.active_bank if not args["background"] else 1 - state.active_bank
+                state.load = {"bank": bank, "background": args["background"]}
+                if not args["background"]:
+                    state.load_closed_from = cycle
+
+                def clear(bank=bank):
+                    state.bank_valid[bank] = 0
+                    for engine in range(NUM_ENGINES):
+                        state.copy_valid[engine][bank] = 0
+                        state.bank_ue[engine][bank] = 0
+                schedule(cycle + 1, clear)
+                loads.append({"cycle": cycle, "kind": "start", "bank": bank,
+                              "result": "started"})
+            elif op.kind == "load_end":
+                if state.load is None:
+                    raise ValueError(f"load end at cycle {cycle} with no load running")
+                bank = state.load["bank"]
+                in_service = sum(1 << e for e in state.in_service())
+                if args["error"] != LOAD_OK:
+                    code = args["error"]
+                elif args["rb_fail"] & in_service:
+                    code = args["rb_code"]
+                else:
+                    code = LOAD_OK
+                state.bank_valid[bank] = int(code == LOAD_OK)
+                for engine in range(NUM_ENGINES):
+                    state.copy_valid[engine][bank] = int(
+                        code == LOAD_OK and not args["rb_fail"] >> engine & 1)
+                if state.load_closed_from is not None:
+                    state.closures.append((state.load_closed_from, cycle))
+                    state.load_closed_from = None
+                state.load = None
+                loads.append({"cycle": cycle, "kind": "end", "bank": bank, "result": code,
+                              "rb_fail": args["rb_fail"]})
+            elif op.kind == "arm":
+                arm_at[cycle + 1] = args["seq"]
+            elif op.kind == "cancel":
+                schedule(cycle + 1, lambda: setattr(state, "armed", False))
+            elif op.kind == "scrub_ue":
+                report_at[cycle].append((args["engine"], args["bank"], "scrub"))
+            else:
+                raise ValueError(f"unknown ingest change {op.kind}")
+
+        # Arm checked against this cycle's state
+        if cycle in arm_at:
+            seq = arm_at.pop(cycle)
+            inactive = 1 - state.active_bank
+            behind = ((seq - state.next_seq) & SEQ_MASK) >= 1 << 31
+            refused = (state.armed or not state.bank_valid[inactive]
+                       or state.bank_ue_in_service(inactive) or state.load is not None or behind)
+            if not refused:
+                state.armed = True
+                state.swap_seq = seq
+            arms.append({"cycle": cycle, "seq": seq, "result": "refused" if refused else "armed"})
+
+        # Fence requests: automatic ones from last cycle's reports, engine 0 first, then software
+        pending = state.fenced
+        reported = report_at.pop(cycle - 1, [])
+        for engine in range(NUM_ENGINES):
+            mine = [r for r in reported if r[0] == engine]
+            for _, bank, _ in mine:
+                state.bank_ue[engine][bank] = 1
+            if not state.auto:
+                continue
+            if any(bank == state.active_bank or (state.armed and bank == state.swap_bank())
+                   for _, bank, _ in mine):
+                pending = request_auto(cycle, engine, pending)
+        if cycle in software_at:
+            pending = request_software(cycle, software_at.pop(cycle), pending)
+        if pending != state.fenced:
+            schedule(cycle + 1, lambda value=pending: setattr(state, "fenced", value))
+            fenced_log.append((cycle + 1, pending))
+
+        # Beat at the port
+        if cycle not in beat_at:
+            continue
+        index, tlast = beat_at[cycle]
+        current = state.current
+        if current is None:
+            overrun = (state.previous_first is not None
+                       and cycle - state.previous_first < EVENT_SLOT_CYCLES)
+            if state.fenced and state.last_end is not None \
+                    and cycle - state.last_end < HALF_RATE_GAP:
+                overrun = True
+            state.previous_first = cycle
+            current = {"first_beat": index, "first": cycle, "last": None, "decide": None,
+                       "outcome": None, "engine": None, "bank": None, "seq": None,
+                       "trigger": None, "beats": 0}
+            state.current = current
+            events.append(current)
+            if overrun:
+                current["outcome"] = OUTCOME_OVERRUN
+                current["decide"] = cycle
+            elif state.fenced:
+                current["engine"] = state.in_service()[0]
+            else:
+                current["engine"] = 1 - state.last_engine
+        current["beats"] += 1
+        count = current["beats"]
+        if current["outcome"] is None and ((tlast and count < BEATS_PER_EVENT)
+                                           or count == BEATS_PER_EVENT):
+            engine = current["engine"]
+            swapping = state.armed and state.next_seq == state.swap_seq
+            bank = state.swap_bank() if swapping else state.active_bank
+            closed = (_closed_between(state.closures, current["first"], cycle)
+                      or state.hold_from is not None or state.load_closed_from is not None)
+            current["decide"] = cycle
+            current["bank"] = bank
+            if closed or not state.copy_valid[engine][bank]:
+                current["outcome"] = OUTCOME_REJECTED
+            elif count < BEATS_PER_EVENT or not tlast:
+                current["outcome"] = OUTCOME_FRAMING
+            else:
+                current["outcome"] = OUTCOME_ACCEPTED
+                current["seq"] = state.next_seq
+                current["trigger"] = cycle + LATENCY
+                state.next_seq = (state.next_seq + 1) & SEQ_MASK
+                state.last_engine = engine
+                if swapping:
+                    def swap(bank=bank):
+                        state.active_bank = bank
+                        state.armed = False
+                    schedule(cycle + 1, swap)
+                for slot in sorted(set(ue_slots(current["first_beat"], engine, bank))
+                                   if ue_slots else ()):
+                    when = cycle + int(slot) + UE_REPORT_DELAY
+                    report_at[when].append((engine, bank, "walk"))
+                    reports.append({"cycle": when, "engine": engine, "bank": bank,
+                                    "slot": int(slot), "seq": current["seq"],
+                                    "first_beat": current["first_beat"]})
+        if tlast:
+            current["last"] = cycle
+            if current["outcome"] != OUTCOME_OVERRUN:
+                state.last_end = cycle
+            state.current = None
+
+    totals = {name: sum(1 for e in events if e["outcome"] == code)
+              for code, name in enumerate(OUTCOME_NAMES)}
+    return {"events": events, "fenced": fenced_log, "requests": requests, "loads": loads,
+            "arms": arms, "reports": reports, "totals": totals}
+
+
+def fenced_at(fenced_log, cycle):
+    """FENCED in a cycle, from the "fenced" list that ingest returns."""
+    value = fenced_log[0][1] if fenced_log else FENCE_NONE
+    for start, fenced in fenced_log:
+        if start <= cycle:
+            value = fenced
+    return value
 
 
 # ---------------------------------------------------------------------------

@@ -43,6 +43,7 @@ class Stream:
         self.units = []
         self.events = []
         self.segments = {}
+        self.fixed_outcomes = None
 
     def add(self, segment, event, gaps=None, beats=8, tlast_at=None, state=OPEN):
         if gaps is None:
@@ -72,6 +73,18 @@ class Stream:
         """Outcome of every unit of the static segments, by the outcome table."""
         totals = {"accepted": 0, "overrun": 0, "rejected": 0, "framing": 0}
         dynamic = False
+
+        # Outcomes that the caller took from the model's ingest
+        if self.fixed_outcomes is not None:
+            names = {ACCEPTED: "accepted", OVERRUN: "overrun", REJECTED: "rejected",
+                     FRAMING: "framing"}
+            for unit, outcome in zip(self.units, self.fixed_outcomes):
+                unit["outcome"] = outcome
+                if outcome in names:
+                    totals[names[outcome]] += 1
+                elif outcome != CONTINUED:
+                    dynamic = True
+            return totals, dynamic
         by_segment = {}
         for index, unit in enumerate(self.units):
             by_segment.setdefault(unit["segment"], []).append(index)
@@ -155,6 +168,10 @@ class Inputs:
         self.next_seed = args.seed * 1000 + 1
         plan_path = getattr(args, "error_plan", None)
         self.error_plan = model.read_error_plan(plan_path, self.lanes) if plan_path else []
+
+        # Sequence number, engine and bank of every unit from the model's ingest, and the
+        # (model, config) of each bank, which replace the variants when set
+        self.event_plan = None
 
     def draw_seed(self):
         self.next_seed += 1
@@ -309,18 +326,26 @@ class Inputs:
         self.manifest["configs"] = len(self.configs)
 
         # Sequence numbers that the error plan assumes
+        if self.event_plan is not None:
+            seqs = np.asarray(self.event_plan["seqs"], dtype=np.int64)
         if self.error_plan:
-            seqs = self.assumed_seqs()
+            if self.event_plan is None:
+                seqs = self.assumed_seqs()
             model.write_error_plan(os.path.join(self.out, "errors.txt"), self.error_plan)
             self.manifest["error_flips"] = len(self.error_plan)
             progress(f"error plan of {len(self.error_plan)} flips over "
                      f"{int((seqs >= 0).sum())} events taken as accepted")
 
-        # Expected decisions of every variant, one line per event
+        # Expected decisions of every variant, one line per event; an event plan gives one
+        # variant whose events take their own engines and banks
+        if self.event_plan is not None:
+            self.variants = [(self.event_plan["images"][0], self.event_plan["configs"][0], 0)]
         for v, (image, config, bank) in enumerate(self.variants):
             start = time.monotonic()
             ens = self.images[image]["ens"]
-            if self.error_plan:
+            if self.event_plan is not None:
+                decisions = self.write_planned(v, events, seqs)
+            elif self.error_plan:
                 decisions = self.write_errors(v, ens, self.configs[config], bank, events, seqs)
             else:
                 decisions = model.expect(ens, events, self.configs[config], self.lanes,
@@ -377,12 +402,42 @@ class Inputs:
                 seq += 1
         return seqs
 
+    def write_planned(self, v, events, seqs):
+        """Decisions of the event plan: each event in its own engine and bank.
+
+        Sequence numbers start again at each reset, so the events of each epoch between
+        resets are taken with the flips of their own epoch.
+        """
+        plan = self.event_plan
+        recipes = [(self.images[image]["ens"], self.configs[config])
+                   for image, config in zip(plan["images"], plan["configs"])]
+        engines = np.asarray(plan["engines"], dtype=np.int64)
+        banks = np.asarray(plan["banks"], dtype=np.int64)
+        epochs = np.asarray(plan["epochs"], dtype=np.int64)
+        decisions = np.zeros(len(events), dtype=model.DECISION_DTYPE)
+        parts = []
+        for epoch, flips in enumerate(plan["epoch_flips"]):
+            rows = np.nonzero(epochs == epoch)[0]
+            if rows.size == 0:
+                continue
+            found, reports = model.expect_with_errors(
+                recipes, events[rows], flips, num_lanes=self.lanes, seqs=seqs[rows],
+                engines=engines[rows], banks=banks[rows])
+            decisions[rows] = found
+            reports["event"] = rows[reports["event"]]
+            parts.append(reports)
+        reports = np.concatenate(parts) if parts else np.zeros(0, dtype=model.REPORT_DTYPE)
+        return self.write_error_files(v, events, seqs, decisions, reports, engines)
+
     def write_errors(self, v, ens, config, bank, events, seqs):
         """Decisions of one variant under the error plan, with its event flags and reports."""
         decisions, reports = model.expect_with_errors(
             [(ens, config)] * model.NUM_BANKS, events, self.error_plan, active_bank=bank,
             num_lanes=self.lanes, seqs=seqs)
-        engines = model.engine_of_seq(seqs)
+        return self.write_error_files(v, events, seqs, decisions, reports,
+                                      model.engine_of_seq(seqs))
+
+    def write_error_files(self, v, events, seqs, decisions, reports, engines):
         kinds = reports["kind"]
         ue_reports = np.bincount(reports["event"][kinds == model.REPORT_UE],
                                  minlength=len(events))

@@ -1,5 +1,466 @@
   // Engine fencing tests
 
+  // Script steps of gen_fence.py
+  localparam int FENCE_STEP_PLAY = 1;
+  localparam int FENCE_STEP_FENCE = 2;
+  localparam int FENCE_STEP_LOAD = 3;
+  localparam int FENCE_STEP_CHECK = 4;
+  localparam int FENCE_STEP_MARK = 5;
+  localparam int FENCE_STEP_INJECT = 6;
+  localparam int FENCE_STEP_ARM = 7;
+  localparam int FENCE_STEP_SCRUB = 8;
+  localparam int FENCE_STEP_CONFIG = 9;
+
+  localparam int FENCE_RESULT_NONE = 0;
+  localparam int FENCE_RESULT_GRANTED = 1;
+  localparam int FENCE_RESULT_REFUSED = 2;
+
+  localparam int FENCE_SETTLE_CYCLES = 8;
+  localparam int FENCE_PLAN_AHEAD = 30;
+  localparam int FENCE_DRAIN_CYCLES = 20;
+  localparam int FENCE_SCRUB_POLL = 512;
+  localparam int FENCE_SCRUB_TIMEOUT = 60000;
+  localparam int FENCE_SCRUB_SWEEPS = 2;
+
+  int fence_write_latency = 0;
+  int fence_read_latency = 0;
+  int fence_loads = 0;
+  longint fence_longest_load = 0;
+
+  function automatic longint step_arg(input int step, input string name);
+    return mf($sformatf("step_%0d_%s", step, name));
+  endfunction
+
+  function automatic logic [31:0] fence_causes();
+    return field("IRQ.FENCE") | field("IRQ.FENCE_ERR");
+  endfunction
+
+  // Read latency of the register port, from ARVALID to RVALID
+  task automatic measure_read_latency(output int latency);
+    logic [31:0] data;
+    logic [ 1:0] response;
+    longint when;
+    longint launch;
+    latency = -1;
+    for (int i = 0; i < 3; i++) begin
+      launch = cycle + 3;
+      u_host.read(reg_address("ID"), data, response, when, launch);
+      if (latency >= 0 && int'(when - launch) != latency) fail("register read latency varies");
+      latency = int'(when - launch);
+      wait_cycles(4);
+    end
+    $display("tb: register read RVALID %0d cycles after ARVALID", latency);
+  endtask
+
+  // Wait until every trigger of the segment has left; an event left open stays open
+  task automatic fence_drain(input bit whole);
+    longint waited;
+    if (whole) begin
+      wait_decided();
+    end else begin
+      waited = 0;
+      while (waited < IDLE_TIMEOUT && (u_stream.busy() || u_sb.pending.size() != 0
+                                       || u_sb.in_flight.num() != 0 || !u_trig.idle())) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= IDLE_TIMEOUT) fail("events before the open event did not drain");
+    end
+    wait_cycles(FENCE_DRAIN_CYCLES);
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Steps
+
+  // One segment from a planned first beat, with FENCE_CTRL writes and FENCE_STATUS reads at
+  // planned cycles, and a reset when the script asks for one
+  task automatic fence_play(input int step);
+    int segment;
+    int writes;
+    int reads;
+    longint irq_at;
+    longint reset_at;
+    longint planned;
+    segment = int'(step_arg(step, "segment"));
+    writes = int'(step_arg(step, "writes"));
+    reads = int'(step_arg(step, "reads"));
+    irq_at = step_arg(step, "irq_at");
+    reset_at = step_arg(step, "reset_at");
+    enable_irq(load_causes() | fence_causes());
+    wait_cycles(2);
+    if (irq !== 1'b0) fail($sformatf("step %0d: o_irq high before segment %0d", step, segment));
+    irq_rise = -1;
+    planned = cycle + FENCE_PLAN_AHEAD + fence_write_latency + fence_read_latency;
+    $display("tb: step %0d: segment %0d, %0d events from cycle %0d, %0d writes, %0d reads%s",
+             step, segment, segment_events(segment), planned, writes, reads,
+             (reset_at >= 0) ? ", reset" : "");
+    fork
+      u_stream.play_segment(segment, planned);
+      begin
+        for (int j = 0; j < writes; j++) begin
+          longint at;
+          logic [31:0] value;
+          at = planned + step_arg(step, $sformatf("write_%0d_at", j));
+          value = 32'(step_arg(step, $sformatf("write_%0d_value", j)));
+          reg_write("FENCE_CTRL", value, -1, -1, at - fence_write_latency);
+          if (last_bvalid != at) begin
+            fail($sformatf("step %0d: FENCE_CTRL write %0d BVALID at cycle %0d, planned %0d", step,
+                           j, last_bvalid, at));
+          end
+        end
+      end
+      begin
+        for (int j = 0; j < reads; j++) begin
+          longint at;
+          longint when;
+          logic [31:0] data;
+          logic [31:0] mask;
+          logic [31:0] value;
+          logic [1:0] response;
+          at = planned + step_arg(step, $sformatf("read_%0d_at", j));
+          mask = 32'(step_arg(step, $sformatf("read_%0d_mask", j)));
+          value = 32'(step_arg(step, $sformatf("read_%0d_value", j)));
+          u_host.read(reg_address("FENCE_STATUS"), data, response, when, at - fence_read_latency);
+          if (when != at) begin
+            fail($sformatf("step %0d: FENCE_STATUS read %0d RVALID at cycle %0d, planned %0d", step,
+                           j, when, at));
+          end
+          if (response !== RESP_OKAY || (data & mask) !== (value & mask)) begin
+            fail($sformatf(
+                 "step %0d: FENCE_STATUS read at cycle %0d is 0x%08h, expected 0x%08h (mask 0x%08h)",
+                 step, when, data, value, mask));
+          end else begin
+            $display("tb: step %0d: FENCE_STATUS at cycle %0d is 0x%08h", step, when, data);
+          end
+        end
+      end
+      if (reset_at >= 0) begin
+        while (cycle < planned + reset_at) @(posedge clk);
+        $display("tb: step %0d: reset during the segment at cycle %0d", step, cycle);
+        reset_with_transfers(int'(step_arg(step, "reset_segment")));
+      end
+    join
+    fence_drain(step_arg(step, "wait") != 0);
+
+    // The first refused request or granted automatic fence raises o_irq 3 cycles after its check
+    if (reset_at < 0) begin
+      logic [31:0] fenced;
+      reg_read("FENCE_CTRL", fenced);
+      if (field_get(fenced, "FENCE_CTRL.FENCE") != 32'(step_arg(step, "fenced_after"))) begin
+        fail($sformatf("step %0d: FENCED is %0d after segment %0d, the model gives %0d", step,
+                       field_get(fenced, "FENCE_CTRL.FENCE"), segment, step_arg(
+                       step, "fenced_after")));
+      end
+      if (irq_at >= 0 && irq_rise != planned + irq_at) begin
+        fail($sformatf("step %0d: o_irq rose at cycle %0d, expected %0d", step, irq_rise,
+                       planned + irq_at));
+      end
+      if (irq_at < 0 && irq_rise >= 0) begin
+        fail($sformatf("step %0d: o_irq rose at cycle %0d with no fence cause expected", step,
+                       irq_rise));
+      end
+    end
+    enable_irq(load_causes());
+  endtask
+
+  // One FENCE_CTRL write between segments and the FENCE_CTRL it leaves
+  task automatic fence_request(input int step);
+    logic [31:0] value;
+    logic [31:0] data;
+    int result;
+    value  = 32'(step_arg(step, "value"));
+    result = int'(step_arg(step, "result"));
+    reg_write("FENCE_CTRL", value);
+    wait_cycles(FENCE_SETTLE_CYCLES);
+    reg_expect("FENCE_CTRL", 32'(step_arg(step, "after")));
+    reg_read("FENCE_STATUS", data);
+    if (result == FENCE_RESULT_REFUSED && field_get(data, "FENCE_STATUS.REFUSED") != 1) begin
+      fail($sformatf("step %0d: FENCE_CTRL 0x%03h not refused, FENCE_STATUS 0x%08h", step, value,
+                     data));
+    end
+    $display("tb: step %0d: FENCE_CTRL 0x%03h %s, FENCE_STATUS 0x%08h", step, value,
+             (result == FENCE_RESULT_REFUSED) ? "refused" : (result == FENCE_RESULT_GRANTED)
+             ? "granted" : "requests nothing", data);
+  endtask
+
+  // Word planted in one engine's copy of a bank while the load writes it
+  task automatic fence_plant_fault(input int step);
+    int engines;
+    int bank;
+    int lane;
+    int address;
+    int count;
+    engines = int'(step_arg(step, "fault"));
+    bank = int'(step_arg(step, "bank"));
+    lane = int'(step_arg(step, "fault_lane"));
+    address = int'(step_arg(step, "fault_address"));
+    count = int'(step_arg(step, "fault_count"));
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (!engines[e]) continue;
+      for (int k = 0; k < count; k++) begin
+        backdoor_flip_bank(e, bank, lane, 0, address, int'(step_arg(step, $sformatf(
+                           "fault_bit_%0d", k))));
+      end
+      $display("tb: step %0d: readback fault planted in engine %0d bank %0d at cycle %0d", step, e,
+               bank, cycle);
+    end
+  endtask
+
+  // A load, a readback fault in one engine's copy when the script plants one, and its result
+  task automatic fence_load(input int step);
+    int image;
+    bit background;
+    int code;
+    int bank;
+    int beats_before;
+    longint started;
+    longint ended;
+    longint waited;
+    logic [31:0] data;
+    logic [31:0] fenced;
+    image = int'(step_arg(step, "image"));
+    background = step_arg(step, "background") != 0;
+    code = int'(step_arg(step, "code"));
+    bank = int'(step_arg(step, "bank"));
+    reg_read("FENCE_CTRL", fenced);
+    beats_before = u_dram.beats_returned;
+    if (background) begin
+      background_load_start(image, started);
+    end else begin
+      load_start(image, started);
+    end
+    if (step_arg(step, "fault") != 0 || step_arg(step, "during") >= 0) begin
+      wait_nodes_written(beats_before);
+      fence_plant_fault(step);
+    end
+
+    // A fence or unfence while the load runs, well before its readback ends
+    if (step_arg(step, "during") >= 0) begin
+      reg_write("FENCE_CTRL", 32'(step_arg(step, "during")));
+      $display("tb: step %0d: FENCE_CTRL 0x%03h written during the load at cycle %0d", step,
+               step_arg(step, "during"), last_bvalid);
+    end
+    waited = 0;
+    while (irq !== 1'b1 && waited < LOAD_TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+    end
+    ended = cycle;
+    if (waited >= LOAD_TIMEOUT) begin
+      fail($sformatf("step %0d: load of image %0d did not end within %0d cycles", step, image,
+                     LOAD_TIMEOUT));
+      return;
+    end
+    if (code == 0 && !background) u_sb.note_load_end(ended);
+    if (!u_dram.idle() || dram_arvalid) begin
+      fail($sformatf("step %0d: load ended with DRAM reads outstanding", step));
+    end
+    reg_read("IRQ_STATUS", data);
+    if ((data & load_causes()) != ((code == 0) ? field("IRQ.LOAD_DONE") : field("IRQ.LOAD_ERR")))
+    begin
+      fail($sformatf("step %0d: load ended with IRQ_STATUS 0x%08h, expected code %0d", step, data,
+                     code));
+    end
+    reg_write("IRQ_STATUS", load_causes());
+    reg_read("LOAD_STATUS", data);
+    if (field_get(
+        data, "LOAD_STATUS.ERR_CODE"
+      ) != 32'(code) || field_get(
+        data, "LOAD_STATUS.DONE"
+      ) != 32'(code == 0) || field_get(
+        data, "LOAD_STATUS.ERROR"
+      ) != 32'(code != 0) || field_get(
+        data, "LOAD_STATUS.BANK"
+      ) != 32'(bank) || field_get(
+        data, "LOAD_STATUS.RB_FAIL"
+      ) != 32'(step_arg(
+        step, "rb_fail"
+      ))) begin
+      fail($sformatf(
+           "step %0d: LOAD_STATUS 0x%08h, expected code %0d bank %0d RB_FAIL %0d", step, data, code,
+           bank, step_arg(step, "rb_fail")));
+    end
+    if (code == 0) reg_expect("LOAD_CRC", 32'(mf($sformatf("image_%0d_crc", image))));
+
+    // The load time target holds in every fence state
+    reg_read("LOAD_CYCLES", data);
+    if (data > LOAD_TIME_LIMIT || ended - 2 - started > LOAD_TIME_LIMIT) begin
+      fail($sformatf("step %0d: load took %0d cycles (LOAD_CYCLES %0d), more than %0d", step,
+                     ended - 2 - started, data, LOAD_TIME_LIMIT));
+    end
+    if (ended - started > fence_longest_load) fence_longest_load = ended - started;
+    fence_loads++;
+    $display(
+        "tb: step %0d: %s load of image %0d into bank %0d with FENCE_CTRL 0x%03h ended with code %0d, LOAD_STATUS 0x%08h, %0d cycles to o_irq at %0d lanes, DRAM latency %0d",
+        step, background ? "background" : "direct", image, bank, fenced, code, data,
+        ended - started, NUM_LANES, u_dram.latency);
+  endtask
+
+  // Fence, copy, cause, status and swap registers against the model, then clear the flags
+  task automatic fence_check(input int step);
+    logic [31:0] data;
+    logic [31:0] causes;
+    reg_expect("FENCE_CTRL", 32'(step_arg(step, "fence_ctrl")));
+    reg_expect("FENCE_STATUS", 32'(step_arg(step, "fence_status")));
+    reg_expect("COPY_STATUS", 32'(step_arg(step, "copy_status")));
+    reg_expect("STATUS", 32'(step_arg(step, "status")));
+    reg_expect("SCRUB_STATUS", 32'(step_arg(step, "bank_ue")));
+    reg_read("IRQ_STATUS", causes);
+    if ((causes & fence_causes()) !== 32'(step_arg(step, "causes"))) begin
+      fail($sformatf("step %0d: IRQ_STATUS 0x%08h, expected fence causes 0x%08h", step, causes,
+                     step_arg(step, "causes")));
+    end
+    reg_read("SWAP_STATUS", data);
+    if (field_get(data, "SWAP_STATUS.ARMED") != 32'(step_arg(step, "armed"))) begin
+      fail($sformatf("step %0d: SWAP_STATUS 0x%08h, expected ARMED %0d", step, data, step_arg(
+                     step, "armed")));
+    end
+    reg_write("FENCE_STATUS", field("FENCE_STATUS.REFUSED") | field("FENCE_STATUS.AUTO_FENCED"));
+    reg_write("IRQ_STATUS", fence_causes() | swap_causes());
+    reg_write("SWAP_STATUS", field("SWAP_STATUS.DONE") | field("SWAP_STATUS.REFUSED"));
+    reg_expect("FENCE_STATUS", 0, -1, -1,
+               field("FENCE_STATUS.REFUSED") | field("FENCE_STATUS.AUTO_FENCED"));
+    reg_expect("IRQ_STATUS", 0, -1, -1, fence_causes());
+    $display("tb: step %0d: FENCE_CTRL 0x%03h FENCE_STATUS 0x%04h COPY_STATUS 0x%03h causes 0x%03h",
+             step, step_arg(step, "fence_ctrl"), step_arg(step, "fence_status"), step_arg(
+             step, "copy_status"), causes & fence_causes());
+  endtask
+
+  task automatic fence_mark(input int step, input bit by_injection);
+    int engine;
+    int bank;
+    int lane;
+    int memory;
+    int address;
+    int first;
+    int second;
+    engine = int'(step_arg(step, "engine"));
+    bank = int'(step_arg(step, "bank"));
+    lane = int'(step_arg(step, "lane"));
+    memory = int'(step_arg(step, "memory"));
+    address = int'(step_arg(step, "address"));
+    first = int'(step_arg(step, "first"));
+    second = int'(step_arg(step, "second"));
+    if (by_injection) begin
+      inject($sformatf("step %0d", step), engine, bank, lane, memory, address, first, second,
+             int'(step_arg(step, "state")));
+    end else begin
+      backdoor_flip_bank(engine, bank, lane, memory, address, first);
+      if (second >= 0) backdoor_flip_bank(engine, bank, lane, memory, address, second);
+      $display("tb: step %0d: bits %0d and %0d flipped at %s", step, first, second, where_text(
+               where_value(engine, bank, lane, memory, address)));
+    end
+  endtask
+
+  task automatic fence_arm(input int step);
+    longint seq;
+    longint bvalid_cycle;
+    logic [31:0] data;
+    bit armed;
+    seq = step_arg(step, "seq");
+    armed = step_arg(step, "result") != 0;
+    reg_write("SWAP_SEQ", 32'(seq));
+    reg_write("SWAP_CTRL", field("SWAP_CTRL.ARM"));
+    bvalid_cycle = last_bvalid;
+    while (cycle < bvalid_cycle + SWAP_SETTLE_CYCLES) @(posedge clk);
+    reg_read("SWAP_STATUS", data);
+    if (field_get(data, "SWAP_STATUS.ARMED") != 32'(armed)
+        || field_get(data, "SWAP_STATUS.REFUSED") != 32'(!armed)) begin
+      fail($sformatf("step %0d: arm for seq %0d left SWAP_STATUS 0x%08h, expected %s", step, seq,
+                     data, armed ? "armed" : "refused"));
+    end
+    if (!armed) begin
+      reg_write("SWAP_STATUS", field("SWAP_STATUS.REFUSED"));
+      reg_write("IRQ_STATUS", swap_causes());
+    end
+    $display("tb: step %0d: arm for seq %0d %s", step, seq, armed ? "taken" : "refused");
+  endtask
+
+  // Scrub every valid copy at least twice over, then stop the scrub
+  task automatic fence_scrub(input int step);
+    int copies;
+    int start[NUM_ENGINES][NUM_BANKS];
+    int now;
+    longint waited;
+    bit done;
+    logic [31:0] data;
+    copies = int'(step_arg(step, "copies"));
+    scrub_quiet = 0;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      reg_read("SCRUB_SWEEPS", data, e);
+      start[e][0] = int'(data[15:0]);
+      start[e][1] = int'(data[31:16]);
+    end
+    reg_write("SCRUB_CTRL", field("SCRUB_CTRL.ENABLE"));
+    waited = 0;
+    do begin
+      wait_cycles(FENCE_SCRUB_POLL);
+      waited += FENCE_SCRUB_POLL;
+      done = 1;
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        reg_read("SCRUB_SWEEPS", data, e);
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          now = int'(b ? data[31:16] : data[15:0]);
+          if (copies[2*e+b] && ((now - start[e][b]) & 'hFFFF) < FENCE_SCRUB_SWEEPS) done = 0;
+        end
+      end
+    end while (!done && waited < FENCE_SCRUB_TIMEOUT);
+    reg_write("SCRUB_CTRL", 0);
+    wait_cycles(64);
+    if (!done) fail($sformatf("step %0d: the scrub did not sweep copies 0x%0h twice", step, copies));
+    $display("tb: step %0d: copies 0x%0h scrubbed in %0d cycles", step, copies, waited);
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Script
+
+  task automatic test_fence_script();
+    int steps;
+    bringup();
+    compare_generator_totals = 0;
+    measure_write_latency(fence_write_latency);
+    measure_read_latency(fence_read_latency);
+    steps = int'(mf("steps"));
+    for (int step = 0; step < steps; step++) begin
+      case (int'(step_arg(step, "kind")))
+        FENCE_STEP_PLAY: fence_play(step);
+        FENCE_STEP_FENCE: fence_request(step);
+        FENCE_STEP_LOAD: fence_load(step);
+        FENCE_STEP_CHECK: fence_check(step);
+        FENCE_STEP_MARK: fence_mark(step, 0);
+        FENCE_STEP_INJECT: fence_mark(step, 1);
+        FENCE_STEP_ARM: fence_arm(step);
+        FENCE_STEP_SCRUB: fence_scrub(step);
+        FENCE_STEP_CONFIG:
+        program_bank_config(int'(step_arg(step, "config")), int'(step_arg(step, "bank")));
+        default: $fatal(1, "tb: step %0d has the unknown kind %0d", step, step_arg(step, "kind"));
+      endcase
+    end
+    fence_final_counts();
+    final_checks();
+  endtask
+
+  // Event counters since the last reset against the model's totals
+  task automatic fence_final_counts();
+    longint value;
+    string names[4] = '{"accepted", "overrun", "rejected", "framing"};
+    wait_idle();
+    for (int i = 0; i < 4; i++) begin
+      counter_read(i, value);
+      if (value != mf({"fence_total_", names[i]})) begin
+        fail($sformatf("%s counter %0d, the model gives %0d", names[i], value, mf(
+                       {"fence_total_", names[i]})));
+      end
+    end
+    $display("tb: model totals accepted %0d overrun %0d rejected %0d framing %0d, %0d loads, longest %0d cycles",
+             mf("fence_total_accepted"), mf("fence_total_overrun"), mf("fence_total_rejected"), mf(
+             "fence_total_framing"), fence_loads, fence_longest_load);
+  endtask
+
   task automatic run_fence_test(input string name, output bit found);
-    found = 1'b0;
+    found = 1'b1;
+    case (name)
+      "fence_full_rate", "fence_offsets", "fence_load", "fence_limits": test_fence_script();
+      default: found = 1'b0;
+    endcase
   endtask

@@ -140,6 +140,13 @@ module oph_tb_scoreboard
   int reports = 0;
   bit verbose = 0;
 
+  // Engines alternate by sequence number unless the model gives each event its engine
+  bit engines_alternate = 1;
+
+  // Outcomes of the generator's static events come from the model's ingest, which knows the
+  // fence state; the scoreboard then checks only that they agree with the release-1 rules
+  bit model_outcomes = 0;
+
   initial begin
     o_accept_valid = 1'b0;
     o_accept_cycle = 0;
@@ -219,7 +226,7 @@ module oph_tb_scoreboard
         begin
           $fatal(1, "scoreboard: %s line %0d is short", path, i + 1);
         end
-        if (seq >= 0 && engine != int'(seq % 2)) begin
+        if (engines_alternate && seq >= 0 && engine != int'(seq % 2)) begin
           $fatal(1, "scoreboard: %s line %0d gives engine %0d to seq %0d", path, i + 1, engine, seq);
         end
         model_reports += ue_reports + ce_reports;
@@ -426,10 +433,31 @@ module oph_tb_scoreboard
     end
   endfunction
 
+  function automatic bit definite(input int outcome);
+    return outcome == OUTCOME_ACCEPTED || outcome == OUTCOME_OVERRUN
+        || outcome == OUTCOME_REJECTED || outcome == OUTCOME_FRAMING;
+  endfunction
+
   // Decide one pending event
   task automatic decide(input pending_t entry);
     int state;
     state = closure_state(entry.first, entry.last);
+
+    // Take the model's outcome, which must fit the event's framing
+    if (model_outcomes && definite(entry.static_outcome)) begin
+      if (entry.static_outcome == OUTCOME_OVERRUN
+          || (entry.kind == KIND_FRAMING && entry.static_outcome == OUTCOME_ACCEPTED)
+          || (entry.kind == KIND_ACCEPT && entry.static_outcome == OUTCOME_FRAMING)) begin
+        fail($sformatf("event %0d framed as %s at the port, the model gives %s", entry.index,
+                       entry.kind == KIND_FRAMING ? "a framing error" : "whole",
+                       outcome_name(entry.static_outcome)));
+      end
+      state = (entry.static_outcome == OUTCOME_ACCEPTED) ? 0 : 1;
+      if (entry.static_outcome == OUTCOME_FRAMING) begin
+        record_outcome(entry.index, OUTCOME_FRAMING, entry.static_outcome);
+        return;
+      end
+    end
     if (entry.kind == KIND_FRAMING) begin
       if (state == 1) record_outcome(entry.index, OUTCOME_REJECTED, entry.static_outcome);
       else if (state == 0) record_outcome(entry.index, OUTCOME_FRAMING, entry.static_outcome);
@@ -478,7 +506,8 @@ module oph_tb_scoreboard
       fail($sformatf("the model took event %0d as seq %0d for its errors, it has seq %0d", index,
                      model_seq[variant*num_events+index], seq));
     end
-    if (generator_flags.exists(index) || flags != 0) begin
+    // The fencing scripts leave the flags to the model alone
+    if (!model_outcomes && (generator_flags.exists(index) || flags != 0)) begin
       own = generator_flags.exists(index) ? generator_flags[index] : 0;
       if ((own & FLAG_MAYBE_CORRECTED) == 0
           && (own & (FLAG_CORRECTED | FLAG_UNCORRECTABLE)) != flags) begin
@@ -701,6 +730,10 @@ module oph_tb_scoreboard
                  "event line %0d starts an event, the generator continued one", i_event_index));
           end
           if (have_previous && i_cycle - previous_first < longint'(EVENT_SLOT_CYCLES)) begin
+            record_outcome(event_index, OUTCOME_OVERRUN, event_static);
+            event_decided = 1;
+          end else if (model_outcomes && event_static == OUTCOME_OVERRUN) begin
+            // Overrun by the half-rate rule, which needs the fence state
             record_outcome(event_index, OUTCOME_OVERRUN, event_static);
             event_decided = 1;
           end

@@ -31,7 +31,9 @@ module oph_tb_top
   localparam int COUNTER_SCRUB_CE = 8;
   localparam int COUNTER_SCRUB_UE = 9;
   localparam logic [31:0] ALL_COUNTERS = 32'h3FF;
-  localparam logic [31:0] ALL_CAUSES = 32'h3FF;
+  localparam logic [31:0] ALL_CAUSES = 32'hFFF;
+  localparam logic [31:0] SPEC_VERSION = 32'h0001_0004;
+  localparam logic [31:0] HIST_CTRL_RESET = 32'h30;
   localparam logic [1:0] RESP_OKAY = 2'd0;
   localparam logic [1:0] RESP_SLVERR = 2'd2;
 
@@ -690,6 +692,43 @@ module oph_tb_top
         if (bank_reg_address("THRESH", 1, r, c) != CSR_ADDR_W'(32'h600 + 32 * r + 4 * c)) wrong++;
       end
     end
+
+    // Engine fencing and score histograms
+    if (reg_address("FENCE_CTRL") != 12'h7C0) wrong++;
+    if (reg_address("FENCE_STATUS") != 12'h7C4) wrong++;
+    if (reg_address("COPY_STATUS") != 12'h7C8) wrong++;
+    if (reg_address("HIST_CTRL") != 12'h800) wrong++;
+    if (reg_address("HIST_STATUS") != 12'h804) wrong++;
+    if (reg_address("HIST_EVENTS") != 12'h808) wrong++;
+    if (reg_address("HIST_PAGE") != 12'h80C) wrong++;
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      if (reg_address("HIST_BASE", r) != CSR_ADDR_W'(12'h810 + 4 * r)) wrong++;
+      if (reg_address("HIST_SHIFT", r) != CSR_ADDR_W'(12'h820 + 4 * r)) wrong++;
+    end
+    for (int i = 0; i < 64; i++) begin
+      if (reg_address("HIST_BIN", i) != CSR_ADDR_W'(12'h900 + 4 * i)) wrong++;
+    end
+    if (field("LOAD_STATUS.RB_FAIL") != 32'h30_0000) wrong++;
+    if (field("IRQ.FENCE") != 32'h1 << 10) wrong++;
+    if (field("IRQ.FENCE_ERR") != 32'h1 << 11) wrong++;
+    if (field("FENCE_CTRL.FENCE") != 32'h3) wrong++;
+    if (field("FENCE_CTRL.AUTO") != 32'h100) wrong++;
+    if (field("FENCE_STATUS.FENCED") != 32'h3) wrong++;
+    if (field("FENCE_STATUS.BUSY") != 32'hC) wrong++;
+    if (field("FENCE_STATUS.HALF_RATE") != 32'h10) wrong++;
+    if (field("FENCE_STATUS.REFUSED") != 32'h100) wrong++;
+    if (field("FENCE_STATUS.AUTO_FENCED") != 32'h200) wrong++;
+    if (field("FENCE_STATUS.AUTO_ENGINE") != 32'h1000) wrong++;
+    if (field("COPY_STATUS.COPY_VALID") != 32'hF) wrong++;
+    if (field("COPY_STATUS.BANK_UE") != 32'hF00) wrong++;
+    if (field("HIST_CTRL.ENABLE") != 32'h1) wrong++;
+    if (field("HIST_CTRL.MODE") != 32'h2) wrong++;
+    if (field("HIST_CTRL.BANKS") != 32'h30) wrong++;
+    if (field("HIST_CTRL.CLEAR") != 32'h100) wrong++;
+    if (field("HIST_STATUS.CLEARING") != 32'h1) wrong++;
+    if (field("HIST_STATUS.SATURATED") != 32'h2) wrong++;
+    if (field("HIST_PAGE.CLASS") != 32'h7) wrong++;
+    if (field("HIST_PAGE.REGION") != 32'h300) wrong++;
     if (wrong != 0) fail($sformatf("%0d register offsets or fields of the header differ", wrong));
     else $display("tb: register header matches the register map");
   endtask
@@ -926,7 +965,7 @@ module oph_tb_top
     geometry = 32'(NUM_LANES) | (32'(NUM_SLOTS) << 8) | (32'(DEPTH) << 16)
         | (32'(NUM_CLASSES) << 24) | (32'(NUM_REGIONS) << 28);
     reg_expect("ID", 32'h4F50_4842);
-    reg_expect("VERSION", 32'h0001_0002);
+    reg_expect("VERSION", SPEC_VERSION);
     reg_expect("GEOMETRY", geometry);
     reg_expect("LATENCY", 32'(LATENCY), -1, -1, field("LATENCY.L"));
     reg_expect("CTRL", 0);
@@ -963,6 +1002,9 @@ module oph_tb_top
     reg_expect("SWAP_SEQ", 0);
     reg_expect("SWAP_STATUS", 0);
     reg_expect("SWAP_LAST_SEQ", 0);
+    reg_expect("FENCE_CTRL", 0);
+    reg_expect("FENCE_STATUS", 0);
+    reg_expect("COPY_STATUS", 0);
     if (LATENCY > LATENCY_LIMIT) fail($sformatf("LATENCY %0d exceeds %0d", LATENCY, LATENCY_LIMIT));
 
     // Addresses outside the map and read-only writes
@@ -985,7 +1027,7 @@ module oph_tb_top
     reg_expect("CLASS_EN", 0, 1);
     reg_write("LOAD_ADDR_HI", 32'hFFFF_FF12);
     reg_expect("LOAD_ADDR_HI", 32'h12);
-    reg_write("IRQ_ENABLE", 32'hFFFF_FC00);
+    reg_write("IRQ_ENABLE", ~ALL_CAUSES);
     reg_expect("IRQ_ENABLE", 0);
     reg_write("ECC_INJECT_WHERE", 32'hFFFF_FFFF);
     reg_expect("ECC_INJECT_WHERE", 32'h7FF7_1F03);
@@ -2678,7 +2720,25 @@ module oph_tb_top
         || (word >= 'h080 && word <= 'h0A4) || (word >= 'h100 && word <= 'h10C)
         || (word >= 'h140 && word <= 'h14C) || (word >= 'h200 && word <= 'h27C)
         || (word >= 'h500 && word <= 'h50C) || (word >= 'h540 && word <= 'h54C)
-        || (word >= 'h600 && word <= 'h67C) || ecc_mapped(word);
+        || (word >= 'h600 && word <= 'h67C) || ecc_mapped(word) || fence_mapped(word)
+        || hist_mapped(word);
+  endfunction
+
+  // Words of the fencing registers
+  function automatic bit fence_mapped(input int word);
+    return word == int'(reg_address("FENCE_CTRL")) || word == int'(reg_address("FENCE_STATUS"))
+        || word == int'(reg_address("COPY_STATUS"));
+  endfunction
+
+  // Words of the histogram registers: controls, bases, shifts and the 64 bins of the page
+  function automatic bit hist_mapped(input int word);
+    string names[4] = '{"HIST_CTRL", "HIST_STATUS", "HIST_EVENTS", "HIST_PAGE"};
+    foreach (names[k]) if (word == int'(reg_address(names[k]))) return 1;
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      if (word == int'(reg_address("HIST_BASE", r))) return 1;
+      if (word == int'(reg_address("HIST_SHIFT", r))) return 1;
+    end
+    return word >= int'(reg_address("HIST_BIN", 0)) && word <= int'(reg_address("HIST_BIN", 63));
   endfunction
 
   function automatic logic [31:0] csr_idle_value(input int address);
@@ -2686,7 +2746,8 @@ module oph_tb_top
     word = address & ~3;
     case (word)
       'h000: return 32'h4F50_4842;
-      'h004: return 32'h0001_0002;
+      'h004: return SPEC_VERSION;
+      'h800: return HIST_CTRL_RESET;
       'h008:
       return 32'(NUM_LANES) | (32'(NUM_SLOTS) << 8) | (32'(DEPTH) << 16) | (32'(NUM_CLASSES) << 24)
           | (32'(NUM_REGIONS) << 28);
@@ -2787,6 +2848,59 @@ module oph_tb_top
     csr_sweep("after the bank 1 thresholds and the error registers");
   endtask
 
+  // Registers of versions 1.3 and 1.4: read-only writes, reserved bits, and the histogram
+  // window with its holes
+  task automatic fence_hist_register_map();
+    logic [1:0] response;
+    longint at;
+    int read_only[$];
+    read_only = '{int'(reg_address("FENCE_STATUS")), int'(reg_address("COPY_STATUS")), int'(
+                  reg_address("HIST_STATUS")), int'(reg_address("HIST_EVENTS"))};
+    for (int i = 0; i < 64; i++) read_only.push_back(int'(reg_address("HIST_BIN", i)));
+    foreach (read_only[k]) begin
+      u_host.write(CSR_ADDR_W'(read_only[k]), 32'hFFFF_FFFF, 4'hF, response, at);
+      if (response !== RESP_OKAY) begin
+        fail($sformatf("write of read-only or W1C 0x%03h answered %0d", read_only[k], response));
+      end
+    end
+    for (int address = 'h830; address < 'h900; address += 4) begin
+      u_host.write(CSR_ADDR_W'(address + $urandom_range(3)), 32'hFFFF_FFFF, 4'hF, response, at);
+      if (response !== RESP_SLVERR) fail($sformatf("write of hole 0x%03h answered %0d", address,
+                                                   response));
+    end
+    csr_sweep("after writes to the fencing and histogram status registers");
+
+    // Reserved bits; AUTO alone requests nothing, since FENCE stays 0
+    reg_write("FENCE_CTRL", 32'hFFFF_FFFC);
+    reg_expect("FENCE_CTRL", field("FENCE_CTRL.AUTO"));
+    reg_expect("FENCE_STATUS", 0);
+    reg_write("FENCE_CTRL", 0);
+    reg_expect("FENCE_CTRL", 0);
+    reg_write("HIST_CTRL", 32'hFFFF_FEFC);
+    reg_expect("HIST_CTRL", HIST_CTRL_RESET);
+    reg_write("HIST_PAGE", 32'hFFFF_FFFF);
+    reg_expect("HIST_PAGE", field("HIST_PAGE.CLASS") | field("HIST_PAGE.REGION"));
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      reg_write("HIST_BASE", 32'h0100_0000 | 32'(r), r);
+      reg_expect("HIST_BASE", 32'hFF00_0000 | 32'(r), r);
+      reg_write("HIST_BASE", 32'hFEFF_FFFF, r);
+      reg_expect("HIST_BASE", 32'h00FF_FFFF, r);
+      reg_write("HIST_SHIFT", 32'hFFFF_FFFF, r);
+      reg_expect("HIST_SHIFT", 24, r);
+      reg_write("HIST_SHIFT", 32'hFFFF_FF00 | 32'(20 + r), r);
+      reg_expect("HIST_SHIFT", 32'(20 + r), r);
+    end
+
+    // Bank 1's thresholds do not alias the new registers
+    for (int c = 0; c < NUM_CLASSES; c++) bank_reg_expect("THRESH", 1, 0, 3, c);
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      reg_write("HIST_BASE", 0, r);
+      reg_write("HIST_SHIFT", 0, r);
+    end
+    reg_write("HIST_PAGE", 0);
+    csr_sweep("after the fencing and histogram registers");
+  endtask
+
   task automatic test_csr_map();
     logic [1:0] response;
     longint at;
@@ -2826,6 +2940,7 @@ module oph_tb_top
     reg_write("CODE", 0, 1);
     reg_write("THRESH", 0, 3, 3);
     ecc_register_map();
+    fence_hist_register_map();
     program_config(0);
     load(0);
 
@@ -3298,6 +3413,11 @@ module oph_tb_top
     for (int k = 0; k < mf("images"); k++) begin
       u_dram.load_hex($sformatf("%s/image_%0d.hex", directory, k), mf($sformatf("image_%0d_base", k)
                       ), int'(mf($sformatf("image_%0d_beats", k))));
+    end
+    // A fencing script gives every event its engine and outcome from the model's ingest
+    if (manifest.exists("fence_script")) begin
+      u_sb.engines_alternate = 0;
+      u_sb.model_outcomes = 1;
     end
     u_sb.load_expected(directory, int'(mf("variants")), int'(mf("events")));
     apply_flags();

@@ -676,3 +676,345 @@ def test_xcheck_command_lists_differences(tmp_path, monkeypatch, capsys):
     assert status == 1
     assert out.startswith("event 3 region ")
     assert "compared 40 events, 1 differ" in out
+
+
+# ---------------------------------------------------------------------------
+# Ingest: outcomes, engine choice and fencing
+
+
+def event_beats(first_cycles, beats=8, gaps=None):
+    """Beats of whole events whose first beats are at the given cycles."""
+    stream = []
+    for first in first_cycles:
+        cycle = first
+        for b in range(beats):
+            if b and gaps:
+                cycle += gaps.get(b, 0)
+            stream.append((cycle, b == beats - 1))
+            cycle += 1
+    return stream
+
+
+def outcomes(result):
+    return [e["outcome"] for e in result["events"]]
+
+
+def engines(result):
+    return [e["engine"] for e in result["events"]]
+
+
+def test_ingest_full_rate_alternates_from_engine_0():
+    result = model.ingest(event_beats(range(0, 80, 8)), state=model.IngestState.loaded())
+    assert outcomes(result) == [model.OUTCOME_ACCEPTED] * 10
+    assert engines(result) == [0, 1] * 5
+    assert [e["seq"] for e in result["events"]] == list(range(10))
+    assert [e["trigger"] for e in result["events"]] == [f + 7 + 73 for f in range(0, 80, 8)]
+
+
+def test_ingest_release_1_outcomes():
+    stream = [(0, True)]                               # one-beat event, framing
+    stream += [(5 + b, b == 7) for b in range(8)]      # first beat 5 after: overrun
+    stream += [(20 + b, b == 7) for b in range(8)]     # accepted
+    stream += [(28 + b, b == 9) for b in range(10)]    # no TLAST on the eighth beat
+    result = model.ingest(stream, state=model.IngestState.loaded())
+    assert outcomes(result) == [model.OUTCOME_FRAMING, model.OUTCOME_OVERRUN,
+                                model.OUTCOME_ACCEPTED, model.OUTCOME_FRAMING]
+    assert result["events"][0]["decide"] == 0
+    assert result["events"][3]["decide"] == 35
+    assert result["totals"] == {"accepted": 1, "overrun": 1, "rejected": 0, "framing": 2}
+
+
+def test_ingest_rejects_without_a_valid_copy_and_while_held():
+    result = model.ingest(event_beats([0, 8]))
+    assert outcomes(result) == [model.OUTCOME_REJECTED] * 2
+    ops = [model.op_hold(15, 1), model.op_hold(30, 0)]
+    result = model.ingest(event_beats([10, 24, 40, 48]), ops, model.IngestState.loaded())
+    assert outcomes(result) == [model.OUTCOME_REJECTED, model.OUTCOME_REJECTED,
+                                model.OUTCOME_ACCEPTED, model.OUTCOME_ACCEPTED]
+    assert engines(result) == [0, 0, 0, 1]
+
+
+def test_ingest_fence_applies_two_cycles_after_bvalid():
+    for first in range(16, 24):
+        ops = [model.op_fence(20, 0b10)]
+        result = model.ingest(event_beats([0, 8, first]), ops, model.IngestState.loaded())
+        fenced = first >= 22
+        assert model.fenced_at(result["fenced"], 22) == 0b10
+        assert model.fenced_at(result["fenced"], 21) == 0
+        # Event 2 goes to engine 0 either way, and at half rate its first beat must be 9
+        # cycles after the last beat of event 1 (cycle 15)
+        want = model.OUTCOME_OVERRUN if fenced and first - 15 < 9 else model.OUTCOME_ACCEPTED
+        assert outcomes(result)[2] == want, first
+        if want == model.OUTCOME_ACCEPTED:
+            assert engines(result)[2] == 0
+
+
+def test_ingest_half_rate_source_rates():
+    state = model.IngestState.loaded()
+    state.fenced = 0b10
+    result = model.ingest(event_beats(range(0, 160, 8)), state=state)
+    assert outcomes(result) == [model.OUTCOME_ACCEPTED, model.OUTCOME_OVERRUN] * 10
+    assert all(e == 0 for e, o in zip(engines(result), outcomes(result))
+               if o == model.OUTCOME_ACCEPTED)
+    state = model.IngestState.loaded()
+    state.fenced = 0b01
+    result = model.ingest(event_beats(range(0, 320, 16)), state=state)
+    assert outcomes(result) == [model.OUTCOME_ACCEPTED] * 20
+    assert engines(result) == [1] * 20
+
+
+def test_ingest_half_rate_counts_from_the_last_beat_of_a_paused_event():
+    # Event A paused after beat 6, its last beat at 30; DR17
+    state = model.IngestState.loaded()
+    state.fenced = 0b10
+    a = [(b, False) for b in range(7)] + [(30, True)]
+    for offset in range(1, 14):
+        b = [(30 + offset + k, k == 7) for k in range(8)]
+        result = model.ingest(a + b, state=state)
+        want = model.OUTCOME_OVERRUN if offset < 9 else model.OUTCOME_ACCEPTED
+        assert outcomes(result) == [model.OUTCOME_ACCEPTED, want], offset
+        state = model.IngestState.loaded()
+        state.fenced = 0b10
+
+
+def test_ingest_half_rate_counts_from_the_last_event_not_overrun():
+    state = model.IngestState.loaded()
+    state.fenced = 0b01
+    stream = event_beats([0])                      # accepted, last beat 7
+    stream += [(10, True)]                         # overrun (3 cycles after the last beat)
+    stream += event_beats([18])                    # 11 after cycle 7, 8 after cycle 10
+    result = model.ingest(stream, state=state)
+    assert outcomes(result) == [model.OUTCOME_ACCEPTED, model.OUTCOME_OVERRUN,
+                                model.OUTCOME_ACCEPTED]
+    assert engines(result) == [1, None, 1]
+
+
+def test_ingest_switch_to_half_rate_too_close_is_an_overrun():
+    # Engine 1 free, but the event starts 5 cycles after the last beat of the one before
+    ops = [model.op_fence(2, 0b10)]
+    result = model.ingest(event_beats([0, 12]), ops, model.IngestState.loaded())
+    assert outcomes(result) == [model.OUTCOME_ACCEPTED, model.OUTCOME_OVERRUN]
+
+
+def test_ingest_unfence_keeps_the_pointer():
+    # DR18: A0 on engine 0 at 0, A1 on engine 1 at 8, engine 1 fenced from 10 to 13
+    ops = [model.op_fence(8, 0b10), model.op_fence(11, 0)]
+    result = model.ingest(event_beats([0, 8, 16, 24]), ops, model.IngestState.loaded())
+    assert model.fenced_at(result["fenced"], 10) == 0b10
+    assert model.fenced_at(result["fenced"], 13) == 0
+    assert outcomes(result) == [model.OUTCOME_ACCEPTED] * 4
+    assert engines(result) == [0, 1, 0, 1]
+
+
+def test_ingest_event_keeps_the_engine_of_its_first_beat():
+    # Engine 1 fenced while its event is arriving: the event completes on engine 1
+    ops = [model.op_fence(9, 0b10)]
+    result = model.ingest(event_beats([0, 8, 30]), ops, model.IngestState.loaded())
+    assert engines(result) == [0, 1, 0]
+    assert outcomes(result) == [model.OUTCOME_ACCEPTED] * 3
+
+
+def test_ingest_requests_refused():
+    state = model.IngestState.loaded()
+    ops = [model.op_fence(0, 3), model.op_fence(10, 1), model.op_fence(20, 2)]
+    result = model.ingest([], ops, state, end_cycle=40)
+    assert [r["result"] for r in result["requests"]] == ["refused", "granted", "refused"]
+    assert state.fenced == 1
+    # Unfence refused with an invalid copy, then with a UE, granted once both are clear
+    state.copy_valid[0][0] = 0
+    model.ingest([], [model.op_fence(50, 0)], state, end_cycle=60)
+    assert state.fenced == 1
+    state.copy_valid[0][0] = 1
+    state.bank_ue[0][0] = 1
+    model.ingest([], [model.op_fence(70, 0)], state, end_cycle=80)
+    assert state.fenced == 1
+    state.bank_ue[0][0] = 0
+    result = model.ingest([], [model.op_fence(90, 0)], state, end_cycle=100)
+    assert result["requests"][-1]["result"] == "granted" and state.fenced == 0
+
+
+def test_ingest_unfence_ignores_an_invalid_bank():
+    state = model.IngestState.loaded()
+    state.fenced = 0b10
+    state.bank_ue[1][1] = 1
+    result = model.ingest([], [model.op_fence(5, 0)], state, end_cycle=10)
+    assert result["requests"][0]["result"] == "granted"
+
+
+def test_ingest_automatic_fence_timing():
+    # UE in slot 3 of the first event on engine 0: its fence applies from d + 3 + 48
+    def slots(first_beat, engine, bank):
+        return [3, 7] if first_beat == 0 and engine == 0 else []
+
+    state = model.IngestState.loaded()
+    state.auto = 1
+    d = 7
+    firsts = list(range(0, 120, 8))
+    result = model.ingest(event_beats(firsts), state=state, ue_slots=slots)
+    assert model.fenced_at(result["fenced"], d + 3 + 47) == 0
+    assert model.fenced_at(result["fenced"], d + 3 + 48) == 0b01
+    auto = [r for r in result["requests"] if r["source"] == "auto"]
+    assert [r["result"] for r in auto] == ["granted", "none"]
+    assert auto[0]["cycle"] == d + 3 + 47
+    assert state.bank_ue[0][0] == 1 and state.auto_engine == 0
+    for event in result["events"]:
+        if event["first"] >= d + 3 + 48 and event["outcome"] == model.OUTCOME_ACCEPTED:
+            assert event["engine"] == 1
+    # Up to four more events start on engine 0 after the one that saw the UE
+    later = [e for e in result["events"][1:] if e["engine"] == 0]
+    assert len(later) == 3
+
+
+def test_ingest_automatic_fences_of_both_engines_in_one_cycle():
+    # DR20: engine 0's slot 10 of event d and engine 1's slot 2 of event d + 8
+    def slots(first_beat, engine, bank):
+        return {(0, 0): [10], (8, 1): [2]}.get((first_beat, engine), [])
+
+    state = model.IngestState.loaded()
+    state.auto = 1
+    result = model.ingest(event_beats(range(0, 200, 8)), state=state, ue_slots=slots)
+    auto = [r for r in result["requests"] if r["source"] == "auto"]
+    assert [(r["value"], r["result"]) for r in auto] == [(1, "granted"), (2, "refused")]
+    assert auto[0]["cycle"] == auto[1]["cycle"] == 7 + 10 + 47
+    assert state.fenced == 0b01
+
+
+def test_ingest_software_fence_around_an_automatic_fence():
+    def slots(first_beat, engine, bank):
+        return [0] if first_beat == 0 else []
+
+    report = 7 + 46
+    for offset in range(-3, 4):
+        state = model.IngestState.loaded()
+        state.auto = 1
+        ops = [model.op_fence(report + offset, 0b10, auto=1)]
+        result = model.ingest(event_beats([0]), ops, state, ue_slots=slots)
+        # The software request is checked in cycle n + 1, the automatic one in r + 1, and the
+        # automatic one first when they meet
+        if offset < 0:
+            assert state.fenced == 0b10, offset
+            assert [r["result"] for r in result["requests"]] == ["granted", "refused"]
+        else:
+            assert state.fenced == 0b01, offset
+            assert [r["result"] for r in result["requests"]] == ["granted", "refused"]
+
+
+def test_ingest_rejects_on_an_invalid_copy_of_the_swap_bank():
+    # DR19: an event begins on engine 1 and pauses, engine 1 is fenced, a background load of
+    # bank 1 fails its readback in engine 1 only, a swap is armed for the next event
+    state = model.IngestState.loaded()
+    stream = event_beats([0])
+    stream += [(8 + b, False) for b in range(4)]
+    stream += [(10000 + b, b == 3) for b in range(4)]
+    stream += event_beats([10020, 10036])
+    ops = [model.op_fence(100, 0b10), model.op_load_start(200, background=True),
+           model.op_load_end(8000, rb_fail=0b10), model.op_arm(9000, 1)]
+    result = model.ingest(stream, ops, state)
+    assert result["loads"][-1]["result"] == model.LOAD_OK
+    assert state.copy_valid == [[1, 1], [1, 0]]
+    assert outcomes(result) == [model.OUTCOME_ACCEPTED, model.OUTCOME_REJECTED,
+                                model.OUTCOME_ACCEPTED, model.OUTCOME_ACCEPTED]
+    assert engines(result) == [0, 1, 0, 0]
+    assert [e["bank"] for e in result["events"]] == [0, 1, 1, 1]
+    assert [e["seq"] for e in result["events"]] == [0, None, 1, 2]
+    assert state.active_bank == 1 and not state.armed
+
+
+def test_ingest_load_with_a_fenced_engine():
+    state = model.IngestState.loaded()
+    ops = [model.op_load_start(0), model.op_load_end(100, rb_fail=0b10, rb_code=model.LOAD_ECC)]
+    result = model.ingest([], ops, state)
+    assert result["loads"][-1]["result"] == model.LOAD_ECC
+    assert state.bank_valid[0] == 0 and state.copy_valid == [[0, 0], [0, 0]]
+    ops = [model.op_fence(200, 0b10), model.op_load_start(300),
+           model.op_load_end(400, rb_fail=0b10)]
+    result = model.ingest([], ops, state)
+    assert result["loads"][-1]["result"] == model.LOAD_OK
+    assert state.bank_valid[0] == 1 and state.copy_valid == [[1, 0], [0, 0]]
+    # The fenced engine may not return until a clean load
+    ops = [model.op_fence(500, 0), model.op_load_start(600), model.op_load_end(700),
+           model.op_fence(800, 0)]
+    result = model.ingest([], ops, state)
+    assert [r["result"] for r in result["requests"]] == ["refused", "granted"]
+    assert state.fenced == 0
+
+
+def test_ingest_automatic_fence_follows_the_bank_in_use():
+    # DR21: a walk UE of the old bank after a swap does not fence
+    def slots(first_beat, engine, bank):
+        return [15] if bank == 0 and first_beat == 8 else []
+
+    state = model.IngestState.loaded(banks=(0, 1))
+    state.auto = 1
+    ops = [model.op_arm(0, 2)]
+    result = model.ingest(event_beats(range(0, 64, 8)), ops, state, ue_slots=slots)
+    assert [e["bank"] for e in result["events"]] == [0, 0] + [1] * 6
+    assert result["reports"][0]["bank"] == 0
+    assert state.fenced == 0 and state.bank_ue[1][0] == 1
+    assert [r["result"] for r in result["requests"]] == []
+
+    # A scrub UE in the armed bank fences; one in the inactive bank without an arm does not
+    state = model.IngestState.loaded(banks=(0, 1))
+    state.auto = 1
+    result = model.ingest([], [model.op_scrub_ue(10, 0, 1)], state)
+    assert state.fenced == 0 and state.bank_ue[0][1] == 1
+    state = model.IngestState.loaded(banks=(0, 1))
+    state.auto = 1
+    result = model.ingest([], [model.op_arm(0, 100), model.op_scrub_ue(10, 1, 1)], state)
+    assert state.fenced == 0b10 and result["requests"][0]["cycle"] == 11
+
+
+def test_ingest_arm_refused_with_a_ue_of_an_engine_in_service():
+    state = model.IngestState.loaded(banks=(0, 1))
+    state.bank_ue[1][1] = 1
+    result = model.ingest([], [model.op_arm(0, 5)], state)
+    assert result["arms"][0]["result"] == "refused"
+    state.fenced = 0b10
+    result = model.ingest([], [model.op_arm(10, 5)], state)
+    assert result["arms"][0]["result"] == "armed"
+
+
+def test_expect_with_errors_takes_given_engines():
+    ens = model.random_ensemble(11, num_lanes=2, depth_min=7, depth_max=7)
+    events = model.random_events(12, 6, ens)
+    recipes = [(ens, None)] * model.NUM_BANKS
+    plan = [model.ErrorFlip(1, 0, 0, 0, 0, 3)]
+    decisions, reports = model.expect_with_errors(recipes, events, plan, num_lanes=2,
+                                                  engines=[1, 1, 0, 0, 1, 0])
+    assert list(decisions["corrected"]) == [1, 1, 0, 0, 1, 0]
+    assert set(reports["engine"]) == {1}
+    with pytest.raises(ValueError):
+        model.expect_with_errors(recipes, events, plan, num_lanes=2, engines=[2] * 6)
+
+
+def test_ingest_auto_takes_effect_after_its_write():
+    # A report in cycle r is checked in cycle r + 1, with AUTO as it is in that cycle, so set by
+    # a write whose BVALID is in cycle r + 1 or earlier
+    def slots(first_beat, engine, bank):
+        return [4] if first_beat == 0 else []
+
+    report = 7 + 4 + model.UE_REPORT_DELAY
+    for offset in range(-3, 3):
+        state = model.IngestState.loaded()
+        ops = [model.op_fence(report + offset, 0, auto=1)]
+        result = model.ingest(event_beats([0]), ops, state, ue_slots=slots)
+        assert state.fenced == (0b01 if offset <= 1 else 0), offset
+        assert state.bank_ue[0][0] == 1 and state.auto == 1
+        assert len(result["requests"]) == 1 + (offset <= 1)
+
+
+def test_ingest_fence_during_a_load_decides_by_the_end():
+    # Engine 1 fenced while its readback fails: the load succeeds; unfenced before the end: fails
+    state = model.IngestState.loaded(banks=(0, 1))
+    ops = [model.op_load_start(0), model.op_fence(50, 0b10), model.op_load_end(100, rb_fail=0b10)]
+    result = model.ingest([], ops, state)
+    assert result["loads"][-1]["result"] == model.LOAD_OK
+    assert state.copy_valid == [[1, 1], [0, 1]]
+    state = model.IngestState.loaded(banks=(0, 1))
+    state.fenced = 0b10
+    ops = [model.op_load_start(200, background=True), model.op_fence(250, 0),
+           model.op_load_end(300, rb_fail=0b10, rb_code=model.LOAD_READBACK)]
+    result = model.ingest([], ops, state)
+    assert result["requests"][-1]["result"] == "granted"
+    assert result["loads"][-1]["result"] == model.LOAD_READBACK
+    assert state.bank_valid == [1, 0] and state.copy_valid == [[1, 0], [1, 0]]
