@@ -3,7 +3,7 @@
 FORMAL_SRC := dv/formal
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_UNITS := fifo merge ingest decide rec csr load inflight banks
-FORMAL_UNITS += scrub writeback
+FORMAL_UNITS += scrub writeback hist
 FORMAL_TESTS := $(addprefix formal_,$(FORMAL_UNITS))
 
 .PHONY: formal formal-proofs formal-simulation $(addprefix formal-,$(FORMAL_UNITS))

@@ -48,6 +48,7 @@ module oph_tb_formal
   logic run_inflight;
   logic run_banks;
   logic run_writeback;
+  logic run_hist;
 
   // Random helpers
   function automatic logic chance(input int percent);
@@ -542,6 +543,10 @@ module oph_tb_formal
 
   // Pick a register address, mostly mapped, some in the decision registers of bank 1
   function automatic logic [CSR_ADDR_W-1:0] csr_address();
+    if (chance(15)) begin
+      return chance(30) ? CSR_ADDR_W'(12'h7C0 + 4 * $urandom_range(2)) :
+          CSR_ADDR_W'($urandom_range(12'h9FF, 12'h800));
+    end
     if (chance(20)) begin
       return CSR_ADDR_W'($urandom());
     end
@@ -1048,6 +1053,115 @@ module oph_tb_formal
     banks_cleared <= u_banks.load_clear;
   end
 
+  // Histograms
+  logic hist_decision_valid;
+  decision_t hist_decision;
+  logic [NUM_CLASSES-1:0] hist_class_en;
+  logic hist_write_pending;
+  logic hist_write_try;
+  logic hist_write;
+  logic hist_committed;
+  logic [HIST_REG_ADDR_W-1:0] hist_write_address;
+  logic [CSR_DATA_W-1:0] hist_write_data;
+  logic [CSR_DATA_W/8-1:0] hist_write_strobe;
+  logic hist_write_hold;
+  logic hist_read;
+  logic [HIST_REG_ADDR_W-1:0] hist_read_address;
+  logic hist_read_valid;
+  logic [CSR_DATA_W-1:0] hist_read_data;
+  class_t hist_watch_class;
+  logic [HIST_WORD_ADDR_W-1:0] hist_watch_address;
+  logic hist_allowed;
+  logic hist_read_allowed;
+  int hist_decision_percent;
+
+  // The bus commits a pending write in a cycle that the unit does not hold it
+  assign hist_write = hist_write_pending && hist_write_try && !hist_write_hold;
+
+  always @(posedge clk) begin
+    hist_committed <= hist_write;
+  end
+
+  oph_formal_hist #(
+    .COUNT_W(4)
+  ) u_hist (
+    .i_clk             (clk),
+    .i_rst_n           (rst_n && run_hist),
+    .i_decision_valid  (hist_decision_valid),
+    .i_decision        (hist_decision),
+    .i_class_en        (hist_class_en),
+    .i_write_pending   (hist_write_pending),
+    .i_write           (hist_write),
+    .i_write_address   (hist_write_address),
+    .i_write_data      (hist_write_data),
+    .i_write_strobe    (hist_write_strobe),
+    .i_read            (hist_read),
+    .i_read_address    (hist_read_address),
+    .i_watch_class     (hist_watch_class),
+    .i_watch_address   (hist_watch_address),
+    .o_write_hold      (hist_write_hold),
+    .o_read_valid      (hist_read_valid),
+    .o_read_data       (hist_read_data),
+    .o_decision_allowed(hist_allowed),
+    .o_read_allowed    (hist_read_allowed)
+  );
+
+  always @(negedge clk) begin
+    if (run_hist) begin
+        // Histograms: decisions an event slot apart with few distinct scores, settings writes
+        // that clear, disable and change the mode, held until committed, and one read at a time
+        if (chance(1)) begin
+          hist_decision_percent = $urandom_range(10, 100);
+        end
+        hist_decision_valid = hist_allowed && chance(hist_decision_percent);
+        hist_decision = decision_t'({
+          $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
+          $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+        });
+        hist_decision.uncorrectable = chance(5);
+        for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+          hist_decision.scores[class_index] = score_t'($urandom_range(7) * 1000) - score_t'(3000);
+        end
+        hist_decision.score = hist_decision.scores[hist_decision.class_index];
+        hist_class_en = chance(90) ? NUM_CLASSES'($urandom()) : '0;
+        if (hist_committed) begin
+          hist_write_pending = 1'b0;
+        end
+        if (!hist_write_pending && chance(5)) begin
+          hist_write_pending = 1'b1;
+          hist_write_strobe = chance(80) ? 4'hF : 4'($urandom());
+          case ($urandom_range(5))
+            0, 1, 2: begin
+              hist_write_address = HIST_REG_ADDR_W'(HIST_REG_CTRL);
+              hist_write_data = '0;
+              hist_write_data[HIST_CTRL_ENABLE] = chance(85);
+              hist_write_data[HIST_CTRL_MODE] = chance(50);
+              hist_write_data[HIST_CTRL_BANKS+:NUM_BANKS] = NUM_BANKS'($urandom());
+              hist_write_data[HIST_CTRL_CLEAR] = chance(10);
+            end
+            3: begin
+              hist_write_address = HIST_REG_ADDR_W'(HIST_REG_PAGE);
+              hist_write_data = $urandom();
+            end
+            4: begin
+              hist_write_address = HIST_REG_ADDR_W'(HIST_REG_BASE + $urandom_range(NUM_REGIONS - 1));
+              hist_write_data = $urandom();
+            end
+            default: begin
+              hist_write_address = HIST_REG_ADDR_W'(HIST_REG_SHIFT + $urandom_range(NUM_REGIONS - 1));
+              hist_write_data = $urandom_range(31);
+            end
+          endcase
+        end
+        hist_write_try = chance(40);
+        hist_read = hist_read_allowed && chance(20);
+        hist_read_address = chance(50) ? HIST_REG_ADDR_W'(HIST_REG_BIN + $urandom_range(HIST_BINS - 1)) :
+            HIST_REG_ADDR_W'($urandom_range(HIST_REG_SHIFT + NUM_REGIONS));
+        hist_watch_class = class_t'($urandom());
+        hist_watch_address = HIST_WORD_ADDR_W'($urandom());
+    end
+  end
+
   // Lane write-back: a lane and its leaf, filled by loads, under walk reads, sweep reads,
   // injections that plant CEs and UEs, flushes and loads of a claimed bank
   localparam int WB_PLANTED = 12;
@@ -1363,6 +1477,9 @@ module oph_tb_formal
   int seen_model_write;
   int seen_background_write;
   int seen_held_write;
+  int seen_fence_request;
+  int seen_hist_read;
+  int seen_csr_hist_held;
   int seen_inject_start;
   int seen_scrub_filtered;
   int seen_load_end;
@@ -1417,6 +1534,9 @@ module oph_tb_formal
       seen_model_write += int'(u_load.load_we);
       seen_background_write += int'(u_load.load_we && u_load.shadow_r);
       seen_held_write += int'(u_csr.held_r && u_csr.write_waiting && !u_csr.write_held);
+      seen_fence_request += int'(u_csr.fence_write);
+      seen_hist_read += int'(csr_rvalid && csr_rready && u_csr.read_hist_r);
+      seen_csr_hist_held += int'(u_csr.hist_hold_r && u_csr.hist_write);
       seen_inject_start += int'(u_csr.inject_start != '0);
       seen_scrub_filtered += $countones(csr_scrub_report_valid & ~u_csr.scrub_logged);
       seen_load_end += int'((u_load.done || u_load.error) && u_load.busy_r);
@@ -1473,6 +1593,27 @@ module oph_tb_formal
   end
 
   // Require a minimum of each checked event
+  // Histogram events seen
+  int seen_hist_binned;
+  int seen_hist_refused;
+  int seen_hist_clear;
+  int seen_hist_held;
+  int seen_hist_held_commit;
+  int seen_hist_sweep;
+  int seen_hist_bin_read;
+
+  always @(posedge clk) begin
+    if (rst_n && run_hist) begin
+      seen_hist_binned += int'(u_hist.pending_r[HIST_UPDATE_CYCLES] && u_hist.ram_writes != '0);
+      seen_hist_refused += int'(u_hist.u_hist.refuse);
+      seen_hist_clear += int'(u_hist.write_clear);
+      seen_hist_held += int'(hist_write_hold);
+      seen_hist_held_commit += int'(u_hist.write_ctrl && u_hist.write_stops && u_hist.hold_r != '0);
+      seen_hist_sweep += int'(u_hist.sweep_end_r && u_hist.watch_written_r);
+      seen_hist_bin_read += int'(hist_read_valid && u_hist.host_read_done_r);
+    end
+  end
+
   task automatic expect_seen(input string what, input int count, input int minimum);
     $display("formal: %s seen %0d times", what, count);
     if (count < minimum) begin
@@ -1496,8 +1637,9 @@ module oph_tb_formal
     run_inflight = (test_name == "formal_inflight");
     run_banks = (test_name == "formal_banks");
     run_writeback = (test_name == "formal_writeback");
+    run_hist = (test_name == "formal_hist");
     if (!(run_fifo || run_merge || run_ingest || run_decide || run_rec || run_csr ||
-          run_load || run_inflight || run_banks || run_writeback)) begin
+          run_load || run_inflight || run_banks || run_writeback || run_hist)) begin
       $fatal(1, "unknown test %s", test_name);
     end
     run_cycles = run_banks ? BANKS_CYCLES : CYCLES;
@@ -1518,6 +1660,19 @@ module oph_tb_formal
     inflight_bank_percent = 50;
     rec_ready_percent = 95;
     rec_decision_percent = 100;
+    hist_decision_percent = 30;
+    hist_decision_valid = 1'b0;
+    hist_decision = '0;
+    hist_class_en = '0;
+    hist_write_pending = 1'b0;
+    hist_write_try = 1'b0;
+    hist_write_address = '0;
+    hist_write_data = '0;
+    hist_write_strobe = '0;
+    hist_read = 1'b0;
+    hist_read_address = '0;
+    hist_watch_class = '0;
+    hist_watch_address = '0;
     csr_awvalid = 1'b0;
     csr_wvalid = 1'b0;
     csr_arvalid = 1'b0;
@@ -1631,6 +1786,9 @@ module oph_tb_formal
       expect_seen("read response", seen_read, 300);
       expect_seen("write response", seen_write, 300);
       expect_seen("held write answered", seen_held_write, 10);
+      expect_seen("fence request", seen_fence_request, 20);
+      expect_seen("histogram read answered", seen_hist_read, 50);
+      expect_seen("histogram write answered after a hold", seen_csr_hist_held, 20);
       expect_seen("counter increment at the limit", u_csr.limits_seen, 1000);
       expect_seen("counter clear with an increment at the limit", u_csr.limit_clears_seen, 5);
       expect_seen("counter passing its limit by more than one", u_csr.multi_limits_seen, 5);
@@ -1665,6 +1823,16 @@ module oph_tb_formal
       expect_seen("model write", seen_model_write, 1000);
       expect_seen("background model write", seen_background_write, 300);
       expect_seen("load end", seen_load_end, 2);
+    end
+
+    if (run_hist) begin
+      expect_seen("binned event written", seen_hist_binned, 300);
+      expect_seen("event refused at a full bin or count", seen_hist_refused, 10);
+      expect_seen("clear committed", seen_hist_clear, 50);
+      expect_seen("cycle with a held write", seen_hist_held, 50);
+      expect_seen("disable or clear committed after a hold", seen_hist_held_commit, 5);
+      expect_seen("sweep ended with the watched word written", seen_hist_sweep, 30);
+      expect_seen("bin read answered from a memory", seen_hist_bin_read, 1000);
     end
 
     if (errors == 0) begin

@@ -15,6 +15,8 @@ rtl/oph_ingest.sv
 rtl/oph_inflight.sv
 rtl/oph_decide.sv
 rtl/oph_rec.sv
+rtl/oph_hist_bin.sv
+rtl/oph_hist.sv
 rtl/oph_csr_counter.sv
 rtl/oph_csr_counters.sv
 rtl/oph_csr_log.sv
@@ -39,4 +41,5 @@ dv/formal/oph_formal_load.sv
 dv/formal/oph_formal_inflight.sv
 dv/formal/oph_formal_banks.sv
 dv/formal/oph_formal_writeback.sv
+dv/formal/oph_formal_hist.sv
 dv/formal/oph_tb_formal.sv
