@@ -130,13 +130,25 @@ module oph_load
   logic                                              fetch_end;
   logic                                              readback_end;
   logic                                              load_end;
-  load_error_e                                       readback_code;
-  load_error_e                                       end_code;
   logic                                              load_clear_r;
   logic                                              readback_start_r;
-  logic                                              done_r;
-  logic                                              error_r;
+  logic                                              refuse_r;
   load_error_e                                       error_code_r;
+
+  // Load end and the engines in service
+  logic                                              end_r;
+  logic                                              fetch_failed_r;
+  engine_mask_t                                      mismatch_r;
+  engine_mask_t                                      ecc_err_r;
+  engine_mask_t                                      in_service;
+  logic                                              service_mismatch;
+  logic                                              service_ecc_err;
+  load_error_e                                       end_code;
+  logic                                              success;
+  logic          [    NUM_BANKS-1:0]                 bank_set;
+  logic          [    NUM_BANKS-1:0]                 bank_clear;
+  engine_banks_t                                     copy_valid_r;
+  engine_banks_t                                     copy_set;
   logic          [        CRC_W-1:0]                 crc_out_r;
   logic          [      CYCLE_W-1:0]                 cycles_out_r;
   logic          [      CYCLE_W-1:0]                 cycles_r;
@@ -320,52 +332,88 @@ module oph_load
     end
   end
 
-  // An ECC error is seen at its word, while a mismatch is only known once
-  // the whole signature is in, so the ECC error is reported first.
-  always_comb begin
-    if (|i_readback_ecc_err) begin
-      readback_code = LOAD_ERR_ECC;
-    end else if (|i_readback_mismatch) begin
-      readback_code = LOAD_ERR_READBACK;
-    end else begin
-      readback_code = LOAD_OK;
-    end
-  end
-
-  assign end_code = (state_r == STATE_FETCH) ? fetch_code_r : readback_code;
-
-  // Drive the status pulses
+  // Drive the command pulses
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       load_clear_r     <= 1'b0;
       readback_start_r <= 1'b0;
-      done_r           <= 1'b0;
-      error_r          <= 1'b0;
+      refuse_r         <= 1'b0;
       start_ignored_r  <= 1'b0;
     end else begin
       load_clear_r     <= drain_done || bank_wait_done;
       readback_start_r <= fetch_end && !error_seen_r;
-      done_r           <= load_end && (end_code == LOAD_OK);
-      error_r          <= (load_end && (end_code != LOAD_OK)) || start_refuse;
+      refuse_r         <= start_refuse;
       start_ignored_r  <= start_ignore;
     end
   end
 
-  // Track the valid banks
+  // Register the end and each engine's readback result
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      end_r          <= 1'b0;
+      fetch_failed_r <= 1'b0;
+    end else begin
+      end_r          <= load_end;
+      fetch_failed_r <= load_end && (state_r == STATE_FETCH);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mismatch_r <= '0;
+      ecc_err_r  <= '0;
+    end else if (load_end || start_refuse) begin
+      mismatch_r <= readback_end ? i_readback_mismatch : '0;
+      ecc_err_r  <= readback_end ? i_readback_ecc_err : '0;
+    end
+  end
+
+  // Decide the outcome in the end cycle
+  // FENCED of the end cycle itself picks the engines whose readback counts, so
+  // the outcome, the end pulses and the valid bits follow i_fenced through
+  // logic in that cycle. An ECC error is seen at its word, while a mismatch is
+  // only known once the whole signature is in, so the ECC error is reported first.
+  assign in_service = ~i_fenced;
+  assign service_mismatch = |(mismatch_r & in_service);
+  assign service_ecc_err = |(ecc_err_r & in_service);
+
+  always_comb begin
+    if (fetch_failed_r) begin
+      end_code = fetch_code_r;
+    end else if (service_ecc_err) begin
+      end_code = LOAD_ERR_ECC;
+    end else if (service_mismatch) begin
+      end_code = LOAD_ERR_READBACK;
+    end else begin
+      end_code = LOAD_OK;
+    end
+  end
+
+  assign success = end_r && !fetch_failed_r && !service_mismatch && !service_ecc_err;
+
+  // Track the valid banks and copies
   // A background load drops its bank at the start, a direct load once the
-  // pipeline has drained. Only a load without error raises a bank.
+  // pipeline has drained, and each copy goes with its bank. A start in the end
+  // cycle of a load of the same bank wins over the end.
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      bank_clear[bank] = (start_accept && i_start_shadow && (start_bank == bank_t'(bank)))
+          || (drain_done && (load_bank_r == bank_t'(bank)));
+      bank_set[bank] = success && (load_bank_r == bank_t'(bank));
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        copy_set[engine][bank] = bank_set[bank] && !mismatch_r[engine] && !ecc_err_r[engine];
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bank_valid_r <= '0;
+      copy_valid_r <= '0;
     end else begin
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        if (start_accept && i_start_shadow && (start_bank == bank_t'(bank))) begin
-          bank_valid_r[bank] <= 1'b0;
-        end else if (drain_done && (load_bank_r == bank_t'(bank))) begin
-          bank_valid_r[bank] <= 1'b0;
-        end else if (load_end && (end_code == LOAD_OK) && (load_bank_r == bank_t'(bank))) begin
-          bank_valid_r[bank] <= 1'b1;
-        end
+      bank_valid_r <= (bank_valid_r | bank_set) & ~bank_clear;
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        copy_valid_r[engine] <= (copy_valid_r[engine] | copy_set[engine]) & ~bank_clear;
       end
     end
   end
@@ -374,14 +422,21 @@ module oph_load
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       error_code_r <= LOAD_OK;
+    end else if (start_refuse) begin
+      error_code_r <= LOAD_ERR_MISALIGNED;
+    end else if (end_r) begin
+      error_code_r <= end_code;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       crc_out_r    <= '0;
       cycles_out_r <= '0;
     end else if (start_refuse) begin
-      error_code_r <= LOAD_ERR_MISALIGNED;
       crc_out_r    <= '0;
       cycles_out_r <= CYCLE_W'(1);
     end else if (load_end) begin
-      error_code_r <= end_code;
       crc_out_r    <= crc_value;
       cycles_out_r <= cycles_r;
     end
@@ -736,13 +791,17 @@ module oph_load
   end
 
   // Drive the outputs
-  assign o_bank_valid = bank_valid_r;
-  assign o_copy_valid = {NUM_ENGINES{bank_valid_r}};
-  assign o_readback_failed = '0;
+  assign o_bank_valid = bank_valid_r | bank_set;
   assign o_load_bank = load_bank_r;
-  assign o_done = done_r;
-  assign o_error = error_r;
-  assign o_error_code = error_code_r;
+  assign o_done = success;
+  assign o_error = (end_r && !success) || refuse_r;
+  assign o_error_code = end_r ? end_code : error_code_r;
+  assign o_readback_failed = mismatch_r | ecc_err_r;
+
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : gen_copy_valid
+    assign o_copy_valid[engine] = copy_valid_r[engine] | copy_set[engine];
+  end
+
   assign o_crc = crc_out_r;
   assign o_cycles = cycles_out_r;
   assign o_start_ignored = start_ignored_r;
@@ -847,9 +906,36 @@ module oph_load
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_bank_check
     bank_raised_at_end_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
-        bank_valid_r[bank]
+        o_bank_valid[bank]
     ) |-> o_done && (o_load_bank == bank_t'(bank)));
   end
+
+  // Copies
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : gen_copy_check
+    copy_in_bank_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_copy_valid[engine] & ~o_bank_valid) == '0);
+    copy_under_load_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r inside {STATE_WAIT_BANK, STATE_FETCH, STATE_READBACK} |->
+        !o_copy_valid[engine][load_bank_r]);
+    for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_bank
+      copy_raised_clean_a :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        $rose(o_copy_valid[engine][bank]) |->
+          o_done && !o_readback_failed[engine] && (o_load_bank == bank_t'(bank)));
+    end
+  end
+
+  service_clean_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_done |-> (o_readback_failed & ~i_fenced) == '0);
+  readback_failed_held_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && !(o_done || o_error) |=> o_done || o_error || $stable(o_readback_failed));
+  readback_failed_without_readback_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    end_r && fetch_failed_r || refuse_r |-> o_readback_failed == '0);
 
   // Load end
   one_end_a :

@@ -18,21 +18,27 @@ module oph_cover_load
   input logic                        i_wait_drain,
   input logic        [NUM_BANKS-1:0] i_claim,
   input logic        [NUM_BANKS-1:0] i_released,
-  input logic                        i_release_armed
+  input logic                        i_release_armed,
+  input logic                        i_readback,
+  input engine_mask_t                i_fenced,
+  input engine_mask_t                i_readback_failed
 );
 
   logic error_r;
   logic error_rise;
   logic busy_r;
+  engine_mask_t fenced_r;
 
   // Count each error once, on its first cycle, and a start only when no load was busy
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      error_r <= 1'b0;
-      busy_r  <= 1'b0;
+      error_r  <= 1'b0;
+      busy_r   <= 1'b0;
+      fenced_r <= '0;
     end else begin
-      error_r <= i_error;
-      busy_r  <= i_busy;
+      error_r  <= i_error;
+      busy_r   <= i_busy;
+      fenced_r <= i_fenced;
     end
   end
 
@@ -95,6 +101,22 @@ module oph_cover_load
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     i_claim[i_load_bank] && i_released[i_load_bank] && !i_release_armed);
 
+  // Readback results against the engines in service
+  c_done_fenced_readback_failed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_done && (i_readback_failed & i_fenced) != '0);
+
+  c_error_service_readback :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    error_rise && (i_readback_failed & ~i_fenced) != '0);
+
+  c_error_service_readback_fenced :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    error_rise && (i_readback_failed & ~i_fenced) != '0 && i_fenced != '0);
+
+  c_fence_change_readback :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_readback && i_fenced != fenced_r);
+
   // Reset in the middle of a load
   c_reset_in_load :
   cover property (@(posedge i_clk) i_rst_n && i_busy ##1 !i_rst_n);
@@ -117,5 +139,8 @@ bind oph_load oph_cover_load u_cover (
   .i_wait_drain   (state_r == STATE_WAIT_IDLE),
   .i_claim        (o_load_claim),
   .i_released     (i_scrub_released),
-  .i_release_armed(release_armed_r)
+  .i_release_armed(release_armed_r),
+  .i_readback     (state_r == STATE_READBACK),
+  .i_fenced       (i_fenced),
+  .i_readback_failed(o_readback_failed)
 );

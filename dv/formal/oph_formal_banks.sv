@@ -16,6 +16,13 @@ module oph_formal_banks
   input  seq_t                   i_swap_seq_data,
   input  logic                   i_swap_arm,
   input  logic                   i_swap_cancel,
+  input  engine_banks_t          i_engine_bank_ue,
+  input  logic                   i_fence_write,
+  input  engine_mask_t           i_fence_value,
+  input  logic                   i_fence_auto,
+  input  engine_mask_t           i_walk_ue_valid,
+  input  logic [NUM_ENGINES-1:0] i_walk_ue_bank,
+  input  engine_banks_t          i_scrub_ue,
   input  logic                   i_start,
   input  logic                   i_start_shadow,
   input  logic [ AXI_ADDR_W-1:0] i_start_addr,
@@ -76,6 +83,10 @@ module oph_formal_banks
   logic count_overrun;
   logic count_rejected;
   logic count_framing;
+  engine_mask_t fenced;
+  logic fence_refused;
+  logic fence_auto_done;
+  logic fence_auto_engine;
 
   // Loader
   logic load_request;
@@ -104,11 +115,15 @@ module oph_formal_banks
   logic readback_start;
   logic [NUM_BANKS-1:0] load_claim;
   logic [NUM_BANKS-1:0] released_r;
+  engine_banks_t copy_valid;
+  engine_mask_t readback_failed;
 
   // Events in flight
   logic [NUM_BANKS-1:0] bank_busy;
+  engine_mask_t engine_busy;
   logic retire;
   bank_t retire_bank;
+  logic retire_engine;
 
   oph_ingest u_ingest (
     .i_clk           (i_clk),
@@ -119,7 +134,14 @@ module oph_formal_banks
     .i_feat_tuser    (i_feat_tuser),
     .i_feat_tlast    (i_feat_tlast),
     .i_bank_valid    (bank_valid),
-    .i_bank_ue       ('0),
+    .i_copy_valid    (copy_valid),
+    .i_engine_bank_ue(i_engine_bank_ue),
+    .i_fence_write   (i_fence_write),
+    .i_fence_value   (i_fence_value),
+    .i_fence_auto    (i_fence_auto),
+    .i_walk_ue_valid (i_walk_ue_valid),
+    .i_walk_ue_bank  (i_walk_ue_bank),
+    .i_scrub_ue      (i_scrub_ue),
     .i_hold          (i_hold),
     .i_load_request  (load_request),
     .i_load_busy     (load_busy),
@@ -149,7 +171,11 @@ module oph_formal_banks
     .o_count_accepted(count_accepted),
     .o_count_overrun (count_overrun),
     .o_count_rejected(count_rejected),
-    .o_count_framing (count_framing)
+    .o_count_framing (count_framing),
+    .o_fenced        (fenced),
+    .o_fence_refused (fence_refused),
+    .o_fence_auto_done(fence_auto_done),
+    .o_fence_auto_engine(fence_auto_engine)
   );
 
   oph_inflight u_inflight (
@@ -159,7 +185,11 @@ module oph_formal_banks
     .i_accept_bank(meta.bank),
     .i_retire     (retire),
     .i_retire_bank(retire_bank),
-    .o_bank_busy  (bank_busy)
+    .o_bank_busy  (bank_busy),
+    .i_accept_engine(meta.engine),
+    .i_result_valid(retire),
+    .i_result_engine(retire_engine),
+    .o_engine_busy(engine_busy)
   );
 
   oph_load #(
@@ -205,6 +235,9 @@ module oph_formal_banks
     .o_load_addr          (load_addr),
     .o_load_data          (load_data),
     .o_readback_start     (readback_start),
+    .i_fenced             (fenced),
+    .o_copy_valid         (copy_valid),
+    .o_readback_failed    (readback_failed),
     .i_readback_done      (i_readback_done),
     .i_readback_mismatch  (i_readback_mismatch),
     .i_readback_ecc_err   (i_readback_ecc_err),
@@ -240,6 +273,7 @@ module oph_formal_banks
   logic start_any;
   logic [FLIGHT-1:0] flight_r;
   logic [FLIGHT-1:0] flight_bank_r;
+  logic [FLIGHT-1:0] flight_engine_r;
 
   assign start_any = |start;
 
@@ -253,10 +287,12 @@ module oph_formal_banks
 
   always_ff @(posedge i_clk) begin
     flight_bank_r <= {flight_bank_r[FLIGHT-2:0], start_bank};
+    flight_engine_r <= {flight_engine_r[FLIGHT-2:0], start[1]};
   end
 
   assign retire = flight_r[FLIGHT-1];
   assign retire_bank = flight_bank_r[FLIGHT-1];
+  assign retire_engine = flight_engine_r[FLIGHT-1];
   assign pipe_idle = (flight_r == '0);
 
   // Bursts requested and beats returned
@@ -381,6 +417,22 @@ module oph_formal_banks
     end
   end
 
+  // Copies in the cycle of each deciding beat, which the start follows by a cycle
+  engine_banks_t copy_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    copy_valid_r <= copy_valid;
+  end
+
+  // Engines whose copy of a valid bank is not valid
+  engine_banks_t copy_missing;
+
+  always_comb begin
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      copy_missing[engine] = bank_valid & ~copy_valid[engine];
+    end
+  end
+
 `ifdef FORMAL
   // Start in reset
   logic init_r = 1'b1;
@@ -395,6 +447,10 @@ module oph_formal_banks
   // The register block sends a SWAP_SEQ write apart from an arm or cancel
   request_one_m :
   assume property (@(posedge i_clk) !(i_swap_seq_write && (i_swap_arm || i_swap_cancel)));
+
+  // FENCE_CTRL writes come from separate register writes
+  fence_write_m :
+  assume property (@(posedge i_clk) !i_rst_n || !$past(i_fence_write) || !i_fence_write);
 
   // DRAM returns 16-beat bursts only for requested reads
   read_open_m :
@@ -471,6 +527,26 @@ module oph_formal_banks
   flight_spacing_p :
   assert property (@(posedge i_clk) !i_rst_n || flights_spaced(flight_r));
 
+  // A copy is valid only in a valid bank and never while the loader owns its bank
+  copy_bank_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   ((copy_valid[0] & ~bank_valid) == '0 && (copy_valid[1] & ~bank_valid) == '0));
+
+  copy_owner_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   !((owning || loading) && (copy_valid[0][load_bank] || copy_valid[1][load_bank])));
+
+  // An engine whose copy of a valid bank is not valid stays fenced
+  copy_fenced_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   ((copy_missing[0] == '0 || fenced[0]) && (copy_missing[1] == '0 || fenced[1])));
+
+  // An event starts only on an engine whose copy of its bank was valid at its deciding beat
+  accept_copy_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   ((!start[0] || copy_valid_r[0][start_bank]) &&
+                    (!start[1] || copy_valid_r[1][start_bank])));
+
   meta_match_p :
   assert property (@(posedge i_clk) !i_rst_n ||
                    (meta_valid == start_any && (!start_any || meta.bank == start_bank)));
@@ -494,6 +570,13 @@ module oph_formal_banks
                     (state == STATE_FETCH ||
                      (u_load.outstanding_r == '0 && !dram_arvalid && beat_r == '0 &&
                       !u_load.beat_valid_r))));
+
+  load_copy_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   ((u_load.copy_valid_r[0] & ~u_load.bank_valid_r) == '0 &&
+                    (u_load.copy_valid_r[1] & ~u_load.bank_valid_r) == '0 &&
+                    (!(state == STATE_WAIT_BANK || loading) || !u_load.bank_valid_r[load_bank]) &&
+                    (state == STATE_IDLE || !u_load.end_r)));
 
   load_burst_p :
   assert property (@(posedge i_clk) !i_rst_n ||
@@ -584,6 +667,29 @@ module oph_formal_banks
   busy_match_p :
   assert property (bank_busy == busy_expected)
   else $error("oph_formal_banks: busy %b, events in flight %b", bank_busy, busy_expected);
+
+  // A copy is valid only in a valid bank and never while the loader owns its bank
+  copy_bank_p :
+  assert property ((copy_valid[0] & ~bank_valid) == '0 && (copy_valid[1] & ~bank_valid) == '0)
+  else $error("oph_formal_banks: copies %b %b outside the valid banks %b", copy_valid[0],
+              copy_valid[1], bank_valid);
+
+  copy_owner_p :
+  assert property (owning || loading |-> !copy_valid[0][load_bank] && !copy_valid[1][load_bank])
+  else $error("oph_formal_banks: copy of bank %0d valid while the loader owns it", load_bank);
+
+  // An engine whose copy of a valid bank is not valid stays fenced
+  copy_fenced_p :
+  assert property ((copy_missing[0] == '0 || fenced[0]) && (copy_missing[1] == '0 || fenced[1]))
+  else $error("oph_formal_banks: copies %b %b missing with FENCED %b", copy_missing[0],
+              copy_missing[1], fenced);
+
+  // An event starts only on an engine whose copy of its bank was valid at its deciding beat
+  accept_copy_p :
+  assert property ((!start[0] || copy_valid_r[0][start_bank]) &&
+                   (!start[1] || copy_valid_r[1][start_bank]))
+  else $error("oph_formal_banks: event of bank %0d started on engines %b with copies %b %b",
+              start_bank, start, copy_valid_r[0], copy_valid_r[1]);
 `endif
 
 endmodule

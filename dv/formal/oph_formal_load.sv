@@ -22,6 +22,7 @@ module oph_formal_load
   input  logic  [NUM_ENGINES-1:0] i_readback_done,
   input  logic  [NUM_ENGINES-1:0] i_readback_mismatch,
   input  logic  [NUM_ENGINES-1:0] i_readback_ecc_err,
+  input  engine_mask_t            i_fenced,
   input  logic  [  NUM_BANKS-1:0] i_release_go,
   output logic                    o_ingest_closed,
   output logic                    o_burst_open,
@@ -67,6 +68,8 @@ module oph_formal_load
   logic readback_start;
   logic [NUM_BANKS-1:0] load_claim;
   logic [NUM_BANKS-1:0] released_r;
+  engine_banks_t copy_valid;
+  engine_mask_t readback_failed;
 
   oph_load #(
     .NUM_LANES(NUM_LANES)
@@ -111,6 +114,9 @@ module oph_formal_load
     .o_load_addr          (load_addr),
     .o_load_data          (load_data),
     .o_readback_start     (readback_start),
+    .i_fenced             (i_fenced),
+    .o_copy_valid         (copy_valid),
+    .o_readback_failed    (readback_failed),
     .i_readback_done      (i_readback_done),
     .i_readback_mismatch  (i_readback_mismatch),
     .i_readback_ecc_err   (i_readback_ecc_err),
@@ -297,6 +303,62 @@ module oph_formal_load
 
   assign fetching = (state == STATE_FETCH) || (state == STATE_READBACK);
 
+  // Readback results of the load taken last, as both engines report them
+  logic readback_seen_r;
+  engine_mask_t mismatch_seen_r;
+  engine_mask_t ecc_seen_r;
+  engine_mask_t failed_seen;
+  engine_mask_t failed_held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start_taken || start_refused) begin
+      readback_seen_r <= 1'b0;
+      mismatch_seen_r <= '0;
+      ecc_seen_r <= '0;
+    end else if (state == STATE_READBACK && i_readback_done != '0) begin
+      readback_seen_r <= 1'b1;
+      mismatch_seen_r <= i_readback_mismatch;
+      ecc_seen_r <= i_readback_ecc_err;
+    end
+  end
+
+  assign failed_seen = readback_seen_r ? (mismatch_seen_r | ecc_seen_r) : '0;
+
+  // RB_FAIL as the last end showed it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      failed_held_r <= '0;
+    end else if (done || error) begin
+      failed_held_r <= readback_failed;
+    end
+  end
+
+  // Outcome of a load that reached its readback, from the engines in service in the end cycle
+  logic service_failed;
+  load_error_e service_code;
+
+  assign service_failed = (failed_seen & ~i_fenced) != '0;
+  assign service_code = ((ecc_seen_r & ~i_fenced) != '0) ? LOAD_ERR_ECC :
+      ((mismatch_seen_r & ~i_fenced) != '0) ? LOAD_ERR_READBACK : LOAD_OK;
+
+  // Copies a cycle back
+  engine_banks_t copy_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    copy_valid_r <= copy_valid;
+  end
+
+  // Copies that rose in this cycle, and those that the end of a load may raise
+  engine_banks_t copy_raised;
+  engine_banks_t copy_allowed;
+
+  always_comb begin
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      copy_raised[engine] = copy_valid[engine] & ~copy_valid_r[engine];
+      copy_allowed[engine] = (done && !failed_seen[engine]) ? NUM_BANKS'(1) << target_r : '0;
+    end
+  end
+
 `ifdef FORMAL
   // Start in reset
   logic init_r = 1'b1;
@@ -383,6 +445,37 @@ module oph_formal_load
   outstanding_p :
   assert property (@(posedge i_clk) !i_rst_n || 32'(open_r) <= AXI_MAX_OUTSTANDING);
 
+  // A copy is valid only in a valid bank, never while its bank is under load,
+  // and rises only at the end of a load of its bank whose readback of it was clean
+  copy_bank_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   ((copy_valid[0] & ~bank_valid) == '0 && (copy_valid[1] & ~bank_valid) == '0));
+
+  copy_load_p :
+  assert property (@(posedge i_clk) !i_rst_n || !writing ||
+                   (!copy_valid[0][target_r] && !copy_valid[1][target_r]));
+
+  copy_raised_p :
+  assert property (@(posedge i_clk) !i_rst_n || reset_r ||
+                   ((copy_raised[0] & ~copy_allowed[0]) == '0 &&
+                    (copy_raised[1] & ~copy_allowed[1]) == '0));
+
+  // A load that succeeds raises the copy of every engine that read back clean
+  copy_done_p :
+  assert property (@(posedge i_clk) !i_rst_n || !done ||
+                   (copy_valid[0][target_r] == !failed_seen[0] &&
+                    copy_valid[1][target_r] == !failed_seen[1]));
+
+  // The engines in service in the end cycle decide a load that reached its readback
+  service_p :
+  assert property (@(posedge i_clk) !i_rst_n || !(done || error) || !readback_seen_r ||
+                   (done == !service_failed && error_code == service_code));
+
+  // RB_FAIL names the engines whose readback failed in the last load, and holds between ends
+  readback_failed_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   (readback_failed == ((done || error) ? failed_seen : failed_held_r)));
+
   // Strengthen the induction
   bank_history_p :
   assert property (@(posedge i_clk) !i_rst_n ||
@@ -417,6 +510,34 @@ module oph_formal_load
                     (state == STATE_FETCH ||
                      (u_load.outstanding_r == '0 && !dram_arvalid && beat_r == '0 &&
                       !u_load.beat_valid_r))));
+
+  copy_match_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   ((u_load.copy_valid_r[0] & ~u_load.bank_valid_r) == '0 &&
+                    (u_load.copy_valid_r[1] & ~u_load.bank_valid_r) == '0));
+
+  end_match_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   ((!u_load.end_r || (ends_owed_r == 2'd1 && !u_load.refuse_r)) &&
+                    (state == STATE_IDLE || !u_load.end_r)));
+
+  end_fetch_match_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   (!u_load.end_r || (u_load.fetch_failed_r != readback_seen_r)));
+
+  end_result_match_p :
+  assert property (@(posedge i_clk) !i_rst_n || !u_load.end_r ||
+                   (u_load.mismatch_r == (readback_seen_r ? mismatch_seen_r : '0) &&
+                    u_load.ecc_err_r == (readback_seen_r ? ecc_seen_r : '0)));
+
+  held_match_p :
+  assert property (@(posedge i_clk) !i_rst_n || u_load.end_r || u_load.refuse_r ||
+                   (u_load.mismatch_r | u_load.ecc_err_r) == failed_held_r);
+
+  readback_match_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   ((state == STATE_IDLE || !readback_seen_r) &&
+                    (!u_load.refuse_r || !readback_seen_r)));
 
   drain_match_p :
   assert property (@(posedge i_clk) !i_rst_n ||
@@ -525,6 +646,43 @@ module oph_formal_load
   outstanding_p :
   assert property (32'(open_r) <= AXI_MAX_OUTSTANDING)
   else $error("oph_formal_load: %0d bursts outstanding", open_r);
+
+  // A copy is valid only in a valid bank, never while its bank is under load,
+  // and rises only at the end of a load of its bank whose readback of it was clean
+  copy_bank_p :
+  assert property ((copy_valid[0] & ~bank_valid) == '0 && (copy_valid[1] & ~bank_valid) == '0)
+  else $error("oph_formal_load: copies %b %b outside the valid banks %b", copy_valid[0],
+              copy_valid[1], bank_valid);
+
+  copy_load_p :
+  assert property (writing |-> !copy_valid[0][target_r] && !copy_valid[1][target_r])
+  else $error("oph_formal_load: copy of bank %0d valid under load", target_r);
+
+  copy_raised_p :
+  assert property (!reset_r |-> (copy_raised[0] & ~copy_allowed[0]) == '0 &&
+                   (copy_raised[1] & ~copy_allowed[1]) == '0)
+  else $error("oph_formal_load: copies %b %b raised, allowed %b %b", copy_raised[0],
+              copy_raised[1], copy_allowed[0], copy_allowed[1]);
+
+  // A load that succeeds raises the copy of every engine that read back clean
+  copy_done_p :
+  assert property (done |-> copy_valid[0][target_r] == !failed_seen[0] &&
+                   copy_valid[1][target_r] == !failed_seen[1])
+  else $error("oph_formal_load: copies %b %b after a load with readback failures %b",
+              copy_valid[0], copy_valid[1], failed_seen);
+
+  // The engines in service in the end cycle decide a load that reached its readback
+  service_p :
+  assert property ((done || error) && readback_seen_r |->
+                   done == !service_failed && error_code == service_code)
+  else $error("oph_formal_load: end %s code %0d with failures %b and FENCED %b",
+              done ? "done" : "error", error_code, failed_seen, i_fenced);
+
+  // RB_FAIL names the engines whose readback failed in the last load, and holds between ends
+  readback_failed_p :
+  assert property (readback_failed == ((done || error) ? failed_seen : failed_held_r))
+  else $error("oph_formal_load: RB_FAIL %b, readback failures %b, held %b", readback_failed,
+              failed_seen, failed_held_r);
 `endif
 
 endmodule

@@ -162,6 +162,8 @@ def main():
     elif test in ("readback_ecc", "readback_parity"):
         params[PARAM_ECC] = rng.choice([1, 2, 3])
         params[PARAM_READBACK_DELAY] = rng.randrange(50, READBACK_CYCLES_MAX + 1)
+    elif test in ("readback_service", "readback_fenced", "fence_edge", "fence_shadow"):
+        params[PARAM_READBACK_DELAY] = rng.randrange(50, READBACK_CYCLES_MAX + 1)
     elif test not in ("good", "misaligned", "start_busy", "drain", "shadow", "shadow_wait",
                       "start_armed", "shadow_error", "ctrl_bits", "release_late",
                       "release_lag"):

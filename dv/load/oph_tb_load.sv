@@ -110,6 +110,9 @@ module oph_tb_load
   logic           [  NUM_BANKS-1:0] engine_released     [NUM_ENGINES];
   logic           [  NUM_BANKS-1:0] engine_granted      [NUM_ENGINES];
   logic           [  NUM_BANKS-1:0] granted;
+  engine_mask_t                     fenced;
+  engine_banks_t                    copy_valid;
+  engine_mask_t                     readback_failed;
 
   // Register block ports
   logic                             csr_awvalid;
@@ -219,6 +222,9 @@ module oph_tb_load
     .o_load_addr          (load_addr),
     .o_load_data          (load_data),
     .o_readback_start     (readback_start),
+    .i_fenced             (fenced),
+    .o_copy_valid         (copy_valid),
+    .o_readback_failed    (readback_failed),
     .i_readback_done      (readback_done),
     .i_readback_mismatch  (readback_mismatch),
     .i_readback_ecc_err   (readback_ecc_err),
@@ -241,7 +247,17 @@ module oph_tb_load
   logic   [                                  NUM_ENGINES-1:0] unused_inject_start;
   inject_request_t                                          unused_inject_request;
   logic                                                     unused_inject_cancel;
-  logic   [                                    NUM_BANKS-1:0] unused_bank_ue;
+  engine_banks_t                                            unused_engine_bank_ue;
+  logic                                                     unused_fence_write;
+  engine_mask_t                                             unused_fence_value;
+  logic                                                     unused_fence_auto;
+  logic                                                     unused_hist_write_pending;
+  logic                                                     unused_hist_write;
+  logic   [                              HIST_REG_ADDR_W-1:0] unused_hist_write_address;
+  logic   [                                   CSR_DATA_W-1:0] unused_hist_write_data;
+  logic   [                                 CSR_DATA_W/8-1:0] unused_hist_write_strobe;
+  logic                                                     unused_hist_read;
+  logic   [                              HIST_REG_ADDR_W-1:0] unused_hist_read_address;
 
   // Register block, for the LOAD_CTRL decode and the load status
   oph_csr #(
@@ -320,7 +336,27 @@ module oph_tb_load
     .i_inject_refused    ('0),
     .i_inject_aborted    ('0),
     .i_load_claim        (load_claim),
-    .o_bank_ue           (unused_bank_ue),
+    .o_engine_bank_ue    (unused_engine_bank_ue),
+    .o_fence_write       (unused_fence_write),
+    .o_fence_value       (unused_fence_value),
+    .o_fence_auto        (unused_fence_auto),
+    .i_fenced            (fenced),
+    .i_engine_busy       ('0),
+    .i_fence_refused     (1'b0),
+    .i_fence_auto_done   (1'b0),
+    .i_fence_auto_engine (1'b0),
+    .i_copy_valid        (copy_valid),
+    .i_readback_failed   (readback_failed),
+    .o_hist_write_pending(unused_hist_write_pending),
+    .o_hist_write        (unused_hist_write),
+    .o_hist_write_address(unused_hist_write_address),
+    .o_hist_write_data   (unused_hist_write_data),
+    .o_hist_write_strobe (unused_hist_write_strobe),
+    .i_hist_write_hold   (1'b0),
+    .o_hist_read         (unused_hist_read),
+    .o_hist_read_address (unused_hist_read_address),
+    .i_hist_read_valid   (1'b0),
+    .i_hist_read_data    ('0),
     .o_irq               (unused_irq),
     .o_class_en          (unused_class_en),
     .o_thresh            (unused_thresh),
@@ -462,6 +498,15 @@ module oph_tb_load
     assign bank_busy[bank] = busy_always[bank] || (tick < busy_until[bank]);
   end
 
+  // Drive FENCED at fence_level, and at fence_next from the cycle whose tick is fence_tick
+  engine_mask_t fence_level;
+  longint       fence_tick;
+  engine_mask_t fence_next;
+
+  always @(posedge clk) begin
+    fenced <= (fence_tick >= 0 && tick + 1 >= fence_tick) ? fence_next : fence_level;
+  end
+
   // Monitor state, sampled at every rising edge
   int                 cycle;
   bit                 in_load;
@@ -492,10 +537,22 @@ module oph_tb_load
   bit                 stale_seen;
   int                 ready_cycle;
   int                 readback_starts;
+  int                 readback_total;
   bit                 read_error_seen;
   int                 read_error_cycle;
   bit                 arvalid_before;
   bit                 request_seen;
+  bit                 exp_copy         [NUM_ENGINES][NUM_BANKS];
+  bit                 readback_seen;
+  engine_mask_t       seen_mismatch;
+  engine_mask_t       seen_ecc;
+  longint             readback_tick;
+  longint             end_tick;
+  engine_mask_t       last_failed;
+  engine_mask_t       last_fenced;
+  engine_mask_t       held_failed;
+  engine_mask_t       exp_failed;
+  load_error_e        exp_code;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -507,15 +564,24 @@ module oph_tb_load
       ends = 0;
       starts_seen = 0;
       ignored_starts = 0;
+      readback_total = 0;
       clear_pending = 0;
       for (int bank = 0; bank < NUM_BANKS; bank++) exp_valid[bank] = 0;
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        for (int bank = 0; bank < NUM_BANKS; bank++) exp_copy[engine][bank] = 0;
+      end
+      readback_seen = 0;
+      held_failed = '0;
       arvalid_before = 0;
     end else begin
       cycle++;
       if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
 
       // A background start drops its bank from the next cycle
-      if (clear_pending) exp_valid[clear_bank] = 0;
+      if (clear_pending) begin
+        exp_valid[clear_bank] = 0;
+        for (int engine = 0; engine < NUM_ENGINES; engine++) exp_copy[engine][clear_bank] = 0;
+      end
       clear_pending = 0;
 
       // Check the pulses owed by the previous cycle
@@ -555,7 +621,34 @@ module oph_tb_load
         if (arvalid || outstanding != 0) begin
           fail($sformatf("cycle %0d: load ended with %0d bursts outstanding", cycle, outstanding));
         end
-        if (done) exp_valid[target] = 1;
+        // Judge the readback of each engine against FENCED of this end cycle
+        exp_failed = (!expect_refused && readback_seen) ? (seen_mismatch | seen_ecc) : '0;
+        if (readback_failed != exp_failed) begin
+          fail($sformatf("cycle %0d: o_readback_failed %b, expected %b", cycle, readback_failed,
+                         exp_failed));
+        end
+        if (!expect_refused && readback_seen) begin
+          if ((seen_ecc & ~fenced) != '0) exp_code = LOAD_ERR_ECC;
+          else if ((seen_mismatch & ~fenced) != '0) exp_code = LOAD_ERR_READBACK;
+          else exp_code = LOAD_OK;
+          if (error_code != exp_code || done != (exp_code == LOAD_OK)) begin
+            fail($sformatf(
+                 "cycle %0d: load ended %s with code %0d, expected code %0d (fenced %b, mismatch %b, ECC %b)",
+                 cycle, done ? "done" : "in error", error_code, exp_code, fenced, seen_mismatch,
+                 seen_ecc));
+          end
+        end
+        if (done) begin
+          exp_valid[target] = 1;
+          for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+            exp_copy[engine][target] = !exp_failed[engine];
+          end
+        end
+        readback_seen = 0;
+        last_failed = readback_failed;
+        last_fenced = fenced;
+        held_failed = readback_failed;
+        end_tick = tick;
         ends++;
         end_cycle = cycle;
         last_done = done;
@@ -668,6 +761,7 @@ module oph_tb_load
         clear_seen = 1;
         clear_cycle = cycle;
         exp_valid[target] = 0;
+        for (int engine = 0; engine < NUM_ENGINES; engine++) exp_copy[engine][target] = 0;
       end
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         if (bank_valid[bank] != exp_valid[bank]) begin
@@ -679,6 +773,18 @@ module oph_tb_load
                exp_valid[bank]
                ));
         end
+        for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+          if (copy_valid[engine][bank] != exp_copy[engine][bank]) begin
+            fail($sformatf("cycle %0d: o_copy_valid[%0d][%0d] %0b, expected %0b", cycle, engine,
+                           bank, copy_valid[engine][bank], exp_copy[engine][bank]));
+          end
+        end
+      end
+
+      // RB_FAIL holds from one end to the next
+      if (!(done || error) && readback_failed != held_failed) begin
+        fail($sformatf("cycle %0d: o_readback_failed moved to %b between ends", cycle,
+                       readback_failed));
       end
 
       // Check the bank of the load bus
@@ -708,7 +814,18 @@ module oph_tb_load
       if (readback_start) begin
         if (!in_load || !clear_seen) fail($sformatf("cycle %0d: stray readback start", cycle));
         readback_starts++;
+        readback_total++;
+        readback_tick = tick;
       end
+
+      // Keep what each engine's readback reported
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        if (readback_done[engine]) begin
+          seen_mismatch[engine] = readback_mismatch[engine];
+          seen_ecc[engine] = readback_ecc_err[engine];
+        end
+      end
+      if (readback_done != '0) readback_seen = 1;
       if (readback_done != '0 && readback_starts == 0) begin
         fail($sformatf("cycle %0d: readback done without a start", cycle));
       end
@@ -1314,6 +1431,238 @@ module oph_tb_load
     if (bank_valid != 2'b11) fail($sformatf("valid banks %b, expected 11", bank_valid));
   endtask
 
+  // Fence a set of engines from the next cycle on
+  task automatic fence_now(input engine_mask_t value);
+    @(posedge clk);
+    fence_level = value;
+    fence_tick = -1;
+    repeat (2) @(posedge clk);
+  endtask
+
+  // Plant a readback fault in a set of engines, as a mismatch or as an ECC error
+  task automatic plant_fault(input engine_mask_t engines, input bit use_ecc);
+    mismatch_flags = use_ecc ? '0 : engines;
+    ecc_flags = use_ecc ? engines : '0;
+  endtask
+
+  // Compare the valid banks, both engines' copies and RB_FAIL of the last end
+  task automatic expect_copies(input string step, input logic [NUM_BANKS-1:0] banks,
+                               input logic [NUM_BANKS-1:0] copies0,
+                               input logic [NUM_BANKS-1:0] copies1, input engine_mask_t failed);
+    $display("[%0d] %s: banks %b, copies %b %b, RB_FAIL %b, fenced %b at the end", cycle, step,
+             bank_valid, copy_valid[0], copy_valid[1], last_failed, last_fenced);
+    if (bank_valid != banks) fail($sformatf("%s: valid banks %b, expected %b", step, bank_valid, banks));
+    if (copy_valid[0] != copies0 || copy_valid[1] != copies1) begin
+      fail($sformatf("%s: copies %b %b, expected %b %b", step, copy_valid[0], copy_valid[1],
+                     copies0, copies1));
+    end
+    if (last_failed != failed) fail($sformatf("%s: RB_FAIL %b, expected %b", step, last_failed, failed));
+  endtask
+
+  // A readback fault in one engine with both in service fails the load and names the engine
+  task automatic test_readback_service();
+    idle_hold = DRAIN_CYCLES;
+    for (int round = 0; round < 4; round++) begin
+      int engine;
+      bit use_ecc;
+      engine = round % 2;
+      use_ecc = (round >= 2);
+      plant_fault('0, 0);
+      run_load(base, LOAD_OK, 1);
+      expect_copies("clean load", 2'b01, 2'b01, 2'b01, 2'b00);
+      plant_fault(NUM_ENGINES'(1) << engine, use_ecc);
+      run_load(base, use_ecc ? LOAD_ERR_ECC : LOAD_ERR_READBACK, 1);
+      check_writes(PADDED_BEATS);
+      expect_copies($sformatf("%s in engine %0d", use_ecc ? "ECC error" : "mismatch", engine),
+                    2'b00, 2'b00, 2'b00, NUM_ENGINES'(1) << engine);
+    end
+
+    // Both engines: the ECC error of one wins over the mismatch of the other
+    mismatch_flags = 2'b01;
+    ecc_flags = 2'b10;
+    run_load(base, LOAD_ERR_ECC, 1);
+    expect_copies("mismatch in engine 0, ECC error in engine 1", 2'b00, 2'b00, 2'b00, 2'b11);
+
+    // A clean load clears RB_FAIL
+    plant_fault('0, 0);
+    run_load(base, LOAD_OK, 1);
+    expect_copies("clean load", 2'b01, 2'b01, 2'b01, 2'b00);
+  endtask
+
+  // With the faulty engine fenced the load succeeds on the other one
+  task automatic test_readback_fenced();
+    idle_hold = DRAIN_CYCLES;
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      engine_mask_t mine;
+      engine_mask_t other;
+      bit use_ecc;
+      mine = NUM_ENGINES'(1) << engine;
+      other = ~mine;
+      use_ecc = bit'($urandom_range(1));
+      fence_now(mine);
+
+      // Fault in the fenced engine only
+      plant_fault(mine, use_ecc);
+      run_load(base, LOAD_OK, 1);
+      check_writes(PADDED_BEATS);
+      expect_copies($sformatf("engine %0d fenced and faulty", engine), 2'b01,
+                    (engine == 0) ? 2'b00 : 2'b01, (engine == 0) ? 2'b01 : 2'b00, mine);
+
+      // Faults in both engines, and in the engine in service alone
+      plant_fault(mine | other, use_ecc);
+      run_load(base, use_ecc ? LOAD_ERR_ECC : LOAD_ERR_READBACK, 1);
+      expect_copies($sformatf("engine %0d fenced, both faulty", engine), 2'b00, 2'b00, 2'b00,
+                    2'b11);
+      plant_fault(other, !use_ecc);
+      run_load(base, !use_ecc ? LOAD_ERR_ECC : LOAD_ERR_READBACK, 1);
+      expect_copies($sformatf("engine %0d fenced, the other faulty", engine), 2'b00, 2'b00,
+                    2'b00, other);
+
+      // A clean load while fenced repairs the fenced engine's copy
+      plant_fault('0, 0);
+      run_load(base, LOAD_OK, 1);
+      expect_copies($sformatf("engine %0d fenced, clean", engine), 2'b01, 2'b01, 2'b01, 2'b00);
+      fence_now('0);
+    end
+  endtask
+
+  // FENCED in the end cycle decides, whatever it was before or becomes after
+  task automatic test_fence_edge();
+    longint span;
+    int round;
+    idle_hold = int'($urandom_range(DRAIN_CYCLES));
+
+    // Measure from the readback start to the end with a clean load
+    run_load(base, LOAD_OK, 1);
+    span = end_tick - readback_tick;
+    $display("[%0d] %0d cycles from the readback start to the end", cycle, span);
+
+    round = 0;
+    for (int offset = -3; offset <= 3; offset++) begin
+      for (int direction = 0; direction < 2; direction++) begin
+        int engine;
+        bit use_ecc;
+        bit shadow;
+        int ends_before;
+        int readbacks_before;
+        bit rise;
+        engine_mask_t mine;
+        engine_mask_t fence_before;
+        engine_mask_t fence_after;
+        engine_mask_t at_end;
+        load_error_e expected;
+        logic [NUM_BANKS-1:0] banks;
+        logic [NUM_BANKS-1:0] good;
+        logic [NUM_BANKS-1:0] bad;
+        engine = round % 2;
+        shadow = bit'((round / 2) % 2);
+        rise = (direction == 1);
+        use_ecc = bit'($urandom_range(1));
+        round++;
+        mine = NUM_ENGINES'(1) << engine;
+        fence_before = rise ? '0 : mine;
+        fence_after = rise ? mine : '0;
+        at_end = (offset <= 0) ? fence_after : fence_before;
+
+        // Start with bank 0 valid in both engines and bank 1 invalid
+        plant_fault('0, 0);
+        fence_now('0);
+        run_load(base, LOAD_OK, 1);
+        if (bank_valid[1]) begin
+          plant_fault(2'b11, 0);
+          run_load(base, LOAD_ERR_READBACK, 1, 1);
+        end
+        fence_now(fence_before);
+
+        // Load with the fault planted and move FENCED around the end
+        plant_fault(mine, use_ecc);
+        ends_before = ends;
+        readbacks_before = readback_total;
+        u_dram.clear_stats();
+        pulse_start(base, shadow);
+        while (readback_total == readbacks_before) @(posedge clk);
+        fence_next = fence_after;
+        fence_tick = readback_tick + span + longint'(offset);
+        wait_end(ends_before);
+        idle_cycles(5);
+        fence_level = fence_after;
+        fence_tick = -1;
+        expected = at_end[engine] ? LOAD_OK : (use_ecc ? LOAD_ERR_ECC : LOAD_ERR_READBACK);
+        $display("[%0d] engine %0d %s at end %0d, FENCED %b in the end cycle", cycle, engine,
+                 rise ? "fenced" : "unfenced", offset, last_fenced);
+        check_end(base, shadow, expected, 1);
+        if (last_fenced != at_end) begin
+          fail($sformatf("FENCED %b in the end cycle, expected %b", last_fenced, at_end));
+        end
+        good = shadow ? 2'b11 : 2'b01;
+        bad = 2'b01;
+        banks = (expected == LOAD_OK) ? good : (shadow ? 2'b01 : 2'b00);
+        if (expected != LOAD_OK) begin
+          expect_copies("load failed", banks, banks, banks, mine);
+        end else if (engine == 0) begin
+          expect_copies("load done", banks, shadow ? bad : 2'b00, good, mine);
+        end else begin
+          expect_copies("load done", banks, good, shadow ? bad : 2'b00, mine);
+        end
+      end
+    end
+    plant_fault('0, 0);
+    fence_now('0);
+  endtask
+
+  // Background loads with one engine fenced
+  task automatic test_fence_shadow();
+    int engine;
+    engine_mask_t mine;
+    engine_mask_t other;
+    bit use_ecc;
+    idle_hold = DRAIN_CYCLES;
+    engine = int'($urandom_range(1));
+    mine = NUM_ENGINES'(1) << engine;
+    other = ~mine;
+    use_ecc = bit'($urandom_range(1));
+
+    // Bank 0 valid in both engines, then engine 'engine' fenced under events of bank 0
+    run_load(base, LOAD_OK, 1);
+    busy_always[0] <= 1;
+    fence_now(mine);
+    $display("[%0d] engine %0d fenced, bank 0 active and busy", cycle, engine);
+
+    // The fenced engine's fault leaves only its copy of bank 1 invalid
+    plant_fault(mine, use_ecc);
+    run_load(base, LOAD_OK, 1, 1);
+    check_writes(PADDED_BEATS);
+    if (last_bank != 1'b1) fail("background load did not write bank 1");
+    if (engine == 0) expect_copies("fenced engine faulty", 2'b11, 2'b01, 2'b11, mine);
+    else expect_copies("fenced engine faulty", 2'b11, 2'b11, 2'b01, mine);
+
+    // A fault of the engine in service fails the load, bank 0 untouched
+    plant_fault(other, use_ecc);
+    run_load(base, use_ecc ? LOAD_ERR_ECC : LOAD_ERR_READBACK, 1, 1);
+    expect_copies("engine in service faulty", 2'b01, 2'b01, 2'b01, other);
+
+    // A clean background load repairs the fenced engine's copy
+    plant_fault('0, 0);
+    run_load(base, LOAD_OK, 1, 1);
+    expect_copies("clean", 2'b11, 2'b11, 2'b11, 2'b00);
+
+    // After a swap to bank 1, refill bank 0 with the fenced engine faulty
+    swap_banks(DRAIN_CYCLES);
+    plant_fault(mine, !use_ecc);
+    run_load(base, LOAD_OK, 1, 1);
+    if (last_bank != 1'b0) fail("background load after the swap did not write bank 0");
+    if (engine == 0) expect_copies("after the swap", 2'b11, 2'b10, 2'b11, mine);
+    else expect_copies("after the swap", 2'b11, 2'b11, 2'b10, mine);
+
+    // Unfenced, the same fault fails the load
+    fence_now('0);
+    run_load(base, !use_ecc ? LOAD_ERR_ECC : LOAD_ERR_READBACK, 1, 1);
+    expect_copies("unfenced, faulty", 2'b10, 2'b10, 2'b10, mine);
+    plant_fault('0, 0);
+    run_load(base, LOAD_OK, 1, 1);
+    expect_copies("unfenced, clean", 2'b11, 2'b11, 2'b11, 2'b00);
+  endtask
+
   // Drop the bench prefix and a lane count suffix from a test name
   function automatic string base_name(input string full);
     string name;
@@ -1356,6 +1705,9 @@ module oph_tb_load
     readback_delay = int'(params[PARAM_READBACK_DELAY]);
     mismatch_flags = '0;
     ecc_flags = '0;
+    fence_level = '0;
+    fence_tick = -1;
+    fence_next = '0;
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
       release_delay[engine] = int'($urandom_range(RELEASE_DELAY_MAX));
     end
@@ -1428,6 +1780,10 @@ module oph_tb_load
       "ctrl_bits": test_ctrl_bits();
       "release_late": test_release_late();
       "release_lag": test_release_lag();
+      "readback_service": test_readback_service();
+      "readback_fenced": test_readback_fenced();
+      "fence_edge": test_fence_edge();
+      "fence_shadow": test_fence_shadow();
       default: $fatal(1, "unknown test %s", name);
     endcase
 
