@@ -32,6 +32,10 @@ FILES = [
     ("rtl/oph_fifo.sv", "merge"),
     ("rtl/oph_decide.sv", "decide"),
     ("rtl/oph_rec.sv", "rec"),
+    ("rtl/oph_hist.sv", "hist"),
+    ("rtl/oph_hist_bin.sv", "hist"),
+    ("rtl/oph_slice_reg.sv", "slice"),
+    ("rtl/oph_slice_mux.sv", "slice"),
     ("rtl/oph_load.sv", "load"),
     ("rtl/oph_crc32.sv", "load"),
     ("rtl/oph_csr.sv", "csr"),
@@ -64,6 +68,8 @@ UNIT_TESTS = {
     "rec": "rec_backpressure",
     "load": "load_good_2",
     "csr": "smoke",
+    "hist": "hist_unit_rate",
+    "slice": "engine_random",
 }
 ENGINE_UNITS = {"fbuf", "lane", "leaf", "reduce", "engine"}
 KEYWORD_TESTS = [
@@ -75,6 +81,18 @@ KEYWORD_TESTS = [
     (ENGINE_UNITS, r"SCORE_MAX|SCORE_MIN", "engine_saturate"),
     (ENGINE_UNITS, r"bank", "engine_banks"),
     (ENGINE_UNITS, r"region|bias", "engine_regions"),
+    ({"ingest"}, r"fence|auto|refuse_|grant|unfence|return", "fence_limits"),
+    ({"ingest"}, r"half|gap|pointer|since_last|engine", "fence_offsets"),
+    ({"ingest"}, r"copy", "fence_load"),
+    ({"inflight"}, r"engine", "fence_limits"),
+    ({"load"}, r"copy|fenced|readback_failed|rb_", "load_readback_fenced"),
+    ({"csr"}, r"fence|copy|rb_fail|readback_failed", "fence_limits"),
+    ({"csr"}, r"hist", "hist_control"),
+    ({"hist"}, r"clear|sweep|clearing", "hist_unit_sweep"),
+    ({"hist"}, r"saturat|refuse|full|events", "hist_unit_saturate"),
+    ({"hist"}, r"hold|pending|stops", "hist_unit_hold"),
+    ({"hist"}, r"read|page|grant", "hist_unit_read_race"),
+    ({"hist"}, r"strobe|shift|base|merged|write_", "hist_unit_settings"),
     ({"ingest"}, r"bank_ready", "swap_after_reset"),
     ({"ingest"}, r"refuse|behind|difference|seq_write|cancel|arm_ok|arm_r", "swap_registers"),
     ({"ingest"}, r"swap|seq|armed|bank", "swap_races"),
@@ -467,10 +485,13 @@ def candidates(path, unit):
     return found
 
 
-def collect(changed_since=None):
-    """Candidate lines of every file, only those changed since a revision when one is given."""
+def collect(changed_since=None, units=None):
+    """Candidate lines of every file, only those changed since a revision when one is given,
+    and only those of the named units when units are given."""
     pool = []
     for path, unit in FILES:
+        if units and unit not in units:
+            continue
         rows = candidates(path, unit)
         if changed_since:
             changed = changed_lines(path, changed_since)
@@ -583,12 +604,12 @@ def read_rows(path):
     return rows
 
 
-def add_rows(path, seed, per_class, changed_since=None):
+def add_rows(path, seed, per_class, changed_since=None, units=None):
     """Draw rows for the classes that have fallen short, without touching the rows held."""
     registry = read_registry()
     held = read_rows(path)
     taken = {(row["file"], row["old"]) for row in held}
-    pool = collect(changed_since)
+    pool = collect(changed_since, units)
     added = []
     # Never reuse the id of a row that left, which a comment still names
     with open(path) as handle:
@@ -611,6 +632,8 @@ def add_rows(path, seed, per_class, changed_since=None):
             added.append(row)
     if added:
         scope = f", lines changed since {changed_since}" if changed_since else ""
+        if units:
+            scope += f", units {' '.join(units)}"
         with open(path, "a") as handle:
             handle.write(f"# Added by a later draw{scope}, RTL digest {digest()}\n")
             for row in added:
@@ -637,11 +660,14 @@ def main():
                         help="append rows for classes that have fewer rows than --per-class")
     parser.add_argument("--changed-since", metavar="REVISION",
                         help="draw only lines added or changed since this git revision")
+    parser.add_argument("--unit", action="append", default=[],
+                        help="with --add, draw only from the lines of this unit; give it again "
+                        "for more")
     parser.add_argument("--output", default=os.path.join(ROOT, TABLE))
     args = parser.parse_args()
 
     if args.add:
-        added = add_rows(args.output, args.seed, args.per_class, args.changed_since)
+        added = add_rows(args.output, args.seed, args.per_class, args.changed_since, args.unit)
         for row in added:
             print(f"draw: added {row['id']} {row['class']:7} {row['file']}:{row['line']} "
                   f"-> {row['test']}")
