@@ -245,3 +245,108 @@ units were specified and are fixed in the design and the specification.
      - An injection waits until its bank has no sweep read in flight and no
        write-back queued, and its bank's sweep waits until its write.
      - ``ecc_inject_limits``, ``scrub_inject``
+
+Engine fencing and score histograms
+-----------------------------------
+
+The sections Engine fencing and half-rate operation and Per-class score
+histograms of the architecture were reviewed the same way before design work
+on them, one reviewer each, against the requirements, the plan and the
+interface specification of version 1.2. Row R6 was found later by a top-level
+test and fixed in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR17
+     - At half rate an event paused after its seventh beat and ended 30
+       cycles after its first beat. The next event started one cycle later,
+       far enough from the first beat to pass the release-1.0 rule, went to
+       the same engine and overwrote the feature copy of the first while it
+       was still being read. Both decisions were wrong and unflagged.
+     - high
+     - With one engine fenced, a first beat fewer than 9 cycles after the
+       last beat of the last event that was not an overrun is an overrun, so
+       the last beats of an engine's events are at least 16 cycles apart.
+     - ``fence_offsets``, ``fence_full_rate`` (32 lanes), ``formal_ingest``
+   * - DR18
+     - An engine fenced and unfenced within one event slot at full rate got
+       the next event 8 cycles after its previous one, because the plan sent
+       the first event after an unfence to the returning engine.
+     - high
+     - The engine pointer is kept across every fence and unfence: the next
+       event goes to the engine that did not take the last accepted one.
+     - ``fence_offsets``, ``fence_full_rate``, ``formal_ingest``
+   * - DR19
+     - An event began on engine 1 and paused. Engine 1 was fenced, a
+       background load succeeded although engine 1's readback failed, and a
+       swap to that bank was armed. The paused event was accepted on
+       engine 1 and walked an unverified copy.
+     - medium
+     - Each engine's copy of each bank has its own ``COPY_VALID``, and
+       acceptance checks the copy of the event's own engine.
+     - ``fence_load``, ``load_readback_fenced``, ``formal_banks``
+   * - DR20
+     - Automatic fences of both engines reported in one cycle, or a software
+       fence granted while the other engine's automatic fence was pending,
+       each saw the other engine in service, so both engines were fenced.
+     - medium
+     - One arbiter takes every request in a fixed order, automatic requests
+       first with engine 0 before engine 1, each checked against the state
+       the ones before it left.
+     - ``fence_limits``, ``formal_ingest``
+   * - DR21
+     - After a swap an old-bank event read a UE and fenced its engine,
+       although the engine's copy of the new bank was good, and a scrub UE
+       in an armed swap's bank did not fence.
+     - low
+     - The automatic fence acts on UEs in the active bank or the bank of an
+       armed swap.
+     - ``fence_limits``
+   * - DR22
+     - Histograms per class only, with one base and shift, mixed one
+       region's triggers with another's non-triggers, so no tail equalled a
+       trigger count.
+     - high
+     - One histogram per region and class: each class memory holds 4
+       regions of 64 bins, with a base and shift per region.
+     - ``hist_full_rate`` (32 lanes)
+   * - DR23
+     - An event binned in the cycle before a clear's response read its bin
+       before the sweep and wrote it after, so the bin kept its old count
+       plus one.
+     - medium
+     - A ``HIST_CTRL`` write that sets ``CLEAR`` or clears ``ENABLE``
+       completes only once every earlier event's updates are written, and
+       the sweep starts then.
+     - ``hist_control``, ``hist_unit_hold``, ``hist_unit_sweep``, ``formal_hist``
+   * - DR24
+     - ``HIST_EVENTS`` wrapped after about 60 s at full rate with no flag,
+       and a saturated bin beside counting bins broke the window.
+     - medium
+     - ``HIST_EVENTS`` and the bins stop at their maximum, and an event is
+       binned whole or not at all. ``SATURATED`` stops binning until a
+       clear.
+     - ``hist_unit_saturate`` (count width 6)
+   * - DR25
+     - Each read of a data register advanced an index, so a repeated or
+       replayed read shifted every later bin.
+     - medium
+     - A paged window of 64 side-effect-free read-only registers.
+     - ``hist_control``, ``hist_unit_read_race``, ``hist_unit_rate``
+   * - R6
+     - The specification let ``FENCE_CTRL.AUTO`` take effect a cycle after
+       its write's ``BVALID``, unlike every other register. A write of
+       ``AUTO`` whose ``BVALID`` came in the cycle after a UE report fenced
+       the engine in the design and not in the reference model.
+     - low
+     - ``AUTO`` takes effect in its write's ``BVALID`` cycle, as every
+       register write does, and an automatic request uses ``AUTO`` as it is
+       in its check cycle.
+     - ``fence_limits``
