@@ -142,7 +142,14 @@ oph_ingest
      input  logic [FEAT_USER_W-1:0]       i_feat_tuser,
      input  logic                         i_feat_tlast,
      input  logic [NUM_BANKS-1:0]         i_bank_valid,     // from oph_load
-     input  logic [NUM_BANKS-1:0]         i_bank_ue,        // BANK_UE, from oph_csr
+     input  engine_banks_t                i_copy_valid,     // COPY_VALID, from oph_load
+     input  engine_banks_t                i_engine_bank_ue, // BANK_UE per engine, from oph_csr
+     input  logic                         i_fence_write,    // from oph_csr
+     input  engine_mask_t                 i_fence_value,    // FENCE_CTRL.FENCE
+     input  logic                         i_fence_auto,     // FENCE_CTRL.AUTO
+     input  engine_mask_t                 i_walk_ue_valid,  // walk UE reports of the engines
+     input  logic [NUM_ENGINES-1:0]       i_walk_ue_bank,
+     input  engine_banks_t                i_scrub_ue,       // scrub UE reads of the engines
      input  logic                         i_hold,           // CTRL.HOLD
      input  logic                         i_load_request,   // from oph_load
      input  logic                         i_load_busy,      // from oph_load
@@ -155,7 +162,7 @@ oph_ingest
      output logic [BEAT_W-1:0]            o_stage_beat,
      output logic [AXIS_DATA_W-1:0]       o_stage_data,
      output logic [FEATURES_PER_BEAT-1:0] o_stage_invalid,
-     output logic [NUM_ENGINES-1:0]       o_start,
+     output logic [START_COPIES-1:0][NUM_ENGINES-1:0] o_start,
      output region_t                      o_start_region,
      output seq_t                         o_start_seq,
      output bank_t                        o_start_bank,
@@ -172,7 +179,11 @@ oph_ingest
      output logic                         o_count_accepted,
      output logic                         o_count_overrun,
      output logic                         o_count_rejected,
-     output logic                         o_count_framing
+     output logic                         o_count_framing,
+     output engine_mask_t                 o_fenced,         // FENCED
+     output logic                         o_fence_refused,
+     output logic                         o_fence_auto_done,
+     output logic                         o_fence_auto_engine
    );
 
 A beat in cycle n is written to the target engine's staging buffer by
@@ -230,6 +241,32 @@ cancel that pulse together are refused.
    * - ``o_swap_refused``
      - Pulse in cycle n + 2 for a refused request that pulsed in cycle n.
 
+Engines. The ingest picks an event's engine at its first beat and latches it,
+so staging writes, the acceptance check, ``o_start`` and ``o_meta.engine`` all
+use the same engine. It is the engine in service when ``o_fenced`` has a bit
+set, and otherwise the engine that did not take the last accepted event. The
+acceptance check reads ``i_copy_valid`` of that engine for the bank the event
+would use. ``o_start`` carries ``START_COPIES`` registered copies of the start
+of each engine, copy first, so that each copy steers one slice of the engine's
+issue select and no copy drives more than 32 loads. A gap counter holds the
+cycles since the last beat of the last event that was not an overrun, and a
+first beat with ``o_fenced`` nonzero and the counter below ``HALF_RATE_GAP``
+(9) is an overrun. Reset leaves the counter saturated.
+
+Fences. ``i_fence_write`` pulses with ``i_fence_value`` in the cycle n in which
+a ``FENCE_CTRL`` write with byte 0 has its ``BVALID``, like the swap requests.
+``i_walk_ue_valid`` and ``i_walk_ue_bank`` are the engines' walk UE reports,
+and ``i_scrub_ue`` the engines' scrub reads with a UE, the same signals the
+register block counts, in cycle r. The ingest registers both and checks them
+in cycle n + 1 or r + 1 in one arbiter: engine 0's automatic request, then
+engine 1's, then the software request, each against the state the ones before
+left. An automatic request needs ``i_fence_auto`` and a bank equal to the
+active bank or to the bank of a swap armed in the check cycle (an arm being
+checked in that cycle does not count yet). ``o_fenced`` changes in the cycle
+after the check. ``o_fence_refused`` pulses in that cycle when any request of
+the check cycle was refused, and ``o_fence_auto_done`` pulses, with
+``o_fence_auto_engine``, when an automatic fence was granted.
+
 oph_engine
 ----------
 
@@ -245,7 +282,7 @@ oph_engine
      input  logic [BEAT_W-1:0]                        i_stage_beat,
      input  logic [AXIS_DATA_W-1:0]                   i_stage_data,
      input  logic [FEATURES_PER_BEAT-1:0]             i_stage_invalid,
-     input  logic                                     i_start,
+     input  logic [START_COPIES-1:0]                  i_start,          // registered copies
      input  region_t                                  i_start_region,
      input  seq_t                                     i_start_seq,
      input  bank_t                                    i_start_bank,
@@ -285,7 +322,7 @@ oph_engine
      output logic [NUM_BANKS-1:0][SCRUB_SWEEPS_W-1:0] o_scrub_sweeps
    );
 
-Events. ``i_start`` comes at least 16 cycles after the previous one, and the
+Events. ``i_start`` (every copy alike) comes at least 16 cycles after the previous one, and the
 staging buffer of the event is complete in the cycle after ``i_start``.
 ``o_result_valid`` pulses exactly ``ENGINE_STAGES`` cycles after ``i_start``,
 with the eight saturated scores (bias added), the event's bank, region and
@@ -786,6 +823,7 @@ oph_decide
      input  code_t [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0]  i_code,
      output logic                                                     o_decision_valid,
      output decision_t                                                o_decision,
+     output logic [NUM_CLASSES-1:0]                                   o_class_en,
      output logic                                                     o_idle
    );
 
@@ -794,7 +832,58 @@ port directly. ``o_idle`` is 1 when no event is in the decide pipeline. In the
 cycle of ``i_event_valid`` the unit samples the enables, thresholds and codes
 of the event's bank and region together, and ``o_decision.bank`` carries the
 bank on to the record. ``o_decision.uncorrectable`` drives
-``o_trig_parity_err``.
+``o_trig_parity_err``. ``o_class_en`` is the ``CLASS_EN`` that the decision
+used, valid with ``o_decision_valid``, for the histograms.
+
+oph_hist
+--------
+
+.. code-block:: systemverilog
+
+   module oph_hist #(
+     parameter int COUNT_W = HIST_COUNT_W
+   ) (
+     input  logic                       i_clk,
+     input  logic                       i_rst_n,
+     input  logic                       i_decision_valid, // trigger register of oph_decide
+     input  decision_t                  i_decision,
+     input  logic [NUM_CLASSES-1:0]     i_class_en,
+     input  logic                       i_write_pending,  // from oph_csr
+     input  logic                       i_write,
+     input  logic [HIST_REG_ADDR_W-1:0] i_write_address,
+     input  csr_data_t                  i_write_data,
+     input  csr_strb_t                  i_write_strobe,
+     output logic                       o_write_hold,
+     input  logic                       i_read,
+     input  logic [HIST_REG_ADDR_W-1:0] i_read_address,
+     output logic                       o_read_valid,
+     output csr_data_t                  o_read_data
+   );
+
+The unit holds the histogram settings and status registers and eight memories
+of 256 x 32 bits, one per class, addressed by region and bin, each one
+``fakeram7_256x32`` through ``oph_ram_sp``. An event whose trigger is in cycle
+t is judged in cycle t with the settings of that cycle. One ``oph_hist_bin``
+per class forms the bin in three registered stages (subtract, shift, range
+check), the memories are read in t + 4, the counts are registered in t + 5,
+the all-or-nothing saturation check and the increment run in t + 6, and every
+memory that the event touches is written in t + 7. Each memory is used only in
+t + 4 and t + 7 by an event, and events are at least 8 cycles apart, so no
+update needs forwarding. ``COUNT_W`` sets the width of the counts and of
+``HIST_EVENTS``, which a unit bench makes small to reach saturation.
+
+Register port. Word addresses are the byte address minus 0x800, divided by
+4. ``i_write_pending`` is high with the address, data and strobe while the
+register block holds a write to a writable histogram register.
+``o_write_hold`` is combinational: it is high when that write clears
+``ENABLE`` or sets ``CLEAR`` and an update is still to be written or an event
+that would be binned is at the input. ``i_write`` pulses in the cycle the
+register block commits, the cycle before ``BVALID``, and the registers take
+the value at the end of it. A commit of ``CLEAR`` starts the 256-cycle sweep
+in the ``BVALID`` cycle. ``i_read`` pulses once per read. Settings and status
+are answered with ``o_read_valid`` one cycle later, and a bin in 4 or 5
+cycles, after a free cycle of its memory. A bin read during the sweep is
+answered 0 without a memory read.
 
 oph_rec
 -------
@@ -829,7 +918,11 @@ oph_inflight
      input  bank_t                i_accept_bank,  // o_meta.bank
      input  logic                 i_retire,       // o_decision_valid of oph_decide
      input  bank_t                i_retire_bank,  // o_decision.bank
-     output logic [NUM_BANKS-1:0] o_bank_busy     // to oph_load and oph_csr
+     output logic [NUM_BANKS-1:0] o_bank_busy,    // to oph_load and oph_csr
+     input  logic                 i_accept_engine, // o_meta.engine
+     input  logic                 i_result_valid, // o_event_valid of oph_merge
+     input  logic                 i_result_engine, // o_event.meta.engine
+     output engine_mask_t         o_engine_busy   // FENCE_STATUS.BUSY
    );
 
 The unit counts the events of each bank in flight, in ``INFLIGHT_W`` bits.
@@ -841,7 +934,10 @@ cycle, ``o_bank_busy`` adds the push of the current cycle to a registered
 nonzero flag. With one push per event slot of 8 cycles and ``L - 1`` (72)
 cycles from push to trigger, at most 10 events of a bank are in flight, far
 below the limit of 31. Assertions flag a push that would wrap a count and a
-trigger that finds it at 0.
+trigger that finds it at 0. A second pair of counts, one per engine, rises
+with the push and falls with the merge's output event of that engine, and
+``o_engine_busy`` is their nonzero flags, with the push of the current cycle
+added.
 
 oph_load
 --------
@@ -891,6 +987,9 @@ oph_load
      output model_addr_t                           o_load_addr,
      output logic [load_data_width(NUM_LANES)-1:0] o_load_data,
      output logic                                  o_readback_start,
+     input  engine_mask_t                          i_fenced,          // from oph_ingest
+     output engine_banks_t                         o_copy_valid,      // COPY_VALID
+     output engine_mask_t                          o_readback_failed, // LOAD_STATUS.RB_FAIL
      input  logic [NUM_ENGINES-1:0]                i_readback_done,
      input  logic [NUM_ENGINES-1:0]                i_readback_mismatch,
      input  logic [NUM_ENGINES-1:0]                i_readback_ecc_err,
@@ -937,6 +1036,16 @@ moves ``o_load_bank`` to the bank it named, which ``LOAD_STATUS.BANK`` then
 shows. ``o_start_ignored`` pulses in the cycle after a start that comes while
 a load is busy or ``i_swap_armed`` is 1. Both engines take the same load bus,
 and their readback results arrive in the same cycle.
+
+Copies. The loader registers each engine's mismatch and ECC results when the
+readback ends. In the end cycle E the engines whose ``i_fenced`` bit is 0
+decide ``o_done``, ``o_error`` and ``o_error_code``, through a few gates from
+``i_fenced``, which must therefore come straight from the ingest's register.
+``o_copy_valid`` of the bank falls for both engines with ``o_bank_valid`` and
+rises in cycle E for every engine whose readback was clean, when the load
+succeeds. ``o_readback_failed`` is valid with ``o_done`` or ``o_error`` and
+holds until the next end. It is 0 after a load that ended before its
+readback.
 
 oph_csr
 -------
@@ -1019,7 +1128,27 @@ oph_csr
      input  logic [NUM_ENGINES-1:0]                                   i_inject_done,
      input  logic [NUM_ENGINES-1:0]                                   i_inject_refused,
      input  logic [NUM_ENGINES-1:0]                                   i_inject_aborted,
-     output logic [NUM_BANKS-1:0]                                     o_bank_ue,
+     output engine_banks_t                                            o_engine_bank_ue,
+     output logic                                                     o_fence_write,
+     output engine_mask_t                                             o_fence_value,
+     output logic                                                     o_fence_auto,
+     input  engine_mask_t                                             i_fenced,
+     input  engine_mask_t                                             i_engine_busy,
+     input  logic                                                     i_fence_refused,
+     input  logic                                                     i_fence_auto_done,
+     input  logic                                                     i_fence_auto_engine,
+     input  engine_banks_t                                            i_copy_valid,
+     input  engine_mask_t                                             i_readback_failed,
+     output logic                                                     o_hist_write_pending,
+     output logic                                                     o_hist_write,
+     output logic [HIST_REG_ADDR_W-1:0]                               o_hist_write_address,
+     output csr_data_t                                                o_hist_write_data,
+     output csr_strb_t                                                o_hist_write_strobe,
+     input  logic                                                     i_hist_write_hold,
+     output logic                                                     o_hist_read,
+     output logic [HIST_REG_ADDR_W-1:0]                               o_hist_read_address,
+     input  logic                                                     i_hist_read_valid,
+     input  csr_data_t                                                i_hist_read_data,
      output logic                                                     o_irq,
      output logic [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0]   o_class_en,
      output score_t [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] o_thresh,
@@ -1061,8 +1190,8 @@ in a cycle.
 
 ``oph_csr_logs`` (``u_logs``) holds the UE, CE and scrub logs, each an
 ``oph_csr_log`` that keeps its first report and flags an overflow, taking
-engine 0 first. It also holds ``BANK_UE`` (``o_bank_ue``) and the interrupt
-status, enable and ``o_irq``.
+engine 0 first. It also holds ``BANK_UE`` per engine and bank
+(``o_engine_bank_ue``) and the interrupt status, enable and ``o_irq``.
 
 ``oph_csr_scrub`` (``u_scrub``) holds the scrub control, position and sweep
 registers and the injection registers. It checks a ``GO``, sends
@@ -1108,10 +1237,34 @@ copy. ``BANK_VALID``, ``LOAD_BUSY``, ``NEXT_SEQ``, ``SWAP_SEQ`` and
 ``LOAD_STATUS.BANK`` (``i_load_bank``, the target of the last load started)
 are read as the inputs stand.
 
-``o_bank_ue[b]`` is set one cycle after a walk UE report of bank b or a scrub
-UE count of bank b, and is 0 in every cycle after one in which
-``i_load_claim[b]`` is 1. A scrub UE report of a bank whose ``o_bank_ue`` is
-already set is counted, but neither logged nor raises the ``ECC_UE`` cause.
+``o_engine_bank_ue[e][b]`` is set one cycle after a walk UE report of engine
+e for bank b or a scrub UE count of engine e in bank b, and is 0 in every
+cycle after one in which ``i_load_claim[b]`` is 1. A scrub UE report of a bank
+whose bit is set in either engine is counted, but neither logged nor raises
+the ``ECC_UE`` cause. ``SCRUB_STATUS.BANK_UE`` is the OR over the engines
+whose ``i_fenced`` bit is 0.
+
+Fencing. ``o_fence_write`` pulses with ``o_fence_value`` in the ``BVALID``
+cycle of a ``FENCE_CTRL`` write with byte 0 enabled, like ``o_swap_arm``, and
+``o_fence_auto`` is the ``AUTO`` register. ``FENCE_CTRL.FENCE``,
+``FENCE_STATUS.FENCED``, ``BUSY`` and ``HALF_RATE`` read ``i_fenced`` and
+``i_engine_busy`` as they stand. ``REFUSED``, ``AUTO_FENCED`` and
+``AUTO_ENGINE`` are registered from the ingest's pulses, as are the ``FENCE``
+and ``FENCE_ERR`` causes, so they show three cycles after the request's
+``BVALID``. ``COPY_STATUS`` reads ``i_copy_valid`` and the per-engine
+``BANK_UE``, and ``LOAD_STATUS.RB_FAIL`` is captured from
+``i_readback_failed`` with the other end-of-load fields.
+
+Histogram window. Addresses 0x800 to 0x9FC go to ``oph_hist``. The bus
+decodes the valid ones itself, answers the others with ``SLVERR`` and answers
+writes to the read-only ones with ``OKAY`` without forwarding them. A write
+to a writable histogram register raises ``o_hist_write_pending`` with its
+word address, data and strobe, and commits in the first cycle in which
+``i_hist_write_hold`` is low, with ``o_hist_write`` in that cycle and
+``BVALID`` in the next. A read pulses ``o_hist_read`` in the cycle after its
+address handshake and waits for ``i_hist_read_valid``. ``RVALID`` rises two
+cycles after it. Every other register keeps its read latency of three
+cycles after the address handshake.
 
 RAM wrappers
 ------------
@@ -1154,6 +1307,38 @@ A lane therefore holds 10 macros per bank and 20 in all. The record FIFO
 Both wrappers give the testbench ``backdoor_read(address)``,
 ``backdoor_write(address, data)`` and ``backdoor_flip(address, bit)`` outside
 synthesis, whatever the mapping.
+
+Slice registers
+---------------
+
+A wide register that one enable loads, or a wide word that one select
+steers, would put hundreds of loads on that net at full size. Two small
+modules spread such a net over registered copies, one per slice of the word,
+so that no register drives more than 32 loads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Parameters
+     - Ports and behaviour
+   * - ``oph_slice_reg``
+     - ``WIDTH``, ``SLICE``
+     - ``i_load_early`` arrives one cycle before the load. Each slice of
+       ``SLICE`` bits has its own reset copy of it, and loads ``i_data``
+       into ``o_data`` in the next cycle. The data is not reset.
+   * - ``oph_slice_mux``
+     - ``WIDTH``, ``SLICE``, ``WAYS``
+     - ``i_select_early`` and ``i_select_load`` arrive one cycle early. Each
+       slice has its own copy of the select, loaded when ``i_select_load`` is
+       1, and takes its bits of ``o_data`` from way ``i_data[select]``. An
+       unused select code reads the last way.
+
+Decide's trigger register, the leaf's results, the feature buffer's level
+copies, the record unit's scores and the register bus's read data use
+``oph_slice_reg``. The bank selects of the lane and leaf, the readback select
+of the lane, the RAM wrapper's row select, the FIFO's head select, the record
+unit's beat select and the merge's result select use ``oph_slice_mux``.
 
 Instance names
 --------------
