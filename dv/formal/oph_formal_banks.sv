@@ -66,6 +66,7 @@ module oph_formal_banks
   logic [BEAT_W-1:0] stage_beat;
   logic [AXIS_DATA_W-1:0] stage_data;
   logic [FEATURES_PER_BEAT-1:0] stage_invalid;
+  logic [START_COPIES-1:0][NUM_ENGINES-1:0] start_copies;
   logic [NUM_ENGINES-1:0] start;
   region_t start_region;
   seq_t start_seq;
@@ -154,7 +155,7 @@ module oph_formal_banks
     .o_stage_beat    (stage_beat),
     .o_stage_data    (stage_data),
     .o_stage_invalid (stage_invalid),
-    .o_start         (start),
+    .o_start         (start_copies),
     .o_start_region  (start_region),
     .o_start_seq     (start_seq),
     .o_start_bank    (start_bank),
@@ -275,7 +276,15 @@ module oph_formal_banks
   logic [FLIGHT-1:0] flight_bank_r;
   logic [FLIGHT-1:0] flight_engine_r;
 
+  assign start = start_copies[0];
   assign start_any = |start;
+
+  // Every copy of the start is the same start
+  always_comb begin
+    for (int copy = 1; copy < START_COPIES; copy++) begin
+      assert (!i_rst_n || start_copies[copy] == start);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

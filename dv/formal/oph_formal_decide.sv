@@ -14,7 +14,7 @@ module oph_formal_decide
 
   logic decision_valid;
   decision_t decision;
-  logic [NUM_CLASSES-1:0] class_en;
+  logic [NUM_CLASSES-1:0] class_en_out;
   logic idle;
 
   oph_decide u_decide (
@@ -27,7 +27,7 @@ module oph_formal_decide
     .i_code          (i_code),
     .o_decision_valid(decision_valid),
     .o_decision      (decision),
-    .o_class_en      (class_en),
+    .o_class_en      (class_en_out),
     .o_idle          (idle)
   );
 
@@ -164,7 +164,7 @@ module oph_formal_decide
   // The class enables beside the decision are those its verdict used
   class_en_p :
   assert property (@(posedge i_clk) !i_rst_n || !decision_valid ||
-                   class_en == class_en_line_r[DECIDE_STAGES-1]);
+                   class_en_out == class_en_line_r[DECIDE_STAGES-1]);
 
   idle_p :
   assert property (@(posedge i_clk) !i_rst_n || idle == (valid_line_r == '0));

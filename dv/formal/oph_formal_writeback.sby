@@ -15,7 +15,7 @@ timeout 900
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL oph_pkg.sv oph_fifo.sv oph_signature.sv oph_ram_cut.sv oph_lane.sv oph_leaf.sv oph_formal_storage.sv oph_formal_writeback.sv --top oph_formal_writeback
+read_slang -D SYNTHESIS -D FORMAL oph_pkg.sv oph_slice_reg.sv oph_slice_mux.sv oph_fifo.sv oph_signature.sv oph_ram_cut.sv oph_lane.sv oph_leaf.sv oph_formal_storage.sv oph_formal_writeback.sv --top oph_formal_writeback
 cutpoint -blackbox
 prep -top oph_formal_writeback
 node0: chformal -assert -remove oph_formal_writeback/*leaf_* oph_formal_writeback/gen_bank?1?.*
@@ -24,6 +24,8 @@ leaf: chformal -assert -remove oph_formal_writeback/*node_*
 
 [files]
 ../../rtl/oph_pkg.sv
+../../rtl/oph_slice_reg.sv
+../../rtl/oph_slice_mux.sv
 ../../rtl/oph_fifo.sv
 ../../rtl/oph_signature.sv
 ../../rtl/oph_lane.sv
