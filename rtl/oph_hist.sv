@@ -67,7 +67,8 @@ module oph_hist
 
   // Settings
   logic enable_r;
-  logic mode_r;
+  // One copy of MODE per class, each steering only its own class's target and score
+  classes_t mode_r;
   logic [NUM_BANKS-1:0] banks_r;
   class_t page_class_r;
   region_t page_region_r;
@@ -78,8 +79,10 @@ module oph_hist
   logic clearing_r;
   logic saturated_r;
   count_t events_r;
-  // One copy of CLEARING per memory, each steering only its own memory's pins
-  classes_t sweep_r;
+  // Three copies of CLEARING per memory, each steering a third of its own memory's pins
+  localparam int SWEEP_COPIES = 3;
+  localparam int HALF_WORD = WORD_W / 2;
+  logic [NUM_CLASSES-1:0][SWEEP_COPIES-1:0] sweep_r;
   word_addr_t sweep_address_r;
   logic sweep_last;
 
@@ -202,7 +205,7 @@ module oph_hist
   always_comb begin
     ctrl_word = '0;
     ctrl_word[HIST_CTRL_ENABLE] = enable_r;
-    ctrl_word[HIST_CTRL_MODE] = mode_r;
+    ctrl_word[HIST_CTRL_MODE] = mode_r[0];
     ctrl_word[HIST_CTRL_BANKS+:NUM_BANKS] = banks_r;
 
     status_word = '0;
@@ -253,7 +256,7 @@ module oph_hist
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       enable_r <= 1'b0;
-      mode_r <= 1'b0;
+      mode_r <= '0;
       banks_r <= HIST_BANKS_RESET;
       page_class_r <= '0;
       page_region_r <= '0;
@@ -262,7 +265,7 @@ module oph_hist
     end else begin
       if (write_ctrl) begin
         enable_r <= ctrl_merged[HIST_CTRL_ENABLE];
-        mode_r   <= ctrl_merged[HIST_CTRL_MODE];
+        mode_r   <= {NUM_CLASSES{ctrl_merged[HIST_CTRL_MODE]}};
         banks_r  <= ctrl_merged[HIST_CTRL_BANKS+:NUM_BANKS];
       end
       if (write_page) begin
@@ -298,8 +301,8 @@ module oph_hist
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      targets[c] = mode_r ? i_class_en[c] : (i_decision.class_index == class_t'(c));
-      target_scores[c] = mode_r ? i_decision.scores[c] : i_decision.score;
+      targets[c] = mode_r[c] ? i_class_en[c] : (i_decision.class_index == class_t'(c));
+      target_scores[c] = mode_r[c] ? i_decision.scores[c] : i_decision.score;
     end
   end
 
@@ -538,10 +541,12 @@ module oph_hist
   // drives the memories from its own registers rather than through the port registers.
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      ram_enable[c] = sweep_r[c] || port_enable_r[c];
-      ram_write[c] = sweep_r[c] || port_write_r[c];
-      ram_address[c] = sweep_r[c] ? sweep_address_r : port_address_r[c];
-      ram_write_data[c] = sweep_r[c] ? '0 : port_data_r[c];
+      ram_enable[c] = sweep_r[c][0] || port_enable_r[c];
+      ram_write[c] = sweep_r[c][0] || port_write_r[c];
+      ram_address[c] = sweep_r[c][0] ? sweep_address_r : port_address_r[c];
+      ram_write_data[c][HALF_WORD-1:0] = sweep_r[c][1] ? '0 : port_data_r[c][HALF_WORD-1:0];
+      ram_write_data[c][WORD_W-1:HALF_WORD] = sweep_r[c][2] ? '0 :
+          port_data_r[c][WORD_W-1:HALF_WORD];
     end
   end
 
@@ -694,8 +699,12 @@ module oph_hist
   else $error("oph_hist: clearing rose without a clear");
 
   sweep_copies_a :
-  assert property (sweep_r == {NUM_CLASSES{clearing_r}})
+  assert property (sweep_r == {(NUM_CLASSES * SWEEP_COPIES) {clearing_r}})
   else $error("oph_hist: sweep copies differ from CLEARING");
+
+  mode_copies_a :
+  assert property (mode_r == {NUM_CLASSES{mode_r[0]}})
+  else $error("oph_hist: MODE copies differ");
 
   sweep_alone_a :
   assert property (clearing_r |-> !updates_pending && (port_enable_r & port_write_r) == '0)

@@ -15,12 +15,16 @@ module oph_hist_bin
   localparam logic [HIST_BIN_W-1:0] BIN_ABOVE = HIST_BIN_W'(HIST_BINS - 1);
   // Quotients from this value up land in the top bin
   localparam int QUOTIENT_TOP = HIST_BINS - 2;
+  // Copies of the shift, each steering one slice of the quotient
+  localparam int SHIFT_COPIES = 3;
+  localparam int QUOTIENT_SLICE = (SCORE_W + SHIFT_COPIES - 1) / SHIFT_COPIES;
 
   typedef logic signed [DIFF_W-1:0] difference_t;
   typedef logic [SCORE_W-1:0] quotient_t;
 
   difference_t difference_r;
-  logic [HIST_SHIFT_W-1:0] shift_r;
+  logic [SHIFT_COPIES-1:0][HIST_SHIFT_W-1:0] shift_r;
+  quotient_t [SHIFT_COPIES-1:0] shifted;
   logic below_r;
   quotient_t quotient_r;
   logic above;
@@ -32,15 +36,25 @@ module oph_hist_bin
   // Subtract the base at 26 bits, t + 1
   always_ff @(posedge i_clk) begin
     difference_r <= difference_t'(i_score) - difference_t'(i_base);
-    shift_r <= i_shift;
+    shift_r <= {SHIFT_COPIES{i_shift}};
   end
 
   // Shift by 0 to 24, t + 2
   // A negative difference lands in bin 0 whatever its quotient, so the sign bit is dropped
   // before the shift.
+  for (genvar k = 0; k < SHIFT_COPIES; k++) begin : gen_shift
+    localparam int LSB = k * QUOTIENT_SLICE;
+    localparam int WIDTH = (SCORE_W - LSB < QUOTIENT_SLICE) ? SCORE_W - LSB : QUOTIENT_SLICE;
+
+    assign shifted[k] = quotient_t'(difference_r[SCORE_W-1:0]) >> shift_r[k];
+
+    always_ff @(posedge i_clk) begin
+      quotient_r[LSB+:WIDTH] <= shifted[k][LSB+:WIDTH];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     below_r <= difference_r[DIFF_W-1];
-    quotient_r <= quotient_t'(difference_r[SCORE_W-1:0]) >> shift_r;
   end
 
   // Check the range, t + 3
@@ -60,6 +74,11 @@ module oph_hist_bin
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
   endclocking
+
+  // Every copy of the shift is the same shift
+  shift_copies_a :
+  assert property (!$isunknown(shift_r[0]) |-> shift_r == {SHIFT_COPIES{shift_r[0]}})
+  else $error("oph_hist_bin: shift copies differ");
 
   // The top bin is taken only by a quotient past bin 62
   above_top_a :
