@@ -119,6 +119,9 @@ class Script:
         self.unit_info = []
         self.windows = []
         self.causes = 0
+        # Plant the engine marker by ECC_INJECT rather than the backdoor, so that the test
+        # also runs on a gate netlist, whose memories have no backdoor
+        self.inject_markers = False
 
     # Events of the pool
     def take(self, count):
@@ -175,7 +178,10 @@ class Script:
         """The engine 1 marker in a bank, the active one by default."""
         bank = self.state.active_bank if bank is None else bank
         if not any(w["kind"] == "marker" for w in self.open_words(1, bank)):
-            self.mark(1, bank, MARK_LANE, 0, MARK_ADDRESS, [MARK_BIT], kind="marker")
+            inject = (self.inject_markers and self.state.copy_valid[1][bank]
+                      and self.state.load is None)
+            self.mark(1, bank, MARK_LANE, 0, MARK_ADDRESS, [MARK_BIT], inject=inject,
+                      kind="marker")
 
     def run_ops(self, ops):
         result = model.ingest([], ops, self.state, end_cycle=self.now + STEP_GAP)
@@ -618,6 +624,7 @@ def fence_full_rate(g, inputs):
 
 def fence_offsets(g, inputs):
     script = one_model(g, inputs, 9000)
+    script.inject_markers = True
     script.config(0, 0)
     script.load(0)
     script.marker()
