@@ -164,7 +164,8 @@ equiv: $(if $(filter $(GATES_NETLIST),$(NETLIST)),$(GATES_NETLIST))
 # Run top-level tests on a netlist from X, with the cell models of the platform
 # The tests use the register map alone and no RAM backdoor, which a flat netlist cannot serve.
 GATES_SIM_DIR := $(GATES_DIR)/sim/$(NETLIST_NAME)
-GATES_TESTS ?= smoke swap_direct_load swap_registers swap_races swap_write_hold ecc_walk
+GATES_TESTS ?= smoke swap_direct_load swap_registers swap_races swap_write_hold ecc_walk \
+	fence_offsets hist_control
 GATES_TEST ?=
 GATES_RUN_TESTS := $(or $(GATES_TEST),$(GATES_TESTS))
 GATES_SEED ?= 1
