@@ -39,12 +39,74 @@ The target comes from ``dv/formal/formal.mk``. It runs each unit's ``.sby``
 file with all its tasks, writes each task to ``build/formal/<unit>_<task>/``,
 and then runs the tests ``formal_<unit>`` through ``make test``. It fails if
 any task fails, ends with an error, is left undecided or runs out of time (600
-or 900 seconds per task), or if any simulation test fails. Without the
-scrubber and write-back proofs a whole run takes about two minutes on one core.
-The scrubber's four tasks add about 15 seconds and the write-back proof's four
-about 90 seconds. The longest single tasks are the write-back proofs of the
-node memories of bank 0 and bank 1 (about 35 and 27 seconds), the merge proof
-(about 35 seconds) and the loader's cover task (about 25 seconds).
+or 900 seconds per task), or if any simulation test fails.
+
+The table gives the wall time of ``make formal-<unit>``, all tasks of the
+unit one after another, measured on the 8-core machine while a full-size
+synthesis, a layout run and the lint ran beside it (load average 8 to 20).
+Every task stays well within a third of its limit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Tasks
+     - Limit per task
+     - ``make formal-<unit>``
+   * - ``fifo``
+     - 4
+     - 600 s
+     - 7 s
+   * - ``merge``
+     - 2
+     - 900 s
+     - 144 s
+   * - ``ingest``
+     - 2
+     - 600 s
+     - 12 s
+   * - ``decide``
+     - 2
+     - 600 s
+     - 5 s
+   * - ``rec``
+     - 2
+     - 900 s
+     - 4 s
+   * - ``csr``
+     - 12
+     - 900 s
+     - 195 s (at most 19 s a task)
+   * - ``load``
+     - 2
+     - 900 s
+     - 137 s
+   * - ``inflight``
+     - 2
+     - 600 s
+     - 24 s
+   * - ``banks``
+     - 2
+     - 900 s
+     - 29 s
+   * - ``scrub``
+     - 4
+     - 600 s
+     - 10 s
+   * - ``writeback``
+     - 4
+     - 900 s
+     - 60 s
+   * - ``hist``
+     - 1
+     - 900 s
+     - 3 s
+
+The register block's proof was one bench of all its register modules, which
+took 652 s of its 900 s limit on a loaded machine. It is now one wrapper whose
+twelve tasks each turn on one property group (bus, control with the fences,
+decision registers, counters, logs, scrub), prove and cover, so that each task
+holds the state of its own group only.
 
 You can run one unit's proof with ``make formal-<unit>`` (for example ``make
 formal-merge``) and one simulation run with ``make test TEST=formal_merge``.
@@ -174,6 +236,38 @@ between the two proofs: its walk busy mask matches the walk commands that enter
 the distribution tree with the scrubber's commands, and no scrub or injection
 command reaches a bank under load.
 
+Fencing and histograms
+~~~~~~~~~~~~~~~~~~~~~~
+
+``oph_formal_ingest`` proves the fence arbiter against an independent
+reference of the specification's order (engine 0's automatic request, engine
+1's, then the software request), that the starts of one engine are at least
+16 cycles apart and that no staging write reaches an engine within 8 cycles
+of its accepted event's start (``engine_spacing_p``, ``engine_rest_p``), that
+no event starts on an engine whose fence took effect before its first beat
+(``fence_first_p``), that both engines are never fenced (``fence_one_p``),
+and that an event goes to the engine that did not take the last accepted one
+while both are in service (``pointer_p``). ``oph_formal_inflight`` proves the
+per-engine busy counts, and ``oph_formal_banks`` adds that a copy is valid
+only in a valid bank, that no copy is set while the loader owns its bank,
+that an engine without a valid copy of a valid bank stays fenced, and that an
+event starts only on an engine whose copy of its bank was valid at its
+deciding beat. ``oph_formal_load`` proves that the engines in service in the
+end cycle decide a load's result and ``RB_FAIL``. The merge proves that
+results of one engine are at least 16 cycles apart and results of the two
+engines at least 8.
+
+``oph_formal_hist`` holds ``oph_hist`` with a count width of 3 and its eight
+memories cut, so that it proves control and addresses, not count values, which
+the simulation runs check. It proves that every update is read in t + 4 and
+written to the same word in t + 7, or refused whole with ``SATURATED`` set,
+that no other write reaches a memory, so a memory takes one update per event,
+that every word is written 0 before ``CLEARING`` drops, which takes exactly
+256 cycles, that a disable or clear commits only with no update pending and
+waits at most 7 cycles, and that every read gets one response within 16
+cycles. The proof is by k-induction at length 10, and its base case stays
+inside the clear after reset, so it rests on the induction step.
+
 Environment
 -----------
 
@@ -191,6 +285,9 @@ of the unit interfaces document.
    * - ``oph_merge``
      - Metadata pushes are at least 8 cycles apart, with consecutive sequence
        numbers from 0 and the engine equal to bit 0 of the sequence number.
+       The proof therefore covers both engines in service only. With one
+       engine fenced the merge is checked by its own assertions in the
+       top-level fence tests.
        Each engine returns exactly one result, ``ENGINE_STAGES`` (64) cycles
        after the push of its event, with that event's sequence number and
        bank, and holds its result at zero while it returns none.
