@@ -47,3 +47,15 @@ lint_off -rule MULTIDRIVEN -file "*rtl/oph_csr_counter.sv" -match "*'count_r'*"
 
 // The formal bench builds oph_fifo at depth 3, where its own count bound is always met
 lint_off -rule CMPCONST -file "*rtl/oph_fifo.sv" -match "Comparison is constant*"
+
+// The histogram unit bench holds oph_hist alone, which uses few of the register map's
+// constants, and the test runner passes NUM_LANES to every bench
+lint_off -rule UNUSEDPARAM -file "*rtl/oph_csr_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*dv/hist/oph_tb_hist.sv" -match "*'NUM_LANES'*"
+
+// The histogram unit bench's steps are objects that the file reader fills and the players
+// read, which the lint pass does not follow, and they carry the names of the signals they drive
+lint_off -rule UNUSEDSIGNAL -file "*dv/hist/oph_tb_hist.sv"
+lint_off -rule VARHIDDEN -file "*dv/hist/oph_tb_hist.sv"
+lint_off -rule DECLFILENAME -file "*dv/hist/oph_tb_hist.sv" -match "*'Step'*"
+

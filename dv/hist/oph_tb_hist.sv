@@ -580,7 +580,7 @@ module oph_tb_hist
         play_writes(phase_writes[p]);
         play_reads(phase_reads[p]);
       join
-      repeat (phase_end[p].gap) @(posedge clk);
+      repeat (int'(phase_end[p].gap)) @(posedge clk);
       if (phase_end[p].reset_cycles > 0) begin
         $display("tb: phase %0d ends in a %0d-cycle reset at cycle %0d", p,
                  phase_end[p].reset_cycles, cycle);

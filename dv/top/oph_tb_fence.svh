@@ -180,7 +180,8 @@
     end
     $display("tb: step %0d: FENCE_CTRL 0x%03h %s, FENCE_STATUS 0x%08h", step, value,
              (result == FENCE_RESULT_REFUSED) ? "refused" : (result == FENCE_RESULT_GRANTED)
-             ? "granted" : "requests nothing", data);
+             ? "granted" : (result == FENCE_RESULT_NONE) ? "requests nothing" : "of unknown outcome",
+             data);
   endtask
 
   // Word planted in one engine's copy of a bank while the load writes it
@@ -400,7 +401,7 @@
       for (int e = 0; e < NUM_ENGINES; e++) begin
         reg_read("SCRUB_SWEEPS", data, e);
         for (int b = 0; b < NUM_BANKS; b++) begin
-          now = int'(b ? data[31:16] : data[15:0]);
+          now = (b != 0) ? int'(data[31:16]) : int'(data[15:0]);
           if (copies[2*e+b] && ((now - start[e][b]) & 'hFFFF) < FENCE_SCRUB_SWEEPS) done = 0;
         end
       end
