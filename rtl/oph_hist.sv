@@ -67,8 +67,10 @@ module oph_hist
 
   // Settings
   logic enable_r;
-  // One copy of MODE per class, each steering only its own class's target and score
-  classes_t mode_r;
+  // Three copies of MODE per class: one steers the class's target and two a half of its score
+  localparam int MODE_COPIES = 3;
+  localparam int SCORE_HALF = SCORE_W / 2;
+  logic [NUM_CLASSES-1:0][MODE_COPIES-1:0] mode_r;
   logic [NUM_BANKS-1:0] banks_r;
   class_t page_class_r;
   region_t page_region_r;
@@ -205,7 +207,7 @@ module oph_hist
   always_comb begin
     ctrl_word = '0;
     ctrl_word[HIST_CTRL_ENABLE] = enable_r;
-    ctrl_word[HIST_CTRL_MODE] = mode_r[0];
+    ctrl_word[HIST_CTRL_MODE] = mode_r[0][0];
     ctrl_word[HIST_CTRL_BANKS+:NUM_BANKS] = banks_r;
 
     status_word = '0;
@@ -265,7 +267,7 @@ module oph_hist
     end else begin
       if (write_ctrl) begin
         enable_r <= ctrl_merged[HIST_CTRL_ENABLE];
-        mode_r   <= {NUM_CLASSES{ctrl_merged[HIST_CTRL_MODE]}};
+        mode_r   <= {(NUM_CLASSES * MODE_COPIES) {ctrl_merged[HIST_CTRL_MODE]}};
         banks_r  <= ctrl_merged[HIST_CTRL_BANKS+:NUM_BANKS];
       end
       if (write_page) begin
@@ -301,8 +303,11 @@ module oph_hist
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      targets[c] = mode_r[c] ? i_class_en[c] : (i_decision.class_index == class_t'(c));
-      target_scores[c] = mode_r[c] ? i_decision.scores[c] : i_decision.score;
+      targets[c] = mode_r[c][0] ? i_class_en[c] : (i_decision.class_index == class_t'(c));
+      target_scores[c][SCORE_HALF-1:0] = mode_r[c][1] ? i_decision.scores[c][SCORE_HALF-1:0] :
+          i_decision.score[SCORE_HALF-1:0];
+      target_scores[c][SCORE_W-1:SCORE_HALF] = mode_r[c][2] ?
+          i_decision.scores[c][SCORE_W-1:SCORE_HALF] : i_decision.score[SCORE_W-1:SCORE_HALF];
     end
   end
 
@@ -703,7 +708,7 @@ module oph_hist
   else $error("oph_hist: sweep copies differ from CLEARING");
 
   mode_copies_a :
-  assert property (mode_r == {NUM_CLASSES{mode_r[0]}})
+  assert property (mode_r == {(NUM_CLASSES * MODE_COPIES) {mode_r[0][0]}})
   else $error("oph_hist: MODE copies differ");
 
   sweep_alone_a :

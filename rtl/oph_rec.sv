@@ -27,7 +27,7 @@ module oph_rec
   localparam int SCORES_SLICE = 10;
   // Slices of the beat select, each steered by its own copy of the beat
   localparam int BEAT_WAYS = RECORD_BEATS;
-  localparam int BEAT_SLICE = 16;
+  localparam int BEAT_SLICE = 12;
 
   typedef logic [FIFO_ADDR_W-1:0] fifo_addr_t;
   typedef logic [FILL_W-1:0] fill_t;

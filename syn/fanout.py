@@ -47,7 +47,7 @@ def source(net, driver, single_input):
     while net in driver and net not in seen:
         seen.add(net)
         cell, instance = driver[net]
-        if not cell.startswith(("BUF", "INV", "HB")) or len(single_input[net]) != 1:
+        if not cell.startswith(("BUF", "INV", "CKINV", "HB")) or len(single_input[net]) != 1:
             return f"{cell} {instance}"
         net = single_input[net][0]
     return net

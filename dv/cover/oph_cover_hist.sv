@@ -140,7 +140,7 @@ bind oph_hist oph_cover_hist u_cover (
   .i_uncorrectable   (i_decision.uncorrectable),
   .i_class_en        (i_class_en),
   .i_enable          (enable_r),
-  .i_mode            (mode_r[0]),
+  .i_mode            (mode_r[0][0]),
   .i_bank_selected   (bank_selected),
   .i_clearing        (clearing_r),
   .i_eligible        (eligible),
