@@ -5,7 +5,7 @@ The full-size block (two engines of 32 lanes each) is synthesized and timed
 at the slow corner of ASAP7 with one 575 MHz clock. The standard cells are the
 RVT libraries of the SS corner (NLDM) of the OpenROAD flow's asap7 platform.
 The model RAMs of both banks, which hold every word with its SECDED check
-bits, and the record FIFO are macros, which synthesis reads as cells of their
+bits, the histogram memories and the record FIFO are macros, which synthesis reads as cells of their
 own Liberty files, so they stay black boxes. Layout runs at a reduced lane
 count, as the README states, so this run is the only timing of the full
 design.
@@ -115,81 +115,80 @@ pessimistic of the two on high-fan-out nets and long adders.
 Results
 -------
 
-All figures below were measured by ``make synth`` on the full-size design.
-The second column gives the figures of the same target before the fan-out
-copies (the registers that drive at most 32 loads, see Fan-out), and the
-third those of version 1.1, before SECDED, the scrubber and the distribution
-trees.
+All figures below were measured by ``make synth`` on the full-size design of
+version 1.4, with engine fencing, the score histograms and the slice
+registers. The second column gives the figures of version 1.2, and the third
+those of version 1.1, before SECDED, the scrubber and the distribution trees.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Value
-     - Before the copies
+     - Version 1.4
+     - Version 1.2
      - Version 1.1
    * - Cells
+     - 2,180,885
      - 2,167,238
-     - 2,091,056
      - 1,529,478
    * - Registers
+     - 591,241
      - 589,196
-     - 552,618
      - 400,769
    * - Area, cells and macros
+     - 1,163,032 um²
      - 1,158,465 um²
-     - 1,147,075 um²
      - 997,465 um²
    * - Area of the macros
-     - 826,115 um²
+     - 828,867 um²
      - 826,115 um²
      - 763,854 um²
    * - Worst slack, layout estimate
+     - +162 ps
      - +237 ps
-     - +249 ps
      - +254 ps
    * - Worst slack, ideal clocks
+     - +142.2 ps
      - +137.4 ps
-     - +175.5 ps
      - +116.3 ps
    * - Total negative slack, ideal clocks
      - 0 ps
      - 0 ps
      - 0 ps
    * - Largest load count of a register, through buffers and inverters
+     - 39
      - 113
-     - 1,976
      -
    * - Largest driven net
+     - 273 loads
      - 286 loads
-     - 358 loads
      - 461 loads
    * - Nets over the slew limit, before repair
+     - 25,499
      - 25,683
-     - 21,160
      - 18,965
    * - Worst slew, before repair (limit 227 ps)
      - 718 ps
-     - 652 ps
+     - 718 ps
      - 911 ps
    * - Nets over the capacitance limit, before repair
+     - 3,712
      - 3,732
-     - 12
      - 1,677
    * - Nets over the fan-out limit
      - 0
      - 0
      - 0
 
-The copies add 36,578 registers (6.6%) and 11,390 um² of cell area (1.0%).
-Most of the new slew and capacitance violations are on nets of single-size
-registers that now drive up to 32 loads each, which the repair step of layout
-resizes or buffers.
+Fencing, the histograms with their eight memories, and the slice registers
+add 2,045 registers and 4,567 um² over version 1.2, of which 2,752 um² are
+the histogram macros.
 
 The macro counts from ``make synth`` match the memory plan of the
 architecture, with two engines of 32 lanes and two model banks. Each bank of
 each model RAM is its own instance, so every lane holds 20 model macros and
-the block holds 1,280, plus the two register files of the record FIFO.
+the block holds 1,280, plus the eight histogram memories and the two register
+files of the record FIFO.
 
 .. list-table::
    :header-rows: 1
@@ -203,10 +202,11 @@ the block holds 1,280, plus the two register files of the record FIFO.
      - 429,293.7
      - leaf values, one per lane and bank
    * - ``fakeram7_256x32``
-     - 1,152
-     - 396,270.7
+     - 1,160
+     - 399,022.6
      - node levels 2 to 6, nine per lane and bank (one each for levels 2 to
-       4, two for level 5 and four for level 6)
+       4, two for level 5 and four for level 6), and one histogram memory per
+       class
    * - ``fakeregfile_128x64``
      - 2
      - 550.4
@@ -228,13 +228,13 @@ The table gives the worst endpoint of each group by ideal clocks, from the
      - Worst slack
      - Path
    * - Input to register
-     - +304.5 ps
+     - +176.0 ps
      - ``i_rec_tready`` to the unread count of the record unit,
        ``u_rec.unread_r[7]``
    * - Register to register
-     - +137.4 ps
-     - second to third adder level of class 6 in ``u_reduce`` of engine 0,
-       ``gen_tree[2].sum_r[3][0]`` to ``gen_tree[3].sum_r[1][25]``
+     - +142.2 ps
+     - third to fourth adder level of class 4 in ``u_reduce`` of engine 1,
+       ``gen_tree[2].sum_r[5][0]`` to ``gen_tree[3].sum_r[2][25]``
    * - Register to output
      - +825.4 ps
      - record FIFO macro to ``o_rec_tdata``
@@ -243,32 +243,34 @@ The table gives the worst endpoint of each group by ideal clocks, from the
      - no path from an input to an output
 
 Both slack figures are set in the adder trees of ``u_reduce``. By ideal
-clocks the 20 worst endpoints of ``endpoints.rpt`` all lie in these trees,
-the first at the register-to-register path in the table. By the layout
+clocks the three worst endpoints of ``endpoints.rpt`` lie in these trees, and
+the fourth is a scrub counter of the register block (+171.2 ps). By the layout
 estimate the latest path runs from the third to the fourth adder level of
-class 7 in engine 0 (``gen_tree[3].sum_r[2][0]`` to
-``gen_tree[4].sum_r[1][27]``), with 237 ps to spare. The ideal-clock slack of
-these adders moves by some tens of picoseconds between runs of nearly equal
-RTL (+168.7 ps in a run before the per-bit selects became continuous
-assignments).
+class 4 in engine 1, with 162 ps to spare. The histogram unit, whose write
+hold is combinational from the trigger register through the register bus's
+commit into the histogram settings, is not among the worst paths. The
+ideal-clock slack of the adders moves by some tens of picoseconds between runs
+of nearly equal RTL.
 
 Fan-out
 -------
 
 ``make synth`` runs ``syn/fanout.py`` on the netlist and writes the 12
 driven nets with the most loads to ``fanout.rpt``, each with the register or
-cell that sets it. The script follows buffers and inverters back to that
-cell. It leaves out the clock, the reset and the nets of tie cells. The
-netlist has one tie-low net, with 6,037 loads, which holds the unused write
+cell that sets it. The script follows buffers and inverters, clock inverters
+included, back to that cell. It leaves out the clock, the reset and the nets
+of tie cells. The netlist has one tie-low net, which holds the unused write
 data and address bits of the model RAM macros, and one tie-high net.
 
 The first section of the report lists nets, and the second lists the cells
 that set them, each with the loads of every net it reaches through buffers
 and inverters. The second section is the one that the fan-out rule of the
-unit interfaces (at most 32 loads per register) is checked against. In the
-run above, every register of the distribution trees, the lanes, the feature
-buffer, the reduce unit, decide, the loader and the register bus is at 32
-loads or fewer. Five registers are over it:
+unit interfaces (at most 32 loads per register) is checked against. Every
+wide register that one enable loads, and every wide word that one select
+steers, now goes through ``oph_slice_reg`` or ``oph_slice_mux`` (unit
+interfaces, Slice registers), and the ingest sends each engine five copies of
+its start. Of the five registers over the rule in version 1.2 (113, 80, 80,
+37 and 37 loads), four are now at 32 or fewer. Three registers are over it:
 
 .. list-table::
    :header-rows: 1
@@ -276,37 +278,33 @@ loads or fewer. Five registers are over it:
    * - Register
      - Loads
      - What it drives
-   * - ``u_rec.write_beat_r[1]``
-     - 113
-     - the beat select of the record unit's write data
-   * - ``u_ingest.start_r[1]``, ``u_ingest.start_r[0]``
-     - 80, 80
-     - the start of an event at each engine's control pipeline and feature
-       buffer
-   * - ``u_csr.u_scrub.first_r[4]``
-     - 37
-     - the decode of the first flipped bit of ``ECC_INJECT_BITS``
+   * - ``u_csr.u_bus.hist_write_strobe_r[0]``
+     - 39
+     - byte 0 of every histogram settings register in the byte merge of
+       ``oph_hist``
    * - ``u_ingest.swap_done_r``
-     - 37
-     - the swap flag at the bank registers and the register block
+     - 36
+     - the ``SWAP_LAST_SEQ`` load enable and the swap flags of the register
+       block
+   * - ``u_hist.mode_r[2]``
+     - 36
+     - the upper half of class 0's score select in ``oph_hist``
 
-Before the copies the largest register was a last-stage register of the walk
-tree, whose ``result_load`` bit reached 1,976 pins of four lanes.
-
-The largest nets are now set by gates, not registers: decoded enables that
-synthesis builds once and that drive a wide register. The largest net, 286
-loads, is set by a gate of both engines' result valid bits in front of the
-merge, and the largest cell, 645 loads through buffers, loads the record
-unit's held decision on an accepted decision (``u_rec.record_r``). Gates are not
-bound by the rule, and these nets are left to the buffering of layout.
+The largest nets are set by gates, not registers: decoded enables that
+synthesis builds once and that drive a wide register. The largest net, 273
+loads, is the register bus's write-data capture (``WVALID`` and ``WREADY``),
+and the next ones, of 233 to 253 loads, load decide's stage-1 configuration
+of the event's bank and region. The record unit's accept (645 loads in version
+1.2) and the gate in front of the merge (286) are gone. Gates are not bound
+by the rule, and these nets are left to the buffering of layout.
 
 Open items
 ----------
 
-* The 25,683 nets over the slew limit and 3,732 over the capacitance limit
+* The 25,499 nets over the slew limit and 3,712 over the capacitance limit
   are left to the repair step of layout. The full-size design is not laid
   out, so the repair of these nets at full size has not been shown.
-* Five registers drive more than 32 loads (table above).
+* Three registers drive more than 32 loads (table above).
 * Only the slow corner and setup are timed here. Hold and the fast corner are
   timed in the layout run at the reduced lane count.
 * ``make synth`` does not prove the full-size netlist equal to the RTL.
