@@ -292,10 +292,13 @@ its start. Of the five registers over the rule in version 1.2 (113, 80, 80,
 
 The largest nets are set by gates, not registers: decoded enables that
 synthesis builds once and that drive a wide register. The largest net, 273
-loads, is the register bus's write-data capture (``WVALID`` and ``WREADY``),
-and the next ones, of 233 to 253 loads, load decide's stage-1 configuration
-of the event's bank and region. The record unit's accept (645 loads in version
-1.2) and the gate in front of the merge (286) are gone. Gates are not bound
+loads, is the register bus's write-data capture (``WVALID`` and ``WREADY``).
+The next ones, of 233 to 253 loads, are decodes of the merged event's bank and
+region that select decide's configuration in its first stage, and decodes of
+the feature index in the second select stage of the lanes. The feature
+buffer's staging write decode reaches 272 loads through buffers. The record
+unit's accept (645 loads in version 1.2) and the gate in front of the merge
+(286) are gone. Gates are not bound
 by the rule, and these nets are left to the buffering of layout.
 
 Open items
