@@ -38,9 +38,9 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 10
 
 # Macro placement
-# The halo soft-blocks 6 um round each macro, which thins the cells beside the macro pin rows
-# and keeps a routing channel between the two record FIFO register files.
-export MACRO_PLACE_HALO = 6 6
+# The halo soft-blocks 7 um round each macro, which thins the cells beside the macro pin rows
+# and keeps a routing channel beside the pin edges of the two record FIFO register files.
+export MACRO_PLACE_HALO = 7 7
 
 # Placement
 export PLACE_DENSITY = 0.55
