@@ -13,10 +13,11 @@ import time
 PASS_MARKER = "TEST PASSED"
 FAIL_MARKER = "TEST FAILED"
 
-# Simulation time allowed per event at 32 lanes, about three times what a loaded machine takes.
-# The bench's cycle watchdog is the check that a run is stuck; this limit only ends a
-# simulator that no longer advances.
-SECONDS_PER_EVENT_32 = 0.02
+# Simulation time allowed per event at 32 lanes: 0.006 s on a machine shared with one layout
+# run, and 0.021 s seen beside a layout run, CI and other simulations. The bench's cycle
+# watchdog is the check that a run is stuck; this limit only ends a simulator that no longer
+# advances.
+SECONDS_PER_EVENT_32 = 0.05
 
 
 def read_registry(path):
