@@ -116,7 +116,7 @@ Layout settings
      - leaves a routing channel between the pins on the die edge and macros
        that are placed against the core edge
    * - Halo around each macro
-     - 6 um
+     - 7 um
      - a soft blockage for cells beside the dense pin rows of the macros,
        and a routing channel between neighbouring macros
    * - Placement density
@@ -143,97 +143,102 @@ side at the top edge of the core, 4 um apart, and the router left 479
 violations (metal spacing, end-of-line, corner spacing and 15 shorts on metal
 4) in the channel between them, so the run failed in extraction. A run on the
 RTL before the per-bit selects became continuous assignments, with the same
-settings, had routed with none. The halo is now 6 um.
+settings, had routed with none. The halo was then 6 um.
+
+The histogram memories of version 1.4 moved the macros again. With a halo of
+6 um the first run on the final RTL placed one register file of the record
+FIFO against the top edge of the core with its pin edge beside a histogram
+memory, and the router left 304 violations (metal spacing, shorts, end-of-line
+and corner spacing on metal 4) along that pin edge, so the run failed in
+extraction. The halo is now 7 um, with which the second run routed without a
+violation.
 
 Results
 -------
 
 All figures below were measured by ``make pnr`` at 575 MHz and four cores, on
-a machine shared with other jobs. The second column gives the same target on
-the design before the fan-out copies (registered copies of wide enables, and a
-last-stage tree register per lane), the third on version 1.1.
+a machine shared with a CI run. The second column gives the same target on
+version 1.2, the third on version 1.1.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Value
-     - Before the copies
+     - Version 1.4
+     - Version 1.2
      - Version 1.1
    * - Cells after synthesis
-     - 266,263 (82,585 of them registers, and 82 macros)
-     - 262,287
+     - 273,370 (90 of them macros)
+     - 266,263
      - 225,189
    * - Standard cells after layout, without taps and fillers
+     - 317,724
      - 300,942
-     - 300,433
      - 263,638
    * - Macros
-     - 82
+     - 90
      - 82
      - 90
    * - Die
+     - 517.87 um x 517.87 um
      - 507.25 um x 507.25 um
-     - 505.80 um x 505.80 um
      - 464.83 um x 464.83 um
    * - Core area
+     - 247,561.9 um²
      - 237,168.0 um²
-     - 235,802.5 um²
      - 212,220.5 um²
    * - Area of standard cells
+     - 47,275.7 um²
      - 45,252.7 um²
-     - 44,791.7 um²
      - 38,954.3 um²
    * - Area of macros
-     - 52,938.3 um²
+     - 55,747.2 um²
      - 52,938.3 um²
      - 49,208.2 um²
    * - Utilization of the core, cells and macros
-     - 41.4%
+     - 41.6%
      - 41.4%
      - 41.5%
    * - Worst setup slack, slow corner (WC)
+     - +30.62 ps
      - +72.71 ps
-     - +39.81 ps
      - +108.28 ps
    * - Worst hold slack, slow corner (WC)
+     - +26.97 ps
      - +28.72 ps
-     - +41.11 ps
      - +37.78 ps
    * - Worst setup slack, fast corner (BC)
+     - +565.67 ps
      - +564.38 ps
-     - +560.49 ps
      - +572.63 ps
    * - Worst hold slack, fast corner (BC)
+     - +13.09 ps
      - +14.34 ps
-     - +10.76 ps
      - +12.92 ps
    * - Router DRC violations
      - 0
      - 0
      - 0
    * - Routed nets
+     - 326,256 of 326,256
      - 308,401 of 308,401
-     - 305,949 of 305,949
      - 271,019 of 271,019
    * - Run time of the flow, four cores
-     - 1,061 s
      - 947 s
+     - 1,061 s
      - 9 min 29 s in all
    * - Peak memory
      - 4.1 GB, in detailed routing
-     - 4.2 GB
+     - 4.1 GB
      - 3.6 GB
 
-This run is the second on the final RTL, with the halo of 6 um (see Layout
-settings). A run on the copies before their per-bit selects became
-continuous assignments, with a halo of 4 um, had given 312,241 routed nets,
-0 violations and setup and hold slack of +37.23 ps and +38.26 ps (WC) and
-+563.10 ps and +9.28 ps (BC).
+This run is the second on the final RTL, with the halo of 7 um (see Layout
+settings).
 
 The macros are the 80 model RAMs of four lanes and two banks (eight
-``fakeram7_2048x39`` and 72 ``fakeram7_256x32``) and the two
-``fakeregfile_128x64`` of the record FIFO.
+``fakeram7_2048x39`` and 72 ``fakeram7_256x32``), the eight
+``fakeram7_256x32`` of the histograms and the two ``fakeregfile_128x64`` of
+the record FIFO.
 
 Worst paths
 -----------
@@ -245,26 +250,27 @@ Worst paths
      - Slack
      - Path
    * - Setup, WC
-     - +72.71 ps
-     - input ``i_csr_wvalid`` to a threshold data copy of the register bus,
-       ``u_csr.u_bus.thresh_data_r[5]``
+     - +30.62 ps
+     - input ``i_csr_awvalid`` to a write address register of the register
+       bus, ``u_csr.u_bus.aw_word_r[11]``
    * - Hold, WC
-     - +28.72 ps
-     - sweep address pipeline of lane 0 of engine 1
-       (``gen_scrub[1].address1_r[5]`` to ``address2_r[5]``)
+     - +26.97 ps
+     - second to third adder level of class 4 in the reduce unit of engine 0
+       (``gen_tree[1].sum_r[7][8]`` to ``gen_tree[2].sum_r[3][8]``)
    * - Setup, BC
-     - +564.38 ps
-     - record FIFO macro to ``o_rec_tdata[127]``
+     - +565.67 ps
+     - record FIFO macro to ``o_rec_tdata[120]``
    * - Hold, BC
-     - +14.34 ps
-     - RAM address register of level 3, bank 0, lane 1 of engine 0
-       (``ram_addr_r[6]``) to its RAM macro
+     - +13.09 ps
+     - leaf RAM address register of bank 0, lane 0 of engine 1
+       (``ram_addr_r[2]``) to its RAM macro
 
 Notes
 -----
 
 * With two banks and the check bits of SECDED, the model RAMs of two lanes
-  take 80 macros (20 per lane) and the record FIFO adds two.
+  per engine take 80 macros (20 per lane), the histograms add eight and the
+  record FIFO two.
 * The clock reaches the registers of the worst paths 355 ps to 385 ps after
   ``i_clk`` at the slow corner, while the minimum input delay is 34.8 ps.
   Hold repair therefore places delay buffers behind most inputs (11,620 hold
