@@ -61,7 +61,7 @@ the synthesized and the routed netlist do not overwrite each other.
      - time budget of the proof in seconds
    * - ``GATES_TESTS``
      - ``smoke swap_direct_load swap_registers swap_races swap_write_hold
-       ecc_walk``
+       ecc_walk fence_offsets hist_control``
      - top-level tests to run on the netlist, one after the other
    * - ``GATES_TEST``
      - empty
@@ -184,31 +184,31 @@ times on a machine with eight cores that was shared with other jobs.
      - Time
    * - Synthesis
      - ``make gates-synth``
-     - synthesized, 266,181 standard cells and 82 macros
+     - synthesized, 273,280 standard cells and 90 macros
      - netlist written, self-check of synthesis proved
-     - 80 s
+     - about 2 min
    * - Equivalence
      - ``make equiv``
      - synthesized
-     - equivalent, 82 macros compared at their pins, synthesis stages used
+     - equivalent, 90 macros compared at their pins, synthesis stages used
        as hints
-     - 4 min 52 s in the checker
+     - 2 min 46 s in the checker
    * - Equivalence
      - ``make equiv NETLIST=build/pnr/results/asap7/oph_top/base/6_final.v``
-     - routed, 300,942 standard cells and 82 macros
-     - equivalent, 82 macros compared at their pins, no hints
-     - 2 min 54 s in the checker
+     - routed, 317,724 standard cells and 90 macros
+     - equivalent, 90 macros compared at their pins, no hints
+     - 1 min 54 s in the checker
    * - Gate-level test
      - ``make gates``
      - synthesized
-     - all six tests passed at seed 1, all 11 control outputs unknown before
-       the first edge and known in each cycle after it
-     - about 4 min
+     - all eight tests passed at seed 1, all 11 control outputs unknown
+       before the first edge and known in each cycle after it
+     - about 5 min
    * - Gate-level test
      - ``make gates NETLIST=build/pnr/results/asap7/oph_top/base/6_final.v``
      - routed
-     - all six tests passed at seed 1 with the same figures
-     - about 6 min
+     - all eight tests passed at seed 1 with the same figures
+     - about 5 min
 
 The tests gave the same figures on both netlists:
 
@@ -220,30 +220,41 @@ The tests gave the same figures on both netlists:
      - Triggers and records
      - Also seen
    * - ``smoke``
-     - 10,537
+     - 10,554
      - 300
      -
    * - ``swap_direct_load``
-     - 27,805
+     - 27,821
      - 814
      - swap to bank 1 and back to bank 0
    * - ``swap_registers``
-     - 16,393
+     - 16,407
      - 65
      -
    * - ``swap_races``
-     - 18,812
+     - 18,828
      - 61
      -
    * - ``swap_write_hold``
-     - 28,044
+     - 28,064
      - 1,700
      -
    * - ``ecc_walk``
-     - 27,510
+     - 27,524
      - 340
-     - 74 injections ended ``DONE``, 32 corrected words read by their
-       events, one swap to bank 1
+     - injections through ``ECC_INJECT`` read by their events, one swap to
+       bank 1
+   * - ``fence_offsets``
+     - 90,218
+     - 3,599
+     - fence and unfence of each engine at every offset of two event slots,
+       half-rate traffic with pauses, engine marker planted by
+       ``ECC_INJECT``
+   * - ``hist_control``
+     - 91,466
+     - 567 triggers
+     - every histogram register, clears and disables around updates, a UE
+       injected through ``ECC_INJECT``, reset during counting
 
 In version 1.1 the checker took 1 min 20 s on the synthesized netlist with
 the stages as hints and 45 s on the routed netlist, for 90 macros. The time
@@ -256,10 +267,11 @@ output was found.
 Open items
 ----------
 
-* ``make gates`` runs six tests at one seed. The tests that flip or read
+* ``make gates`` runs eight tests at one seed. The tests that flip or read
   stored bits through the RAM backdoor (among them ``parity``,
-  ``swap_parity``, ``swap_load_errors``, ``swap_bg_load`` and the scrub
-  tests) and the tests of the counter limits cannot run on a flat netlist.
+  ``swap_parity``, ``swap_load_errors``, ``swap_bg_load``, the scrub tests,
+  ``fence_full_rate``, ``fence_load`` and ``fence_limits``) and the tests of
+  the counter limits cannot run on a flat netlist.
 * The gate-level test runs without timing. Setup and hold are left to the
   timing of the layout run.
 * The full-size design (``NUM_LANES`` = 32) is neither proved nor simulated
