@@ -2,7 +2,7 @@ Mutation testing
 ================
 
 The mutation run checks that the tests notice a broken design. It plants at
-least 30 one-line faults in the RTL (44 at present), one at a time, each in a
+least 30 one-line faults in the RTL (67 at present), one at a time, each in a
 copy of the project, and runs the one test that is expected to catch it. A
 fault that makes its test fail is killed. A fault that lets its test pass has
 survived, and it either gets a test that kills it or is shown to change
@@ -906,6 +906,49 @@ and M63 in ``oph_lane.sv``, M42 in ``oph_leaf.sv`` and M19, M39 and M48 in
 line became an ``assign``, and the same draw command added M68 (leaf, data,
 ``oph_leaf.sv`` 203: a load writes a leaf RAM whenever the bank copy names it,
 with or without a write), whose test is ``engine_banks``.
+
+Changes for fencing and histograms
+----------------------------------
+
+Fencing, the histograms and the slice registers changed most files drawn
+from. Every row whose old text is still on exactly one line of its file moved
+to that line. Six rows left: M24 (the loader's end code is now chosen by a
+case statement), M49 (the record head takes its bank from another register),
+M67 (the register bus's read data is now an ``oph_slice_reg``), and M38, M60
+and M90, whose lines moved while their text stands on several lines of their
+file. The files
+``oph_hist.sv``, ``oph_hist_bin.sv``, ``oph_slice_reg.sv`` and
+``oph_slice_mux.sv`` joined the draw, with the default tests
+``hist_unit_rate`` for the histograms and ``engine_random`` for the slice
+modules, and the words of fencing and of the histograms name their tests. The
+new rows were drawn from the lines changed since commit ``c856e84``, the last
+before this work, in three steps:
+
+.. code-block:: shell
+
+   python3 dv/mutants/draw.py --add --changed-since c856e84 --per-class 30
+   python3 dv/mutants/draw.py --add --changed-since c856e84 --per-class 33 --unit hist
+   python3 dv/mutants/draw.py --add --changed-since c856e84 --per-class 34 --unit slice
+   python3 dv/mutants/draw.py --add --changed-since c856e84 --per-class 33 --unit hist
+
+The first added M69 to M87, 8 control and 11 data rows, of which only two fell
+on the histograms. The option ``--unit`` limits a draw to the lines of named
+units, and the second step added M88 to M93 on the histograms and the third
+M94 on the slice modules. M90 then left with the last changes to
+``oph_hist.sv``, and the fourth step added M95 and M96, control rows of the
+histograms, so that the histograms hold four control and five data rows. The
+table then holds 33 control and 33 data rows.
+
+The draw gave M87 (the bank of a walk UE report inverted) ``swap_races``,
+which sets no ``AUTO``, and it survived there. Its test is ``fence_limits``,
+whose automatic fences after a swap depend on that bank. M01, which had been
+waived as equivalent since version 1.0, is no longer equivalent: with one
+engine fenced, the extra staging writes land in the engine that still holds
+the last event's beats, and ``fence_offsets`` catches it. Its waiver is gone.
+M92 (the clamp of ``HIST_SHIFT`` at ``>=`` rather than ``>``) is equivalent,
+because a written value of 24 is stored as 24 either way. Its cone in
+``oph_hist`` holds the memory macros, which the proof's front end reads only
+as black boxes, and eqy's partition step then stops, so M92 is waived.
 
 Results
 -------
