@@ -963,18 +963,19 @@ killed and 5 survived. The table as it stands now was run at seed 1 by
    * - Verdict
      - Rows
    * - killed
-     - 40: M02, M03, M10, M11, M18, M19, M22 to M25, M33, M34, M36, M38, M39,
-       M42 to M55, M57 to M60, M62 to M68
+     - 62: M01 to M03, M10, M11, M18, M19, M22, M23, M25, M33, M34, M36, M39,
+       M42 to M48, M50 to M55, M57 to M59, M62 to M66, M68 to M89, M91,
+       M93 to M96
    * - equivalent
      - 1: M12
    * - protocol equivalent
      - 2: M04, M37
    * - survived (waived)
-     - 1: M01
+     - 1: M92
 
-Every kill is a checker error or a failed assertion. M47, which the load
-testbench's cycle watchdog killed before, now fails an assertion of the loader
-first.
+Every kill is a checker error or a failed assertion. M01, waived since version
+1.0, is now killed by ``fence_offsets`` through the ingest's assertion that no
+staging write reaches an engine while its last event is still being copied.
 
 .. list-table:: Survivors
    :header-rows: 1
@@ -985,12 +986,10 @@ first.
    * - M01
      - ``stage_write`` defaults to 1 in ingest, so a staging write happens
        in every cycle
-     - Waived. The extra writes go to the engine that is not due, or to a
-       group that a real beat of the next event overwrites before that
-       engine's next start. The level copies read the staging buffer only
-       after an event's eighth beat, so no score changes. All 55 CI tests of
-       the top-level testbench pass with the fault at seed 1, the swap, ECC
-       and scrub tests included.
+     - Waived until version 1.3 as equivalent: the extra writes went to the
+       engine that was not due. With one engine fenced they reach the engine
+       in service while its last event is still in staging, and
+       ``fence_offsets`` kills the fault.
    * - M04
      - The readback data valid of a lane resets to 1
      - Protocol equivalent. The one spurious valid after reset only adds a
@@ -1024,6 +1023,11 @@ first.
        lanes and checks the lane in ``CE_WHERE``. ``ecc_walk``,
        ``scrub_repair``, ``engine_scrub17`` and ``engine_scrub32`` kill the
        fault at seed 1 as well.
+   * - M92
+     - The clamp of ``HIST_SHIFT`` compares with ``>=`` rather than ``>``
+     - Waived. A written shift of 24 is stored as 24 either way, so the
+       register never differs. The eqy proof cannot run on ``oph_hist``
+       (see Changes for fencing and histograms).
 
 The run of the current table took 1,139 s on two jobs in ``.ci/run``, beside
 the coverage step, and the table before the copies took 7 minutes on four
