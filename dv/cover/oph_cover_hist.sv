@@ -93,10 +93,9 @@ module oph_cover_hist
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     i_decision_valid && i_enable && i_bank_selected && i_clearing);
 
-  // Saturation, by a bin and by the event count
-  c_saturated_bin :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_refuse && !i_events_at_limit);
-
+  // Saturation
+  // A bin never counts past HIST_EVENTS, so an event is refused only with HIST_EVENTS at its
+  // limit, whether or not one of its bins is too.
   c_saturated_events :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_refuse && i_events_at_limit);
 
