@@ -6,8 +6,9 @@ cover
 prove: mode prove
 prove: depth 3
 cover: mode cover
-cover: depth 80
+cover: depth 90
 timeout 900
+vcd_sim on
 
 [engines]
 smtbmc bitwuzla
