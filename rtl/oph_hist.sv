@@ -67,9 +67,9 @@ module oph_hist
 
   // Settings
   logic enable_r;
-  // Three copies of MODE per class: one steers the class's target and two a half of its score
-  localparam int MODE_COPIES = 3;
-  localparam int SCORE_HALF = SCORE_W / 2;
+  // Copies of MODE per class: the first steers the target, and each other one a slice of the score
+  localparam int SCORE_SLICES = 4;
+  localparam int MODE_COPIES = 1 + SCORE_SLICES;
   logic [NUM_CLASSES-1:0][MODE_COPIES-1:0] mode_r;
   logic [NUM_BANKS-1:0] banks_r;
   class_t page_class_r;
@@ -304,10 +304,10 @@ module oph_hist
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       targets[c] = mode_r[c][0] ? i_class_en[c] : (i_decision.class_index == class_t'(c));
-      target_scores[c][SCORE_HALF-1:0] = mode_r[c][1] ? i_decision.scores[c][SCORE_HALF-1:0] :
-          i_decision.score[SCORE_HALF-1:0];
-      target_scores[c][SCORE_W-1:SCORE_HALF] = mode_r[c][2] ?
-          i_decision.scores[c][SCORE_W-1:SCORE_HALF] : i_decision.score[SCORE_W-1:SCORE_HALF];
+      for (int b = 0; b < SCORE_W; b++) begin
+        target_scores[c][b] = mode_r[c][1+b*SCORE_SLICES/SCORE_W] ? i_decision.scores[c][b] :
+            i_decision.score[b];
+      end
     end
   end
 

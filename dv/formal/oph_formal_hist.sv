@@ -272,7 +272,8 @@ module oph_formal_hist
       && (!pending_r[5] || since_decision_r == SINCE_W'(5))
       && (!pending_r[6] || since_decision_r == SINCE_W'(6))
       && (!pending_r[7] || since_decision_r == SINCE_W'(7));
-  assign settings_match = (u_hist.enable_r == ref_enable_r) && (u_hist.mode_r == {(NUM_CLASSES * 3) {ref_mode_r}})
+  assign settings_match = (u_hist.enable_r == ref_enable_r)
+      && (ref_mode_r ? &u_hist.mode_r : !(|u_hist.mode_r))
       && (u_hist.banks_r == ref_banks_r) && (u_hist.clearing_r == ref_clearing)
       && (u_hist.sweep_r == {(NUM_CLASSES * 3) {ref_clearing}}) && (sweep_left_r <= SWEEP_CYCLES)
       && (!ref_clearing || 32'(u_hist.sweep_address_r) + 32'(sweep_left_r) == HIST_CLEAR_CYCLES)
