@@ -438,15 +438,26 @@ module oph_tb_hist
       read_issue = when;
       read_open  = 1;
       @(posedge clk);
+
+      // Drive a junk address from the cycle after the handshake
+      // The address is assigned here and at the next issue, never twice in one time step,
+      // because Verilator applies two nonblocking assignments that one process makes in one
+      // time step in the order of the source rather than the order in which they ran.
       read_request <= 1'b0;
+      read_address <= HIST_REG_ADDR_W'($urandom);
+
+      // Wait for both answers, looking 1 ps after each edge so that the monitor has run
       waited = 0;
-      while (!(valid_seen[0] && valid_seen[1]) && waited <= READ_MAX) begin
+      do begin
         @(posedge clk);
+        #1;
         waited++;
-      end
+      end while (!(valid_seen[0] && valid_seen[1]) && waited <= READ_MAX);
+
+      // Leave the cycle after RVALID idle
+      @(posedge clk);
       #1;
       read_open = 0;
-      read_address <= HIST_REG_ADDR_W'($urandom);
       for (int u = 0; u < NUM_UNITS; u++) begin
         if (!valid_seen[u]) begin
           fail($sformatf("%s: %s unit gave no read data within %0d cycles of the read at %0d",
