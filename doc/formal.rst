@@ -60,7 +60,7 @@ Every task stays well within a third of its limit.
    * - ``merge``
      - 2
      - 900 s
-     - 144 s
+     - 220 s
    * - ``ingest``
      - 2
      - 600 s
@@ -283,14 +283,18 @@ of the unit interfaces document.
      - No push while full and no pop while empty, as the merge uses it. The
        flush is free.
    * - ``oph_merge``
-     - Metadata pushes are at least 8 cycles apart, with consecutive sequence
-       numbers from 0 and the engine equal to bit 0 of the sequence number.
-       The proof therefore covers both engines in service only. With one
-       engine fenced the merge is checked by its own assertions in the
-       top-level fence tests.
-       Each engine returns exactly one result, ``ENGINE_STAGES`` (64) cycles
-       after the push of its event, with that event's sequence number and
-       bank, and holds its result at zero while it returns none.
+     - The fence state is a free input. It never fences both engines, and a
+       fence or unfence always passes through both engines in service, as the
+       ingest's arbiter allows. Each metadata push carries the next sequence
+       number from 0 and the engine that the ingest's engine choice gives in
+       that fence state. While one engine is fenced, that is the engine in
+       service. Otherwise it is the engine that did not take the last push,
+       and engine 0 comes first after reset. Pushes are at least 8 cycles
+       apart, and two pushes to one engine are at least 16 apart. Each engine
+       returns exactly one result ``ENGINE_STAGES`` (65) cycles after the push
+       of its event, with that event's sequence number, bank and region. It
+       holds its result at zero while it returns none, so ``result_idle_a`` is
+       assumed, not proved.
    * - ``oph_ingest``
      - A ``SWAP_SEQ`` write never pulses in the cycle of an arm or a cancel.
        The stream, the flags, the bank validity, the load signals and the
@@ -410,19 +414,37 @@ earlier beats it does not see.
      - proved
    * - ``oph_merge``
      - ``order_p``
-     - The k-th merged event carries sequence number k, its engine, and the
-       scores and parity flag of its own result.
+     - The k-th merged event carries sequence number k, the engine of its
+       result, and the scores and parity flags of its own result.
      - 3
      - proved
    * - ``oph_merge``
      - ``progress_p``
-     - Every pushed event leaves as a merged event exactly 65 cycles later.
+     - Every pushed event leaves as a merged event exactly 66 cycles later.
      - 3
      - proved
    * - ``oph_merge``
      - ``bank_p``, ``result_bank_p``
-     - A merged event carries the bank of its push, and the queue head has the
-       bank of the result that meets it.
+     - A merged event carries the engine, bank and region of its push.
+     - 3
+     - proved
+   * - ``oph_merge``
+     - ``result_engine_p``, ``result_seq_p``, ``result_region_p``
+     - The queue head names the engine, sequence number and region of the
+       result that meets it.
+     - 3
+     - proved
+   * - ``oph_merge``
+     - ``result_onehot_p``, ``result_spacing_p``, ``engine_spacing_p``,
+       ``engine_fence_p``
+     - Results arrive one at a time and at least 8 cycles apart, and one
+       engine's results at least 16 apart, in every fence state.
+     - 3
+     - proved
+   * - ``oph_merge``
+     - ``idle_p``, ``event_held_p``
+     - The merge is never idle with a merged event, and the merged event
+       holds between results.
      - 3
      - proved
    * - ``oph_ingest``
@@ -798,8 +820,11 @@ Cover statements
 Each ``.sby`` file has a ``cover`` task that must reach every cover statement
 of its wrapper, within a bounded depth. Reaching them shows that the
 assumptions leave the checked events possible. The merge cover task searches
-to depth 80 because ``ENGINE_STAGES`` is 64, and reaches the second merged
-event at step 75. Both banks busy at once is reached at
+to depth 90 because ``ENGINE_STAGES`` is 65. It reaches the second merged
+event and an unfence between two events at step 76, and a fence between two
+events and two events in a row on engine 1, 16 cycles apart with engine 0
+fenced, at step 84. It writes its traces by simulating the solver's witness,
+which is much faster than reading them from the solver. Both banks busy at once is reached at
 step 73 and a bank going idle again at step 74 (depth 90). A load that ends in
 error after fetching is reached at step 40 (depth 48). The others are reached
 within 20 steps, among them a swap at step 19 and the ``oph_formal_banks``

@@ -1296,7 +1296,8 @@ returns the value that the bin held in some cycle from a to the read's
 ``RVALID``. The updates of an event triggered in cycle t are written by cycle
 t + 7, so a read whose address handshake is in cycle t + 8 or later sees
 them, and a read that overlaps them returns the count either before or after
-them. A read of a bin while ``CLEARING`` is 1 returns 0. To read a set of
+them. A read whose address handshake is in a cycle with ``CLEARING`` 1
+returns 0. To read a set of
 bins that belongs to one instant, disable the histograms first.
 
 Calibrating thresholds
