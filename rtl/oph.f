@@ -34,6 +34,7 @@ rtl/oph_decide.sv
 rtl/oph_rec.sv
 rtl/oph_hist.sv
 rtl/oph_hist_bin.sv
+rtl/oph_load_image.sv
 rtl/oph_load.sv
 rtl/oph_csr.sv
 rtl/oph_top.sv

@@ -27,6 +27,7 @@ rtl/oph_csr_decision.sv
 rtl/oph_csr_scrub.sv
 rtl/oph_csr.sv
 rtl/oph_crc32.sv
+rtl/oph_load_image.sv
 rtl/oph_load.sv
 rtl/oph_lane.sv
 rtl/oph_leaf.sv

@@ -37,6 +37,7 @@ FILES = [
     ("rtl/oph_slice_reg.sv", "slice"),
     ("rtl/oph_slice_mux.sv", "slice"),
     ("rtl/oph_load.sv", "load"),
+    ("rtl/oph_load_image.sv", "load"),
     ("rtl/oph_crc32.sv", "load"),
     ("rtl/oph_csr.sv", "csr"),
     ("rtl/oph_csr_bus.sv", "csr"),
