@@ -708,7 +708,8 @@ does, in the target bank of both engines. A success sets ``BANK_VALID`` of the
 target bank and ``LOAD_DONE``, and changes no other bank and no
 ``ACTIVE_BANK``. A failure leaves the target bank invalid and sets
 ``LOAD_ERR``. Readback errors of a background load go only to its
-result, as ``ECC`` in ``LOAD_STATUS.ERR_CODE``. They never mark an event
+result, as ``ECC`` or ``READBACK`` in ``LOAD_STATUS.ERR_CODE`` and per engine
+in ``RB_FAIL``. They never mark an event
 or reach a log. ``LOAD_STATUS.BANK`` names the target bank of the
 last load that started, whether or not it wrote anything. It changes at the
 start, unlike the other fields of ``LOAD_STATUS``, which show the end.
@@ -1155,7 +1156,9 @@ succeeds sets ``BANK_VALID`` of its bank and ``COPY_VALID`` of that bank for
 every engine whose readback was clean. A load that fails leaves ``COPY_VALID``
 of its bank at 0 in both engines. ``LOAD_STATUS.RB_FAIL`` has one bit per
 engine, set when that engine's readback in the last load found a mismatch or
-a nonzero syndrome, and shows from cycle E + 1 like the other fields.
+a nonzero syndrome, and shows from cycle E + 1 like the other fields. A load
+that ends before its readback, a misaligned start among them, reports
+``RB_FAIL`` 0.
 A load that fails because of one engine names that engine there, so you can
 fence it and load again. The load time of Model load holds with either engine
 fenced.

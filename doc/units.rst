@@ -1030,8 +1030,9 @@ bits above them at 0, and the lanes compute the check bits.
 final ``o_error_code``, ``o_crc`` and ``o_cycles``, which hold until the next
 load ends. After a readback it follows the engines' ``o_readback_done`` by one
 cycle, 2,064 cycles after ``o_readback_start``. ``i_readback_ecc_err`` of
-either engine ends the load with ``LOAD_ERR_ECC``, which takes precedence over
-a mismatch (``LOAD_ERR_READBACK``). A misaligned start pulses ``o_error`` in the next cycle and also
+an engine in service (its ``i_fenced`` bit 0 in cycle E) ends the load with
+``LOAD_ERR_ECC``, which takes precedence over a mismatch
+(``LOAD_ERR_READBACK``). A misaligned start pulses ``o_error`` in the next cycle and also
 moves ``o_load_bank`` to the bank it named, which ``LOAD_STATUS.BANK`` then
 shows. ``o_start_ignored`` pulses in the cycle after a start that comes while
 a load is busy or ``i_swap_armed`` is 1. Both engines take the same load bus,
@@ -1046,6 +1047,13 @@ rises in cycle E for every engine whose readback was clean, when the load
 succeeds. ``o_readback_failed`` is valid with ``o_done`` or ``o_error`` and
 holds until the next end. It is 0 after a load that ended before its
 readback.
+
+``oph_load_image`` (``u_image``) parses the image beats that the loader's
+read-data registers pass on. It checks the header and the CRC against the
+trailer, keeps the first fetch error, walks the sections, assembles the node
+and leaf vectors and drives the load bus from ``o_load_we`` to
+``o_load_data``. ``oph_load`` keeps the start, the load sequence, the bank
+claim, the AXI read master and the outcome with the valid banks and copies.
 
 oph_csr
 -------
