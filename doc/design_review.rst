@@ -325,7 +325,8 @@ test and fixed in the specification.
      - A ``HIST_CTRL`` write that sets ``CLEAR`` or clears ``ENABLE``
        completes only once every earlier event's updates are written, and
        the sweep starts then.
-     - ``hist_control``, ``hist_unit_hold``, ``hist_unit_sweep``, ``formal_hist``
+     - ``hist_control``, ``hist_unit_hold``, ``hist_unit_sweep``,
+       ``hist_unit_read_clear``, ``formal_hist``
    * - DR24
      - ``HIST_EVENTS`` wrapped after about 60 s at full rate with no flag,
        and a saturated bin beside counting bins broke the window.

@@ -109,6 +109,14 @@ class Plan:
         self.items.append({"kind": "R", "anchor": anchor, "offset": offset, "reg": reg})
         self.reads += 1
 
+    def clear_read(self, offset, reg, pivot, mark):
+        self.items.append({"kind": "Z", "anchor": -1, "offset": offset, "reg": reg,
+                           "pivot_write": pivot, "mark": mark})
+        self.reads += 1
+
+    def cover(self, mark, name, low, high):
+        self.lines.append(f"V {mark} {name} {low} {high}")
+
     def race_read(self, offset, reg):
         self.items.append({"kind": "Q", "anchor": -1, "offset": offset, "reg": reg})
         self.reads += 1
@@ -203,12 +211,25 @@ class Plan:
                 timed.append((cycle + 1 + held, 0, k))
             elif item["kind"] == "E":
                 timed.append((cycle, 1, k))
+            elif item["kind"] == "Z":
+                timed.append((cycle - 1, 3, k))
             else:
                 timed.append((cycle - 1, 2, k))
             item.setdefault("cycles", {})[delay] = cycle
 
+        # A read that meets a clear or disable takes the value before the earlier of its issue
+        # and the write's BVALID, and the value just after the write
+        for k, item in enumerate(self.items):
+            if item["kind"] == "Z":
+                if item["pivot_write"] not in bvalid:
+                    raise PlanError(f"write {item['pivot_write']} is not a write of the phase")
+                n = bvalid[item["pivot_write"]]
+                item.setdefault("pivot_bvalid", {})[delay] = n
+                timed.append((min(item["cycles"][delay], n) - 1, 2, k))
+                timed.append((n, 0.5, k))
+
         # Queue order must follow time in every alternative
-        for kinds in ("E", "W", "RQ"):
+        for kinds in ("E", "W", "RQZ"):
             cycles = [item["cycles"][delay] for item in self.items if item["kind"] in kinds]
             if cycles != sorted(cycles):
                 raise PlanError(f"{kinds} steps out of time order")
@@ -221,7 +242,7 @@ class Plan:
         values = {}
         log_start = [len(tl.log) for tl in pair]
         holds = []
-        for cycle, _, k in timed:
+        for cycle, order, k in timed:
             item = self.items[k]
             if item["kind"] == "W":
                 for tl in pair:
@@ -232,6 +253,12 @@ class Plan:
             elif item["kind"] == "E":
                 for tl in pair:
                     tl.event(cycle, item["event"])
+            elif item["kind"] == "Z":
+                if order == 2:
+                    values[k] = self.take_read(item, pair, cycle)
+                    values[k]["before"] = values[k].pop("values")
+                elif order == 0.5:
+                    values[k]["after"] = self.take_read(item, pair, cycle)["values"]
             else:
                 values[k] = self.take_read(item, pair, cycle)
         last = max(cycle for cycle, _, _ in timed) + 2
@@ -245,6 +272,8 @@ class Plan:
             elif item["kind"] == "Q":
                 values[k]["lists"] = self.race_lists(item, delay, pair, log_start,
                                                      values[k]["page"])
+            elif item["kind"] == "Z":
+                self.quiet_word(item, delay, pair, log_start, values[k]["page"])
         return {"values": values, "last": last, "sweep_end": sweep_end}
 
     def take_read(self, item, pair, cycle):
@@ -301,6 +330,31 @@ class Plan:
         raise PlanError(f"read of 0x{item['reg']:03x} at cycle {issue - self.start} of phase "
                         f"{self.phases} meets a change of its word")
 
+    def quiet_word(self, item, delay, pair, log_start, page):
+        """Refuse a read that meets a change of its word other than its own clear or disable."""
+        issue = item["cycles"][delay]
+        first = min(issue, item["pivot_bvalid"][delay])
+        reg = item["reg"]
+        if reg < hist.HIST_BIN:
+            raise PlanError("a read that meets a clear reads a bin")
+        index = (reg - hist.HIST_BIN) // 4
+        if any(tl.clearing(first - 1) for tl in pair):
+            raise PlanError("a read that meets a clear starts inside an earlier sweep")
+        for tl, start in zip(pair, log_start):
+            for cycle, outcome, pairs in tl.log[start:]:
+                if outcome == hist.BINNED and (page[0], page[1], index) in pairs \
+                        and first - UPDATE_WINDOW <= cycle <= issue + READ_MAX:
+                    raise PlanError(f"read of bin {index} at cycle {issue - self.start} meets "
+                                    "an update of it")
+        for other in self.items:
+            if other["kind"] != "W" or other["index"] == item["pivot_write"]:
+                continue
+            n = other["bvalid"][delay]
+            clears = other["reg"] == REG_CTRL and bool(other["data"] & hist.CTRL_CLEAR)
+            if (other["reg"] == REG_PAGE or clears) and issue <= n <= issue + READ_MAX:
+                raise PlanError(f"read of bin {index} at cycle {issue - self.start} meets "
+                                "another write")
+
     def race_lists(self, item, delay, pair, log_start, page):
         """Count before the race window and the trigger cycles that add to the word after it."""
         issue = item["cycles"][delay]
@@ -339,6 +393,17 @@ class Plan:
             return (f"W {anchor} {offset} {hist.word_address(item['reg'])} {item['data']} "
                     f"{item['strobe']} {int(item['pivot'])}")
         word = hist.word_address(item["reg"])
+        if item["kind"] == "Z":
+            # The value after the write is never taken by a read that ends before it
+            issue = item["cycles"]
+            if all(n > issue[d] + READ_MAX for d, n in item["pivot_bvalid"].items()):
+                for v in values:
+                    v["after"] = v["before"]
+            pairs = {tuple(zip(v["before"], v["after"])) for v in values}
+            if len(pairs) != 1:
+                raise PlanError("a read that meets a clear has values that depend on its delay")
+            text = " ".join(f"{before} {after}" for before, after in pairs.pop())
+            return f"Z {anchor} {offset} {word} {item['pivot_write']} {item['mark']} {text}"
         if item["kind"] == "R":
             deadline = min(v["deadline"] for v in values)
             per_width = [[v["values"][w] for v in values] for w in range(len(WIDTHS))]
@@ -752,6 +817,66 @@ def test_settings(plan, rng):
     progress(f"settings: {changes} writes at the edges of {count} events")
 
 
+def test_read_clear(plan, rng):
+    """A bin read at every offset around a clear and a disable, after a read of another bin."""
+    src = Source(rng, plan)
+    reset_values(plan)
+    settings = hist.Settings(enable=True, mode=hist.MODE_WINNER, banks=0x3, base=(0,) * 4,
+                             shift=(4,) * 4)
+    region, cls = 0, 0
+    previous, target = 5, 10
+    program(plan, settings)
+    plan.write(40, REG_PAGE, page_value(region, cls))
+    plan.end_phase()
+
+    # Offsets of the read from the BVALID planned for the write; a held write moves them down
+    near, far = 10, 10 + MAX_HOLD
+    writes = {1: settings.ctrl_value(clear=True), 2: settings.with_ctrl(0).ctrl_value()}
+    names = {1: "clear", 2: "disable"}
+    for mark in writes:
+        plan.cover(mark, names[mark], -near, near)
+
+    def event_in(index, bank):
+        score = hist.bin_start(index, settings.base[region], settings.shift[region]) + 3
+        return src.make(region=region, bank=bank, scores=[score] + [0] * 7, class_en=1 << cls)
+
+    def one_case(mark, offset, extra=None):
+        # Clear and count again, then three events in one bin and one in another
+        plan.write(0, REG_CTRL, settings.ctrl_value(clear=True))
+        plan.end_phase()
+        for k, index in enumerate((previous, previous, previous, target)):
+            add_event(plan, SPACING * k, event_in(index, k % 2))
+
+        # Read the other bin, then the target bin around the write's BVALID
+        offer = 100
+        issue = offer + 1 + offset
+        if extra is not None:
+            add_event(plan, issue - extra, event_in(previous, 1))
+        w = plan.write(offer, REG_CTRL, writes[mark])
+        plan.clear_read(issue - 30, bin_reg(previous), w, 0)
+        plan.clear_read(issue, bin_reg(target), w, mark)
+        plan.end_phase()
+
+    for mark in writes:
+        name = names[mark]
+        for offset in range(-near, far + 1):
+            one_case(mark, offset)
+        progress(f"read clear: {name}, reads from {-near} to {far} cycles after BVALID")
+        for offset in range(-6, 4):
+            for extra in range(1, SPACING + 1):
+                one_case(mark, offset, extra)
+        progress(f"read clear: {name} with an update of the other bin 1 to 8 cycles before "
+                 "the read")
+
+    # Settled after the last clear
+    plan.write(0, REG_CTRL, settings.ctrl_value(clear=True))
+    plan.end_phase()
+    for index in (previous, target):
+        plan.read(0, bin_reg(index))
+    plan.read(0, REG_STATUS)
+    plan.end_phase()
+
+
 TESTS = {
     "hist_unit_rate": lambda plan, rng: test_rate(plan, rng, 400),
     "hist_unit_hold": test_hold,
@@ -759,6 +884,7 @@ TESTS = {
     "hist_unit_sweep": test_sweep,
     "hist_unit_saturate": test_saturate,
     "hist_unit_settings": test_settings,
+    "hist_unit_read_clear": test_read_clear,
 }
 
 

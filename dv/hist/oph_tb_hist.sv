@@ -143,6 +143,11 @@ module oph_tb_hist
     longint base[NUM_UNITS];
     longint adds[NUM_UNITS][$];
 
+    // Read meeting the pivot write: the value before it and the value after it, per unit
+    int mark;
+    longint value_before[NUM_UNITS];
+    longint value_after[NUM_UNITS];
+
     // Phase end
     longint gap;
     int reset_cycles;
@@ -153,6 +158,11 @@ module oph_tb_hist
   Step phase_reads[$][$];
   Step phase_end[$];
   int writes_total = 0;
+
+  // Offsets from the write's BVALID that reads of each mark must cover
+  string cover_name[int];
+  longint cover_low[int];
+  longint cover_high[int];
 
   task automatic load_steps(input string path);
     int file;
@@ -240,6 +250,26 @@ module oph_tb_hist
           end
           if (got < 3 + 2 * NUM_UNITS) $fatal(1, "tb: step line %0d is short", line);
           reads_q.push_back(step);
+        end
+        "Z": begin
+          got = $fscanf(file, "%d %d %d %d %d", step.anchor, step.offset, step.word,
+                        step.pivot_write, step.mark);
+          for (int u = 0; u < NUM_UNITS; u++) begin
+            got += $fscanf(file, "%d %d", step.value_before[u], step.value_after[u]);
+          end
+          if (got != 5 + 2 * NUM_UNITS) $fatal(1, "tb: step line %0d is short", line);
+          reads_q.push_back(step);
+        end
+        "V": begin
+          int mark;
+          string name;
+          longint low;
+          longint high;
+          got = $fscanf(file, "%d %s %d %d", mark, name, low, high);
+          if (got != 4 || mark < 1) $fatal(1, "tb: step line %0d is malformed", line);
+          cover_name[mark] = name;
+          cover_low[mark]  = low;
+          cover_high[mark] = high;
         end
         "P", "X": begin
           step.reset_cycles = 0;
@@ -428,6 +458,10 @@ module oph_tb_hist
         fail($sformatf("%s: read planned for cycle %0d issued at %0d, past its deadline",
                        where(step), planned, when));
       end
+      if (step.kind == "Z" && when != planned) begin
+        fail($sformatf("%s: read planned for cycle %0d issued at %0d, not at its offset",
+                       where(step), planned, when));
+      end
       if (step.kind == "Q" && when > planned + RACE_LATE) begin
         fail($sformatf("%s: race read planned for cycle %0d issued at %0d", where(step), planned,
                        when));
@@ -498,6 +532,8 @@ module oph_tb_hist
              where(step), unit_name[u], step.word, got, valid_data[u], step.values[u][alternative],
              alternative));
       end
+    end else if (step.kind == "Z") begin
+      check_meeting_read(step, u, issue, got);
     end else begin
       // The count before the window, every update triggered at least 9 cycles before the
       // issue, and at most every update triggered before the data
@@ -513,6 +549,101 @@ module oph_tb_hist
         fail($sformatf(
              "%s: %s unit word %0d read at cycle %0d with data at %0d reads %0d, expected %0d to %0d",
              where(step), unit_name[u], step.word, issue, valid_cycle[u], got, low, high));
+      end
+    end
+  endtask
+
+  // Target reads of the pivot writes, counted by offset once every write has committed
+  int meeting_mark[$];
+  int meeting_write[$];
+  longint meeting_issue[$];
+  byte meeting_answer[$];
+
+  // A read returns the bin's value in some cycle from its handshake a to its RVALID cycle r,
+  // and a bin reads 0 in every cycle of a sweep, which starts in the BVALID cycle n of the
+  // clear. A read with a at or after n therefore returns the value after the write, one with
+  // r before n the value before it, and any other either of the two. A disable leaves the
+  // bins as they are, so there both values are the count.
+  task automatic check_meeting_read(input Step step, input int u, input longint issue,
+                                    input longint got);
+    longint bvalid;
+    longint answer;
+    bit committed;
+    bit may_before;
+    bit may_after;
+    bit accepted;
+    string expected;
+    string write_kind;
+    string later;
+    answer = valid_cycle[u];
+    write_kind = cover_name.exists(step.mark) ? cover_name[step.mark] : "write";
+
+    // A write not yet committed raises BVALID after the current cycle
+    committed = commit_cycle.exists(step.pivot_write);
+    bvalid = committed ? commit_cycle[step.pivot_write] + 1 : cycle + 1;
+    later = "";
+    if (!committed) later = " or later";
+    may_before = issue < bvalid;
+    may_after = issue >= bvalid || answer >= bvalid;
+    if (may_before && may_after) begin
+      expected = $sformatf("%0d or %0d", step.value_before[u], step.value_after[u]);
+    end else if (may_before) begin
+      expected = $sformatf("%0d", step.value_before[u]);
+    end else begin
+      expected = $sformatf("%0d", step.value_after[u]);
+    end
+    accepted = (may_before && got == step.value_before[u])
+        || (may_after && got == step.value_after[u]);
+    if (!accepted) begin
+      fail($sformatf({"%s: %s unit word %0d read at cycle %0d with data at %0d, %s BVALID at ",
+                      "%0d%s: reads %0d, expected %s"}, where(step), unit_name[u], step.word,
+                     issue, answer, write_kind, bvalid, later, got, expected));
+    end
+
+    // Keep the target reads for the count by offset
+    if (step.mark > 0 && u == 0) begin
+      meeting_mark.push_back(step.mark);
+      meeting_write.push_back(step.pivot_write);
+      meeting_issue.push_back(issue);
+      if (got == step.value_before[u]) meeting_answer.push_back("b");
+      else if (got == step.value_after[u]) meeting_answer.push_back("a");
+      else meeting_answer.push_back("x");
+    end
+  endtask
+
+  task automatic report_meeting_reads();
+    int meeting_reads[string];
+    int meeting_before[string];
+    int meeting_after[string];
+    foreach (meeting_mark[k]) begin
+      string key;
+      if (!commit_cycle.exists(meeting_write[k])) begin
+        fail($sformatf("write %0d of a read that meets it never committed", meeting_write[k]));
+        continue;
+      end
+      key = $sformatf("%0d %0d", meeting_mark[k],
+                      meeting_issue[k] - commit_cycle[meeting_write[k]] - 1);
+      if (!meeting_reads.exists(key)) begin
+        meeting_reads[key]  = 0;
+        meeting_before[key] = 0;
+        meeting_after[key]  = 0;
+      end
+      meeting_reads[key]++;
+      if (meeting_answer[k] == "b") meeting_before[key]++;
+      if (meeting_answer[k] == "a") meeting_after[key]++;
+    end
+    foreach (cover_low[mark]) begin
+      for (longint offset = cover_low[mark]; offset <= cover_high[mark]; offset++) begin
+        string key;
+        key = $sformatf("%0d %0d", mark, offset);
+        if (!meeting_reads.exists(key)) begin
+          fail($sformatf("no read at %0d cycles from the BVALID of a %s", offset,
+                         cover_name[mark]));
+        end else begin
+          $display("tb:   %s, bin read at BVALID%s%0d: %0d reads, %0d before, %0d after",
+                   cover_name[mark], offset < 0 ? "-" : "+", offset < 0 ? -offset : offset,
+                   meeting_reads[key], meeting_before[key], meeting_after[key]);
+        end
       end
     end
   endtask
@@ -612,6 +743,7 @@ module oph_tb_hist
       $display("tb:   writes that may wait committed %0d cycles after the offer: %0d", d,
                delay_seen[d]);
     end
+    report_meeting_reads();
     if (values_checked == 0) fail("no read value was checked");
     if (errors == 0) begin
       $display("TEST PASSED");
