@@ -53,6 +53,16 @@ module oph_csr_bus
   input  csr_data_t              i_hist_read_data
 );
 
+  // Write data buffer: the data and strobes, and copies of them for the histogram unit, the
+  // groups and each bank and region of thresholds
+  localparam int THRESH_COPIES = NUM_BANKS * NUM_REGIONS;
+  localparam int STRB_W = CSR_DATA_W / 8;
+  localparam int WRITE_BUFFER_W =
+      (2 + THRESH_COPIES) * CSR_DATA_W + (2 + NUM_GROUPS + THRESH_COPIES) * STRB_W;
+  // A register that holds its value takes its load enable on up to three pins of its input
+  // gate, so a slice of 8 bits keeps each copy of the enable under 32 loads.
+  localparam int WRITE_SLICE_W = 8;
+
   // Bus state
   logic active_r;
   logic aw_fire;
@@ -66,11 +76,15 @@ module oph_csr_bus
   logic aw_decision_r;
   bank_t aw_bank_r;
   logic w_full_r;
-  csr_data_t w_data_r;
-  csr_strb_t w_strb_r;
-  group_strobes_t group_strb_r;
-  thresh_strobes_t thresh_strb_r;
-  thresh_data_t thresh_data_r;
+  logic w_full_nxt;
+  logic w_empty_nxt;
+  logic [WRITE_BUFFER_W-1:0] write_buffer_in;
+  logic [WRITE_BUFFER_W-1:0] write_buffer;
+  csr_data_t w_data;
+  csr_strb_t w_strb;
+  group_strobes_t group_strb;
+  thresh_strobes_t thresh_strb;
+  thresh_data_t thresh_data;
   logic write_ready;
   logic commit;
   logic bvalid_r;
@@ -79,8 +93,8 @@ module oph_csr_bus
   // Histogram writes, with their own copies of the address, data and strobes
   logic aw_hist_r;
   hist_word_t hist_write_word_r;
-  csr_data_t hist_write_data_r;
-  csr_strb_t hist_write_strobe_r;
+  csr_data_t hist_write_data;
+  csr_strb_t hist_write_strobe;
   logic hist_write_pending;
 
   // Read pipeline
@@ -140,6 +154,9 @@ module oph_csr_bus
   assign commit = write_ready && !i_write_held;
   assign hist_write_pending = write_ready && aw_hist_r;
 
+  assign w_full_nxt = w_fire || (w_full_r && !commit);
+  assign w_empty_nxt = !w_full_nxt;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       aw_full_r <= 1'b0;
@@ -153,11 +170,7 @@ module oph_csr_bus
         aw_full_r <= 1'b0;
       end
 
-      if (w_fire) begin
-        w_full_r <= 1'b1;
-      end else if (commit) begin
-        w_full_r <= 1'b0;
-      end
+      w_full_r <= w_full_nxt;
 
       if (commit) begin
         bvalid_r <= 1'b1;
@@ -168,7 +181,7 @@ module oph_csr_bus
     end
   end
 
-  // Buffer the address, decoded for the holds, and the data
+  // Buffer the address, decoded for the holds
   always_ff @(posedge i_clk) begin
     if (aw_fire) begin
       aw_word_r         <= i_csr_awaddr[CSR_ADDR_W-1:2];
@@ -177,24 +190,39 @@ module oph_csr_bus
       aw_hist_r         <= is_hist_writable(i_csr_awaddr[CSR_ADDR_W-1:2]);
       hist_write_word_r <= i_csr_awaddr[2+:HIST_REG_ADDR_W];
     end
-    if (w_fire) begin
-      w_data_r            <= i_csr_wdata;
-      w_strb_r            <= i_csr_wstrb;
-      hist_write_data_r   <= i_csr_wdata;
-      hist_write_strobe_r <= i_csr_wstrb;
-    end
   end
 
-  // Copy the strobes for each group, and the data and strobes for each bank and region of
-  // thresholds
-  // The threshold registers take most of the write loads, so each copy serves eight of them.
-  always_ff @(posedge i_clk) begin
-    if (w_fire) begin
-      group_strb_r  <= {NUM_GROUPS{i_csr_wstrb}};
-      thresh_strb_r <= {NUM_BANKS * NUM_REGIONS{i_csr_wstrb}};
-      thresh_data_r <= {NUM_BANKS * NUM_REGIONS{i_csr_wdata}};
-    end
-  end
+  // Take the write data and strobes in every cycle in which WREADY is high
+  // Loaded under the handshake, WVALID would enable some 380 register bits, so the buffer
+  // loads under registered copies of WREADY instead, formed from its next state. It stops at
+  // the handshake's data. WREADY rises again only after the commit, so the data stays
+  // through the cycle in which BVALID rises, and what the buffer takes after that is never
+  // used. The threshold registers take most of the write loads, so each of their copies
+  // serves eight of them.
+  assign write_buffer_in = {
+    {THRESH_COPIES{i_csr_wdata}},
+    {THRESH_COPIES{i_csr_wstrb}},
+    {NUM_GROUPS{i_csr_wstrb}},
+    i_csr_wdata,
+    i_csr_wstrb,
+    i_csr_wdata,
+    i_csr_wstrb
+  };
+
+  oph_slice_reg #(
+    .WIDTH(WRITE_BUFFER_W),
+    .SLICE(WRITE_SLICE_W)
+  ) u_write_buffer (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_load_early(w_empty_nxt),
+    .i_data      (write_buffer_in),
+    .o_data      (write_buffer)
+  );
+
+  assign {
+    thresh_data, thresh_strb, group_strb, hist_write_data, hist_write_strobe, w_data, w_strb
+  } = write_buffer;
 
   assign aw_address  = {aw_word_r, 2'b00};
 
@@ -300,10 +328,10 @@ module oph_csr_bus
   assign o_csr_rresp = rresp_r;
   assign o_write = commit;
   assign o_write_address = aw_address;
-  assign o_write_data = w_data_r;
-  assign o_group_strobe = group_strb_r;
-  assign o_thresh_strobe = thresh_strb_r;
-  assign o_thresh_data = thresh_data_r;
+  assign o_write_data = w_data;
+  assign o_group_strobe = group_strb;
+  assign o_thresh_strobe = thresh_strb;
+  assign o_thresh_data = thresh_data;
   assign o_write_decision = aw_decision_r;
   assign o_write_bank = aw_bank_r;
   assign o_read = read_step1_r;
@@ -311,8 +339,8 @@ module oph_csr_bus
   assign o_hist_write_pending = hist_write_pending;
   assign o_hist_write = commit && aw_hist_r;
   assign o_hist_write_address = hist_write_word_r;
-  assign o_hist_write_data = hist_write_data_r;
-  assign o_hist_write_strobe = hist_write_strobe_r;
+  assign o_hist_write_data = hist_write_data;
+  assign o_hist_write_strobe = hist_write_strobe;
   assign o_hist_read = hist_read_r;
   assign o_hist_read_address = hist_read_word_r;
 
@@ -385,9 +413,9 @@ module oph_csr_bus
   // The groups see the committed write through the cycle of its response
   a_write_data_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && commit |=> $stable(
-      w_data_r
+      w_data
   ) && $stable(
-      w_strb_r
+      w_strb
   ) && $stable(
       aw_word_r
   ))
@@ -407,7 +435,7 @@ module oph_csr_bus
   a_hist_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_hist_write |-> o_hist_write_pending && !i_write_held &&
-      o_hist_write_data == w_data_r && o_hist_write_strobe == w_strb_r)
+      o_hist_write_data == w_data && o_hist_write_strobe == w_strb)
   else $error("oph_csr_bus: histogram write outside its pending buffer");
 
   // The unit answers each histogram read once, after its request
@@ -443,9 +471,9 @@ module oph_csr_bus
 
   a_strobe_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (!w_full_r && !bvalid_r) || (group_strb_r == {NUM_GROUPS{w_strb_r}} &&
-      thresh_strb_r == {NUM_BANKS * NUM_REGIONS{w_strb_r}} &&
-      thresh_data_r == {NUM_BANKS * NUM_REGIONS{w_data_r}}))
+      (!w_full_r && !bvalid_r) || (group_strb == {NUM_GROUPS{w_strb}} &&
+      thresh_strb == {NUM_BANKS * NUM_REGIONS{w_strb}} &&
+      thresh_data == {NUM_BANKS * NUM_REGIONS{w_data}}))
   else $error("oph_csr_bus: write strobe copies differ from their original");
 
   a_reset_quiet :
@@ -471,9 +499,9 @@ module oph_csr_bus
                     (!read_step2_r || rdata_hit_r == {NUM_SLICES{read_hit_r && !read_hist_r}}) &&
                     (!read_busy_r || address_copies) &&
                     ((!w_full_r && !bvalid_r) ||
-                     (group_strb_r == {NUM_GROUPS{w_strb_r}} &&
-                      thresh_strb_r == {NUM_BANKS * NUM_REGIONS{w_strb_r}} &&
-                      thresh_data_r == {NUM_BANKS * NUM_REGIONS{w_data_r}}))));
+                     (group_strb == {NUM_GROUPS{w_strb}} &&
+                      thresh_strb == {NUM_BANKS * NUM_REGIONS{w_strb}} &&
+                      thresh_data == {NUM_BANKS * NUM_REGIONS{w_data}}))));
 `endif
 
 endmodule

@@ -1087,8 +1087,8 @@ module oph_formal_csr
                    (((!u_csr.u_bus.aw_full_r && !b_rise) ||
                      u_csr.u_bus.aw_word_r == write_word_r) &&
                     ((!u_csr.u_bus.w_full_r && !b_rise) ||
-                     (u_csr.u_bus.w_data_r == write_data_r &&
-                      u_csr.u_bus.w_strb_r == write_strb_r))))
+                     (u_csr.u_bus.w_data == write_data_r &&
+                      u_csr.u_bus.w_strb == write_strb_r))))
   else $error("oph_formal_csr: buffered write differs from the captured one");
 
   read_match_p :
@@ -1236,8 +1236,8 @@ module oph_formal_csr
                      (((!u_csr.u_bus.aw_full_r && !b_rise) ||
                        u_csr.u_bus.hist_write_word_r == write_word_r[2+:HIST_REG_ADDR_W]) &&
                       ((!u_csr.u_bus.w_full_r && !b_rise) ||
-                       (u_csr.u_bus.hist_write_data_r == write_data_r &&
-                        u_csr.u_bus.hist_write_strobe_r == write_strb_r)) &&
+                       (u_csr.u_bus.hist_write_data == write_data_r &&
+                        u_csr.u_bus.hist_write_strobe == write_strb_r)) &&
                       (!u_csr.u_bus.read_busy_r ||
                        ((read_line_r[0] ||
                          (u_csr.u_bus.read_hit_r == read_mapped_r &&
