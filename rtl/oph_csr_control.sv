@@ -212,7 +212,9 @@ module oph_csr_control
 
   // Show the swap state
   // ACTIVE_BANK and ARMED are taken a cycle late, so that they show a swap
-  // in the same cycle as DONE, SWAP_LAST_SEQ and the SWAP_DONE cause.
+  // in the same cycle as DONE, SWAP_LAST_SEQ and the SWAP_DONE cause. The
+  // ingest holds the sequence number of the last swap from the edge that
+  // raises its swap flag, and SWAP_LAST_SEQ copies it in every cycle.
   assign swap_refused = i_swap_refused || swap_both_r[SWAP_REFUSE_DELAY-1];
   assign swap_done_clear = select_swap_status && write_bits[SWAP_STATUS_DONE];
   assign swap_refused_clear = select_swap_status && write_bits[SWAP_STATUS_REFUSED];
@@ -229,9 +231,7 @@ module oph_csr_control
       swap_armed_r <= i_swap_armed;
       swap_done_r <= i_swap_done || (swap_done_r && !swap_done_clear);
       swap_refused_r <= swap_refused || (swap_refused_r && !swap_refused_clear);
-      if (i_swap_done) begin
-        swap_last_seq_r <= i_swap_done_seq;
-      end
+      swap_last_seq_r <= i_swap_done_seq;
     end
   end
 

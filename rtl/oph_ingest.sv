@@ -171,6 +171,7 @@ module oph_ingest
   logic meta_valid_r;
   event_meta_t meta_r;
   logic swap_done_r;
+  seq_t swap_done_seq_r;
   logic refused_r;
   logic count_accepted_r;
   logic count_overrun_r;
@@ -439,6 +440,17 @@ module oph_ingest
     end
   end
 
+  // Keep the sequence number of the last swap
+  // It changes on the edge that raises o_swap_done and holds until the next swap, so the
+  // register block copies it in every cycle and needs no enable from the flag.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      swap_done_seq_r <= '0;
+    end else if (swap) begin
+      swap_done_seq_r <= seq_r;
+    end
+  end
+
   // Register the fence requests
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -558,7 +570,7 @@ module oph_ingest
   assign o_swap_seq = swap_seq_nxt;
   assign o_next_seq = seq_r;
   assign o_swap_done = swap_done_r;
-  assign o_swap_done_seq = meta_r.seq;
+  assign o_swap_done_seq = swap_done_seq_r;
   assign o_swap_refused = refused_r;
   assign o_count_accepted = count_accepted_r;
   assign o_count_overrun = count_overrun_r;
@@ -689,6 +701,10 @@ module oph_ingest
       swap_seq_r
   ) && o_start_bank == o_active_bank)
   else $error("oph_ingest: swap not carried out");
+
+  swap_seq_kept_a :
+  assert property (i_rst_n && !swap |=> $stable(o_swap_done_seq))
+  else $error("oph_ingest: sequence number of the last swap changed without a swap");
 
   bank_change_a :
   assert property (after_reset_r && $changed(active_bank_r) |-> o_swap_done)

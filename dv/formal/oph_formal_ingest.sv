@@ -439,6 +439,7 @@ module oph_formal_ingest
   logic ref_auto_engine_r;
   logic ref_stage_write_r;
   logic ref_stage_engine_r;
+  seq_t ref_last_seq_r;
   engine_mask_t fenced_before_r;
   logic [NUM_ENGINES-1:0] last_engine_before_r;
 
@@ -453,6 +454,7 @@ module oph_formal_ingest
       ref_auto_done_r <= 1'b0;
       ref_auto_engine_r <= 1'b0;
       ref_stage_write_r <= 1'b0;
+      ref_last_seq_r <= '0;
       fenced_before_r <= '0;
       last_engine_before_r <= NUM_ENGINES'(2);
     end else begin
@@ -467,6 +469,9 @@ module oph_formal_ingest
         ref_auto_engine_r <= ref_grant1;
       end
       ref_stage_write_r <= ref_stage_write;
+      if (ref_swap) begin
+        ref_last_seq_r <= ref_swap_seq_r;
+      end
       fenced_before_r <= fenced;
       last_engine_before_r <= last_engine;
     end
@@ -603,6 +608,10 @@ module oph_formal_ingest
                    (swap_done == (start_any && ref_armed_now_r && meta.seq == ref_swap_seq_now_r) &&
                     swap_done == ref_swap_r && (active_bank != active_bank_r) == swap_done &&
                     (!swap_done || (swap_done_seq == meta.seq && start_bank == active_bank))));
+
+  // The sequence number of the last swap holds from its swap to the next
+  last_seq_p :
+  assert property (@(posedge i_clk) !i_rst_n || swap_done_seq == ref_last_seq_r);
 
   // A refused request changes nothing but the refusal
   refused_p :
@@ -876,6 +885,11 @@ module oph_formal_ingest
       active_bank
   ) && start_bank == active_bank)
   else $error("oph_formal_ingest: no swap at SWAP_SEQ %0d", $past(ref_swap_seq_r));
+
+  last_seq_p :
+  assert property (swap_done_seq == ref_last_seq_r)
+  else $error("oph_formal_ingest: last swap at sequence %0d, expected %0d", swap_done_seq,
+              ref_last_seq_r);
 
   swap_only_p :
   assert property (swap_done || $changed(active_bank) |-> $past(ref_swap))
