@@ -31,7 +31,6 @@ module oph_hist
 
   localparam int WORD_W = 32;
   localparam int ADDR_W = HIST_WORD_ADDR_W;
-  localparam int BYTES = CSR_DATA_W / 8;
   // Address bit that marks a HIST_BIN read
   localparam int BIN_SELECT = $clog2(HIST_REG_BIN);
   localparam int PAGE_CLASS_LSB = 0;
@@ -102,14 +101,11 @@ module oph_hist
   logic write_page;
   logic [NUM_REGIONS-1:0] write_base;
   logic [NUM_REGIONS-1:0] write_shift;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Merged words keep the reserved bits, which no register stores.
-  csr_data_t ctrl_merged;
-  csr_data_t page_merged;
-  csr_data_t [NUM_REGIONS-1:0] base_merged;
-  csr_data_t [NUM_REGIONS-1:0] shift_merged;
-  /* verilator lint_on UNUSEDSIGNAL */
-  shift_t [NUM_REGIONS-1:0] shift_written;
+  csr_strb_t ctrl_bytes;
+  csr_strb_t page_bytes;
+  csr_strb_t [NUM_REGIONS-1:0] base_bytes;
+  csr_strb_t [NUM_REGIONS-1:0] shift_bytes;
+  shift_t shift_written;
   logic clear_start;
 
   // Write hold
@@ -193,16 +189,6 @@ module oph_hist
   logic read_valid_r;
   csr_data_t read_data_r;
 
-  // Merge a write into a register word byte by byte
-  function automatic csr_data_t merge_bytes(input csr_data_t old_word, input csr_data_t new_word,
-                                            input csr_strb_t strobe);
-    csr_data_t merged;
-    for (int b = 0; b < BYTES; b++) begin
-      merged[8*b+:8] = strobe[b] ? new_word[8*b+:8] : old_word[8*b+:8];
-    end
-    return merged;
-  endfunction
-
   // Form the register words
   always_comb begin
     ctrl_word = '0;
@@ -233,26 +219,25 @@ module oph_hist
   for (genvar r = 0; r < NUM_REGIONS; r++) begin : gen_region_write
     assign write_base[r]  = i_write && (i_write_address == reg_addr_t'(HIST_REG_BASE + r));
     assign write_shift[r] = i_write && (i_write_address == reg_addr_t'(HIST_REG_SHIFT + r));
-    assign base_merged[r] = merge_bytes(base_word[r], i_write_data, i_write_strobe);
   end
 
-  assign ctrl_merged = merge_bytes(ctrl_word, i_write_data, i_write_strobe);
-  assign page_merged = merge_bytes(page_word, i_write_data, i_write_strobe);
+  // Enable each register byte by its own strobe
+  // A strobe bit feeds one gate per register rather than a select per bit, which keeps the
+  // bus's strobe register within its load limit.
+  assign ctrl_bytes = write_ctrl ? i_write_strobe : '0;
+  assign page_bytes = write_page ? i_write_strobe : '0;
+
+  for (genvar r = 0; r < NUM_REGIONS; r++) begin : gen_region_bytes
+    assign base_bytes[r]  = write_base[r] ? i_write_strobe : '0;
+    assign shift_bytes[r] = write_shift[r] ? i_write_strobe : '0;
+  end
 
   // Store a shift above 24 as 24
-  always_comb begin
-    for (int r = 0; r < NUM_REGIONS; r++) begin
-      shift_merged[r] = merge_bytes(shift_word[r], i_write_data, i_write_strobe);
-      if (shift_merged[r][HIST_SHIFT_W-1:0] > SHIFT_LIMIT) begin
-        shift_written[r] = SHIFT_LIMIT;
-      end else begin
-        shift_written[r] = shift_merged[r][HIST_SHIFT_W-1:0];
-      end
-    end
-  end
+  assign shift_written = (i_write_data[HIST_SHIFT_W-1:0] > SHIFT_LIMIT) ? SHIFT_LIMIT :
+      i_write_data[HIST_SHIFT_W-1:0];
 
-  // CLEAR reads 0, so the merged bit is set only by a write of 1
-  assign clear_start = write_ctrl && ctrl_merged[HIST_CTRL_CLEAR];
+  // CLEAR reads 0, so only a write of 1 starts a clear
+  assign clear_start = ctrl_bytes[HIST_CTRL_CLEAR/8] && i_write_data[HIST_CTRL_CLEAR];
 
   // Settings registers
   always_ff @(posedge i_clk) begin
@@ -265,21 +250,29 @@ module oph_hist
       base_r <= '0;
       shift_r <= '0;
     end else begin
-      if (write_ctrl) begin
-        enable_r <= ctrl_merged[HIST_CTRL_ENABLE];
-        mode_r   <= {(NUM_CLASSES * MODE_COPIES) {ctrl_merged[HIST_CTRL_MODE]}};
-        banks_r  <= ctrl_merged[HIST_CTRL_BANKS+:NUM_BANKS];
+      if (ctrl_bytes[HIST_CTRL_ENABLE/8]) begin
+        enable_r <= i_write_data[HIST_CTRL_ENABLE];
       end
-      if (write_page) begin
-        page_class_r  <= page_merged[PAGE_CLASS_LSB+:CLASS_W];
-        page_region_r <= page_merged[PAGE_REGION_LSB+:REGION_W];
+      if (ctrl_bytes[HIST_CTRL_MODE/8]) begin
+        mode_r <= {(NUM_CLASSES * MODE_COPIES) {i_write_data[HIST_CTRL_MODE]}};
+      end
+      if (ctrl_bytes[HIST_CTRL_BANKS/8]) begin
+        banks_r <= i_write_data[HIST_CTRL_BANKS+:NUM_BANKS];
+      end
+      if (page_bytes[PAGE_CLASS_LSB/8]) begin
+        page_class_r <= i_write_data[PAGE_CLASS_LSB+:CLASS_W];
+      end
+      if (page_bytes[PAGE_REGION_LSB/8]) begin
+        page_region_r <= i_write_data[PAGE_REGION_LSB+:REGION_W];
       end
       for (int r = 0; r < NUM_REGIONS; r++) begin
-        if (write_base[r]) begin
-          base_r[r] <= score_t'(base_merged[r][SCORE_W-1:0]);
+        for (int b = 0; b < SCORE_W; b++) begin
+          if (base_bytes[r][b/8]) begin
+            base_r[r][b] <= i_write_data[b];
+          end
         end
-        if (write_shift[r]) begin
-          shift_r[r] <= shift_written[r];
+        if (shift_bytes[r][0]) begin
+          shift_r[r] <= shift_written;
         end
       end
     end

@@ -22,7 +22,7 @@ module oph_cover_hist
   input logic                                                            i_write_hold,
   input logic                                                            i_write,
   input logic    [     NUM_REGIONS-1:0]                                  i_write_shift,
-  input logic    [     NUM_REGIONS-1:0][ CSR_DATA_W-1:0]                 i_shift_merged,
+  input logic    [  HIST_SHIFT_W-1:0]                                    i_shift_data,
   input logic                                                            i_bin_wait,
   input logic                                                            i_bin_busy,
   input class_t                                                          i_bin_class,
@@ -41,8 +41,7 @@ module oph_cover_hist
   always_comb begin
     shift_clamped = 1'b0;
     for (int r = 0; r < NUM_REGIONS; r++) begin
-      shift_clamped |= i_write_shift[r]
-          && (i_shift_merged[r][HIST_SHIFT_W-1:0] > HIST_SHIFT_W'(HIST_SHIFT_MAX));
+      shift_clamped |= i_write_shift[r] && (i_shift_data > HIST_SHIFT_W'(HIST_SHIFT_MAX));
     end
   end
 
@@ -148,11 +147,11 @@ bind oph_hist oph_cover_hist u_cover (
   .i_events_at_limit (events_at_limit),
   .i_clear_start     (clear_start),
   .i_write_ctrl      (write_ctrl),
-  .i_write_enable_bit(ctrl_merged[HIST_CTRL_ENABLE]),
+  .i_write_enable_bit(ctrl_bytes[HIST_CTRL_ENABLE/8] ? i_write_data[HIST_CTRL_ENABLE] : enable_r),
   .i_write_hold      (o_write_hold),
   .i_write           (i_write),
-  .i_write_shift     (write_shift),
-  .i_shift_merged    (shift_merged),
+  .i_write_shift     (i_write_strobe[0] ? write_shift : '0),
+  .i_shift_data      (i_write_data[HIST_SHIFT_W-1:0]),
   .i_bin_wait        (bin_wait_r),
   .i_bin_busy        (bin_busy),
   .i_bin_class       (bin_class_r),
