@@ -1407,6 +1407,11 @@ import gen_hist  # noqa: E402
 TESTS.update(gen_fence.tests(sys.modules[__name__]))
 TESTS.update(gen_hist.tests(sys.modules[__name__]))
 
+# Add the random fencing and histogram tests
+import gen_random  # noqa: E402
+
+TESTS.update(gen_random.tests(sys.modules[__name__]))
+
 
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Write the inputs of one top-level test")

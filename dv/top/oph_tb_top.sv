@@ -3392,6 +3392,7 @@ module oph_tb_top
   `include "oph_tb_ecc.svh"
   `include "oph_tb_fence.svh"
   `include "oph_tb_hist.svh"
+  `include "oph_tb_random.svh"
 
   // -------------------------------------------------------------------------
   // Main
@@ -3472,6 +3473,7 @@ module oph_tb_top
         if (!found) run_scrub_test(test_name, found);
         if (!found) run_fence_test(test_name, found);
         if (!found) run_hist_test(test_name, found);
+        if (!found) run_random_test(test_name, found);
         if (!found) $fatal(1, "tb: unknown test %s", test_name);
       end
     endcase
