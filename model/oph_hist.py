@@ -23,6 +23,9 @@ CLEAR_CYCLES = 256
 # Updates of an event triggered in cycle t are written by cycle t + 7
 UPDATE_CYCLES = 7
 
+# A HIST_CTRL write that sets CLEAR or clears ENABLE raises BVALID up to this many cycles late
+CTRL_HOLD_CYCLES = 8
+
 MODE_WINNER = 0
 MODE_ALL = 1
 
@@ -302,6 +305,10 @@ class Registers:
         disable = bool(strobe & 1) and not data & CTRL_ENABLE
         return clear or disable
 
+    def ctrl_held(self, offset, data, strobe=0xF):
+        """Whether a write may raise BVALID late: HIST_CTRL setting CLEAR or clearing ENABLE."""
+        return offset == HIST_CTRL and self.ctrl_touches(data, strobe)
+
     def page_region_class(self):
         return (self.page & PAGE_REGION) >> PAGE_REGION_SHIFT, self.page & PAGE_CLASS
 
@@ -375,6 +382,28 @@ class Timeline:
 
     def read(self, offset):
         return self.registers.read(offset, self.hist, self.clearing(self.cycle))
+
+
+def held_write_settled(planned, triggers, value, enabled_before=True, hold=CTRL_HOLD_CYCLES):
+    """Whether a HIST_CTRL write bins the same events for every BVALID it may have.
+
+    The write of value is planned for BVALID in cycle p. One that sets CLEAR or clears ENABLE
+    may complete in any cycle n from p to p + hold. An event triggered in cycle t uses the new
+    settings when t >= n, so after a disable a trigger from p to p + hold - 1 can fall on
+    either side. A clear zeros the events before n and skips those up to n + 255, so with
+    ENABLE set only a trigger from p + 256 to p + 255 + hold is in doubt.
+    """
+    planned = int(planned)
+    clear = bool(value & CTRL_CLEAR)
+    enable = bool(value & CTRL_ENABLE)
+    if clear and enable:
+        low = planned + CLEAR_CYCLES
+    elif not clear and not enable and enabled_before:
+        low = planned
+    else:
+        return True
+    high = low + hold - 1
+    return not any(low <= int(t) <= high for t in triggers)
 
 
 def bin_increments(log, region, cls, index, after_cycle):

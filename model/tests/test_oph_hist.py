@@ -362,3 +362,75 @@ def test_pages_round_trip(tmp_path):
     path = tmp_path / "pages.txt"
     hist.write_pages(path, h)
     assert hist.read_pages(path) == h
+
+
+# ---------------------------------------------------------------------------
+# Held HIST_CTRL writes: settled exactly when every allowed BVALID gives the same bins
+
+
+def held_outcomes(planned, triggers, value):
+    """Histograms after the triggers for each BVALID from the planned cycle to the hold."""
+    found = []
+    for late in range(hist.CTRL_HOLD_CYCLES + 1):
+        tl = hist.Timeline(reset_cycle=-1000)
+        tl.write(-500, hist.HIST_CTRL, hist.CTRL_ENABLE | hist.CTRL_BANKS)
+        items = [(t, 1, k) for k, t in enumerate(triggers)] + [(planned + late, 0, None)]
+        for cycle, kind, k in sorted(items):
+            if kind == 0:
+                tl.write(cycle, hist.HIST_CTRL, value)
+            else:
+                tl.event(cycle, event(region=k % 4, winner=k % 8))
+        found.append(tl.hist.copy())
+    return found
+
+
+HELD_VALUES = [
+    hist.CTRL_BANKS,
+    hist.CTRL_BANKS | hist.CTRL_CLEAR,
+    hist.CTRL_ENABLE | hist.CTRL_BANKS | hist.CTRL_CLEAR,
+    hist.CTRL_ENABLE | hist.CTRL_MODE | hist.CTRL_BANKS | hist.CTRL_CLEAR,
+]
+
+
+@pytest.mark.parametrize("value", HELD_VALUES)
+def test_held_write_settled_matches_every_bvalid(value):
+    rng = np.random.default_rng(97)
+    assert hist.Registers().ctrl_held(hist.HIST_CTRL, value)
+    checked = [0, 0]
+    for _ in range(300):
+        planned = 100
+        count = int(rng.integers(0, 4))
+        triggers = sorted({int(t) for t in rng.integers(80, 400, count)})
+        outcomes = held_outcomes(planned, triggers, value)
+        same = all(h == outcomes[0] for h in outcomes)
+        settled = hist.held_write_settled(planned, triggers, value)
+        assert settled == same, (planned, triggers, value)
+        checked[int(settled)] += 1
+    log(f"held HIST_CTRL 0x{value:03x}: {checked[1]} settled and {checked[0]} unsettled cases")
+
+    # Clear with ENABLE 0 leaves nothing binned whenever it completes
+    if value & hist.CTRL_ENABLE or not value & hist.CTRL_CLEAR:
+        assert min(checked) > 10
+    else:
+        assert checked[0] == 0
+
+
+def test_held_write_edges():
+    # A disable: triggers from p to p + 7 are in doubt, p - 1 and p + 8 are not
+    disable = hist.CTRL_BANKS
+    assert hist.held_write_settled(100, [99, 108], disable)
+    assert not hist.held_write_settled(100, [100], disable)
+    assert not hist.held_write_settled(100, [107], disable)
+    assert hist.held_write_settled(100, [100], disable, enabled_before=False)
+
+    # A clear and enable: only the end of the sweep is in doubt
+    clear = hist.CTRL_ENABLE | hist.CTRL_BANKS | hist.CTRL_CLEAR
+    assert hist.held_write_settled(100, [100, 107, 355, 364], clear)
+    assert not hist.held_write_settled(100, [356], clear)
+    assert not hist.held_write_settled(100, [363], clear)
+
+    # A write that keeps ENABLE and sets no CLEAR completes at once
+    assert hist.held_write_settled(100, [100], hist.CTRL_ENABLE | hist.CTRL_MODE)
+    regs = hist.Registers()
+    assert not regs.ctrl_held(hist.HIST_CTRL, hist.CTRL_ENABLE | hist.CTRL_BANKS)
+    assert not regs.ctrl_held(hist.HIST_BASE, 0)
