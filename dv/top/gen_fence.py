@@ -942,10 +942,8 @@ def fence_limits(g, inputs):
         script.check()
         script.marker()
 
-    # AUTO written around the cycle of a UE report: the report fences once AUTO is in effect.
-    # A write whose BVALID is in the report cycle itself is left out, because the
-    # specification does not say in which cycle AUTO is sampled for a report.
-    for offset in (-2, -1, 1, 2):
+    # AUTO written around the cycle of a UE report: the report fences once AUTO is in effect
+    for offset in (-2, -1, 0, 1, 2):
         script.fence(0)
         auto_offset_case(script, offset, AUTO)
         script.check()
@@ -1030,10 +1028,38 @@ def fence_limits(g, inputs):
     script.finish()
 
 
+def fence_same_cycle(g, inputs):
+    """An automatic fence of engine 0 granted in the cycle of a software request that then
+    reads as an unfence of engine 0, refused because of engine 0's BANK_UE in the other bank."""
+    script = two_models(g, inputs, 4000)
+    script.config(0, 0)
+    script.config(1, 1)
+    script.load(0)
+    script.load(1, background=True)
+    script.marker()
+    script.marker(1)
+    script.check()
+
+    # Set engine 0's BANK_UE of the inactive bank 1 by a scrub UE, which does not fence
+    script.fence(AUTO)
+    script.mark(0, 1, 0, 4, 9 + 16 * 3, ue_bits(4), inject=True)
+    script.scrub()
+    if script.state.fenced or not script.state.bank_ue[0][1]:
+        raise SystemExit("gen: the scrub UE in bank 1 fenced or was not seen")
+    script.check()
+
+    # Meet engine 0's automatic fence with a write of FENCE 0 and AUTO kept, checked in one cycle
+    script.fence(AUTO)
+    auto_offset_case(script, 0, AUTO)
+    script.check()
+    script.finish()
+
+
 def tests(g):
     return {
         "fence_full_rate": lambda inputs: fence_full_rate(g, inputs),
         "fence_offsets": lambda inputs: fence_offsets(g, inputs),
         "fence_load": lambda inputs: fence_load(g, inputs),
         "fence_limits": lambda inputs: fence_limits(g, inputs),
+        "fence_same_cycle": lambda inputs: fence_same_cycle(g, inputs),
     }

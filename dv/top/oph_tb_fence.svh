@@ -461,7 +461,8 @@
   task automatic run_fence_test(input string name, output bit found);
     found = 1'b1;
     case (name)
-      "fence_full_rate", "fence_offsets", "fence_load", "fence_limits": test_fence_script();
+      "fence_full_rate", "fence_offsets", "fence_load", "fence_limits", "fence_same_cycle":
+      test_fence_script();
       default: found = 1'b0;
     endcase
   endtask
