@@ -300,7 +300,8 @@ test and fixed in the specification.
      - One arbiter takes every request in a fixed order, automatic requests
        first with engine 0 before engine 1, each checked against the state
        the ones before it left.
-     - ``fence_limits``, ``formal_ingest``
+     - ``fence_limits``, ``fence_same_cycle``, ``fence_random``,
+       ``formal_ingest``
    * - DR21
      - After a swap an old-bank event read a UE and fenced its engine,
        although the engine's copy of the new bank was good, and a scrub UE
