@@ -16,23 +16,31 @@ module oph_decide
   output logic                                                            o_idle
 );
 
-  // Configuration, threshold, three argmax levels and the trigger register
+  // Threshold compares, configuration select, three argmax levels and the trigger register
   localparam int PIPE_STAGES = 6;
   localparam int HALF_CLASSES = NUM_CLASSES / 2;
   localparam int QUARTER_CLASSES = NUM_CLASSES / 4;
 
+  // One configuration per bank and region. The bank and region arrive with the event, so
+  // stage 1 compares the scores with the thresholds of every configuration instead of
+  // selecting one through a wide decode, and registers the decode as one-hot copies. Stage 2
+  // then selects the enable, pass bit and code of CLASSES_PER_COPY classes under each copy.
+  localparam int NUM_CONFIGS = NUM_BANKS * NUM_REGIONS;
+  localparam int CONFIG_COPIES = 2;
+  localparam int CLASSES_PER_COPY = NUM_CLASSES / CONFIG_COPIES;
+
   // Class candidate in the argmax tree
+  // The tree steers only the score. Each level registers which side won, and the winner's
+  // index, pass bit and code are taken after the last level from these bits, so that every
+  // select of the tree stays within 64 loads. An index register loaded with a constant would
+  // also stay in the netlist.
   typedef struct packed {
     logic   enable;
-    logic   pass;
-    code_t  code;
-    class_t index;
     score_t score;
   } candidate_t;
 
   // Event fields carried beside the tree
   typedef struct packed {
-    logic [NUM_CLASSES-1:0] class_en;
     logic    corrected;
     logic    uncorrectable;
     bank_t   bank;
@@ -42,12 +50,18 @@ module oph_decide
     scores_t scores;
   } payload_t;
 
-  // Pick the higher score, the lower index on a tie
-  function automatic candidate_t pick(input candidate_t lower, input candidate_t upper);
-    if (upper.enable && (!lower.enable || $signed(upper.score) > $signed(lower.score))) begin
-      return upper;
-    end
-    return lower;
+  // Take the upper candidate on a higher score, the lower one on a tie
+  function automatic logic upper_wins(input candidate_t lower, input candidate_t upper);
+    return upper.enable && (!lower.enable || $signed(upper.score) > $signed(lower.score));
+  endfunction
+
+  // Steer the winner, whose enable is set when either candidate's is
+  function automatic candidate_t pick(input candidate_t lower, input candidate_t upper,
+                                      input logic upper_won);
+    candidate_t winner;
+    winner = upper_won ? upper : lower;
+    winner.enable = lower.enable || upper.enable;
+    return winner;
   endfunction
 
   // Decision register groups, each loaded by its own copy of the stage 5 valid bit, and
@@ -59,29 +73,56 @@ module oph_decide
   localparam int STAGE4_COPIES = (DECISION_GROUPS + GROUPS_PER_COPY - 1) / GROUPS_PER_COPY;
   localparam int PART_W = GROUPS_PER_COPY * GROUP_W;
 
-  // Stage 1, configuration of the event's bank and region
+  // Stage 1, threshold compares of every configuration
+  logic [NUM_CONFIGS-1:0] config_hit;
   logic s1_valid_r;
   payload_t s1_payload_r;
-  logic [NUM_CLASSES-1:0] s1_class_en_r;
-  score_t [NUM_CLASSES-1:0] s1_thresh_r;
-  code_t [NUM_CLASSES-1:0] s1_code_r;
+  logic [CONFIG_COPIES-1:0][NUM_CONFIGS-1:0] s1_config_r;
+  logic [NUM_CONFIGS-1:0][NUM_CLASSES-1:0] s1_enable_r;
+  logic [NUM_CONFIGS-1:0][NUM_CLASSES-1:0] s1_pass_r;
+  code_t [NUM_CONFIGS-1:0][NUM_CLASSES-1:0] s1_code_r;
 
-  // Stage 2, per-class threshold compare
+  // Stage 2, configuration of the event's bank and region
+  logic [NUM_CLASSES-1:0] enable_select;
+  logic [NUM_CLASSES-1:0] pass_select;
+  code_t [NUM_CLASSES-1:0] code_select;
   logic s2_valid_r;
   payload_t s2_payload_r;
   candidate_t [NUM_CLASSES-1:0] s2_candidate_r;
+  logic [NUM_CLASSES-1:0] s2_pass_r;
+  code_t [NUM_CLASSES-1:0] s2_code_r;
 
-  // Stages 3 to 5, argmax levels
+  // Stages 3 to 5, argmax levels and the side that won at each level
+  logic [HALF_CLASSES-1:0] s3_upper;
   logic s3_valid_r;
   payload_t s3_payload_r;
+  logic [NUM_CLASSES-1:0] s3_class_en_r;
+  logic [NUM_CLASSES-1:0] s3_pass_r;
+  code_t [NUM_CLASSES-1:0] s3_code_r;
   candidate_t [HALF_CLASSES-1:0] s3_candidate_r;
+  logic [HALF_CLASSES-1:0] s3_level1_r;
+  logic [QUARTER_CLASSES-1:0] s4_upper;
   logic s4_valid_r;
   logic [STAGE4_COPIES-1:0] s4_load_r;
   payload_t s4_payload_r;
+  logic [NUM_CLASSES-1:0] s4_class_en_r;
+  logic [NUM_CLASSES-1:0] s4_pass_r;
+  code_t [NUM_CLASSES-1:0] s4_code_r;
   candidate_t [QUARTER_CLASSES-1:0] s4_candidate_r;
+  logic [HALF_CLASSES-1:0] s4_level1_r;
+  logic [QUARTER_CLASSES-1:0] s4_level2_r;
+  logic s5_upper;
   logic s5_valid_r;
   payload_t s5_payload_r;
+  logic [NUM_CLASSES-1:0] s5_class_en_r;
+  logic [NUM_CLASSES-1:0] s5_pass_r;
+  code_t [NUM_CLASSES-1:0] s5_code_r;
   candidate_t s5_winner_r;
+  logic [HALF_CLASSES-1:0] s5_level1_r;
+  logic [QUARTER_CLASSES-1:0] s5_level2_r;
+  logic s5_level3_r;
+  class_t winner_index;
+  logic winner_pass;
 
   // Stage 6, trigger register
   logic decision_valid_r;
@@ -97,6 +138,10 @@ module oph_decide
 
   if (NUM_CLASSES != 8) begin : gen_class_check
     $error("oph_decide argmax tree is built for eight classes");
+  end
+
+  if (CLASSES_PER_COPY * CONFIG_COPIES != NUM_CLASSES) begin : gen_copy_check
+    $error("oph_decide: %0d configuration copies do not split the classes", CONFIG_COPIES);
   end
 
   // Advance valid bits
@@ -120,7 +165,15 @@ module oph_decide
     end
   end
 
-  // Sample the enables, thresholds and codes of the bank and region in one cycle
+  // Decode the event's bank and region into a one-hot configuration
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_bank_hit
+    for (genvar r = 0; r < NUM_REGIONS; r++) begin : gen_region_hit
+      assign config_hit[b*NUM_REGIONS+r] = (i_event.meta.bank == bank_t'(b))
+          && (i_event.meta.region == region_t'(r));
+    end
+  end
+
+  // Compare the scores with the thresholds of every configuration, sampled in one cycle
   // Stages 1 to 5 load in every cycle and are read only under their valid bits. Only the
   // decision register holds, so that the trigger port keeps the last decision.
   always_ff @(posedge i_clk) begin
@@ -131,53 +184,110 @@ module oph_decide
     s1_payload_r.coord <= i_event.meta.coord;
     s1_payload_r.seq <= i_event.meta.seq;
     s1_payload_r.scores <= i_event.scores;
-    s1_payload_r.class_en <= i_class_en[i_event.meta.bank][i_event.meta.region];
-    s1_class_en_r <= i_class_en[i_event.meta.bank][i_event.meta.region];
-    s1_thresh_r <= i_thresh[i_event.meta.bank][i_event.meta.region];
-    s1_code_r <= i_code[i_event.meta.bank][i_event.meta.region];
+    s1_config_r <= {CONFIG_COPIES{config_hit}};
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int r = 0; r < NUM_REGIONS; r++) begin
+        s1_enable_r[b*NUM_REGIONS+r] <= i_class_en[b][r];
+        s1_code_r[b*NUM_REGIONS+r]   <= i_code[b][r];
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          s1_pass_r[b*NUM_REGIONS+r][c] <= $signed(i_event.scores[c]) >= $signed(i_thresh[b][r][c]);
+        end
+      end
+    end
   end
 
-  // Compare every class with its threshold
+  // Select the event's configuration, each class under its own copy of the one-hot
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      enable_select[c] = 1'b0;
+      pass_select[c]   = 1'b0;
+      code_select[c]   = '0;
+      for (int k = 0; k < NUM_CONFIGS; k++) begin
+        enable_select[c] |= s1_config_r[c/CLASSES_PER_COPY][k] && s1_enable_r[k][c];
+        pass_select[c] |= s1_config_r[c/CLASSES_PER_COPY][k] && s1_pass_r[k][c];
+        code_select[c] |= {CODE_W{s1_config_r[c/CLASSES_PER_COPY][k]}} & s1_code_r[k][c];
+      end
+    end
+  end
+
+  // Form a candidate per class
   always_ff @(posedge i_clk) begin
     s2_payload_r <= s1_payload_r;
+    s2_pass_r <= pass_select;
+    s2_code_r <= code_select;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      s2_candidate_r[c].enable <= s1_class_en_r[c];
-      s2_candidate_r[c].pass   <= $signed(s1_payload_r.scores[c]) >= $signed(s1_thresh_r[c]);
-      s2_candidate_r[c].code   <= s1_code_r[c];
-      s2_candidate_r[c].index  <= CLASS_W'(c);
+      s2_candidate_r[c].enable <= enable_select[c];
       s2_candidate_r[c].score  <= s1_payload_r.scores[c];
     end
   end
 
   // Argmax, one compare level per stage
+  always_comb begin
+    for (int i = 0; i < HALF_CLASSES; i++) begin
+      s3_upper[i] = upper_wins(s2_candidate_r[2*i], s2_candidate_r[2*i+1]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     s3_payload_r <= s2_payload_r;
+    s3_pass_r <= s2_pass_r;
+    s3_code_r <= s2_code_r;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      s3_class_en_r[c] <= s2_candidate_r[c].enable;
+    end
     for (int i = 0; i < HALF_CLASSES; i++) begin
-      s3_candidate_r[i] <= pick(s2_candidate_r[2*i], s2_candidate_r[2*i+1]);
+      s3_candidate_r[i] <= pick(s2_candidate_r[2*i], s2_candidate_r[2*i+1], s3_upper[i]);
+      s3_level1_r[i] <= s3_upper[i];
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    s4_payload_r <= s3_payload_r;
+  always_comb begin
     for (int i = 0; i < QUARTER_CLASSES; i++) begin
-      s4_candidate_r[i] <= pick(s3_candidate_r[2*i], s3_candidate_r[2*i+1]);
+      s4_upper[i] = upper_wins(s3_candidate_r[2*i], s3_candidate_r[2*i+1]);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s5_payload_r <= s4_payload_r;
-    s5_winner_r  <= pick(s4_candidate_r[0], s4_candidate_r[1]);
+    s4_payload_r  <= s3_payload_r;
+    s4_class_en_r <= s3_class_en_r;
+    s4_pass_r     <= s3_pass_r;
+    s4_code_r     <= s3_code_r;
+    s4_level1_r   <= s3_level1_r;
+    for (int i = 0; i < QUARTER_CLASSES; i++) begin
+      s4_candidate_r[i] <= pick(s3_candidate_r[2*i], s3_candidate_r[2*i+1], s4_upper[i]);
+      s4_level2_r[i] <= s4_upper[i];
+    end
   end
+
+  assign s5_upper = upper_wins(s4_candidate_r[0], s4_candidate_r[1]);
+
+  always_ff @(posedge i_clk) begin
+    s5_payload_r  <= s4_payload_r;
+    s5_class_en_r <= s4_class_en_r;
+    s5_pass_r     <= s4_pass_r;
+    s5_code_r     <= s4_code_r;
+    s5_winner_r   <= pick(s4_candidate_r[0], s4_candidate_r[1], s5_upper);
+    s5_level1_r   <= s4_level1_r;
+    s5_level2_r   <= s4_level2_r;
+    s5_level3_r   <= s5_upper;
+  end
+
+  // Follow the winning side down from the last level to the class
+  assign winner_index = {
+    s5_level3_r, s5_level2_r[s5_level3_r], s5_level1_r[{s5_level3_r, s5_level2_r[s5_level3_r]}]
+  };
+
+  assign winner_pass = s5_pass_r[winner_index];
 
   // Form the decision, class 0 and score 0 when no class is enabled
   always_comb begin
     decision_nxt.corrected = s5_payload_r.corrected;
     decision_nxt.uncorrectable = s5_payload_r.uncorrectable;
     decision_nxt.bank = s5_payload_r.bank;
-    decision_nxt.pass = s5_winner_r.enable && s5_winner_r.pass;
-    decision_nxt.code = (s5_winner_r.enable && s5_winner_r.pass) ? s5_winner_r.code : '0;
+    decision_nxt.pass = s5_winner_r.enable && winner_pass;
+    decision_nxt.code = (s5_winner_r.enable && winner_pass) ? s5_code_r[winner_index] : '0;
     decision_nxt.score = s5_winner_r.enable ? s5_winner_r.score : '0;
-    decision_nxt.class_index = s5_winner_r.enable ? s5_winner_r.index : '0;
+    decision_nxt.class_index = s5_winner_r.enable ? winner_index : '0;
     decision_nxt.region = s5_payload_r.region;
     decision_nxt.coord = s5_payload_r.coord;
     decision_nxt.seq = s5_payload_r.seq;
@@ -189,7 +299,7 @@ module oph_decide
   // Carry the sampled class enables beside the decision for the histograms
   // The register loads in every cycle and is read only with the decision's valid bit.
   always_ff @(posedge i_clk) begin
-    class_en_r <= s5_payload_r.class_en;
+    class_en_r <= s5_class_en_r;
   end
 
   // Load each group of the decision under its own valid copy, a part per stage 4 copy
@@ -247,6 +357,15 @@ module oph_decide
   idle_a :
   assert property (o_idle |-> !o_decision_valid)
   else $error("oph_decide: idle with a decision leaving");
+
+  // The configuration copies agree and name exactly one bank and region
+  config_copies_a :
+  assert property (s1_valid_r |-> s1_config_r == {CONFIG_COPIES{s1_config_r[0]}})
+  else $error("oph_decide: configuration copies disagree");
+
+  config_onehot_a :
+  assert property (s1_valid_r |-> $onehot(s1_config_r[0]))
+  else $error("oph_decide: configuration select is not one-hot");
 
   // Every copy of the load enable follows stage 5
   decision_load_a :
