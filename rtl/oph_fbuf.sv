@@ -37,47 +37,74 @@ module oph_fbuf
   localparam int GROUPS_PER_BRANCH = MAX_LOADS / ENABLES_PER_GROUP;
   localparam int NUM_BRANCHES = (NUM_GROUPS + GROUPS_PER_BRANCH - 1) / GROUPS_PER_BRANCH;
 
+  // Select copies. A copy of the entry one-hot steers SELECT_BITS bits of every group, and the
+  // group one-hot steers the whole entry once. Synthesis can fold the group select into the
+  // cells of the entry select and then take a copy twice for one bit, so a copy steers three
+  // bits of each group (24 pins) rather than four.
+  localparam int SELECT_BITS = 3;
+  localparam int SELECT_COPIES = (ENTRY_W + SELECT_BITS - 1) / SELECT_BITS;
+
   if (3 * ENABLE_BITS > MAX_LOADS || ENABLES_PER_GROUP > MAX_LOADS) begin : gen_enable_check
     $error("oph_fbuf: a copy load enable drives more than %0d loads", MAX_LOADS);
   end
 
-  // Staging port register
-  logic stage_we_r;
-  logic [BEAT_W-1:0] stage_beat_r;
-  logic [AXIS_DATA_W-1:0] stage_data_r;
-  logic [FEATURES_PER_BEAT-1:0] stage_invalid_r;
-
-  // Staging buffer
-  feature_t staging_r[NUM_FEATURES];
-
-  // Register the staging port
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stage_we_r <= 1'b0;
-    end else begin
-      stage_we_r <= i_stage_we;
-    end
+  if (SELECT_BITS * NUM_GROUPS > MAX_LOADS || ENTRY_W > MAX_LOADS) begin : gen_select_check
+    $error("oph_fbuf: a select copy drives more than %0d loads", MAX_LOADS);
   end
 
+  // Staging port register and buffer
+  logic [AXIS_DATA_W-1:0] stage_data_r;
+  logic [FEATURES_PER_BEAT-1:0] stage_invalid_r;
+  feature_t [GROUP_SIZE-1:0] stage_word;
+  feature_t [NUM_GROUPS-1:0][GROUP_SIZE-1:0] staging;
+
+  // Copy loads, one cycle behind the port
+  logic [DEPTH-1:0] copy_load_r;
+
+  // Register the staging data
   always_ff @(posedge i_clk) begin
-    stage_beat_r <= i_stage_beat;
     stage_data_r <= i_stage_data;
     stage_invalid_r <= i_stage_invalid;
   end
 
+  for (genvar j = 0; j < GROUP_SIZE; j++) begin : gen_stage_entry
+    assign stage_word[j] = {stage_invalid_r[j], stage_data_r[j*FEATURE_W+:FEATURE_W]};
+  end
+
   // Write one beat into its group of the staging buffer
+  // The beat is decoded from the port a cycle ahead, and each group registers its own write
+  // enable in copies, so that no decoded net drives the whole group.
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : gen_stage
+    logic stage_write;
+
+    assign stage_write = i_stage_we && (i_stage_beat == BEAT_W'(g));
+
+    oph_slice_reg #(
+      .WIDTH(GROUP_BITS),
+      .SLICE(ENABLE_BITS)
+    ) u_stage (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_load_early(stage_write),
+      .i_data      (stage_word),
+      .o_data      (staging[g])
+    );
+  end
+
+  // Delay each copy load by a cycle
+  // The select reads the copies a cycle after the index arrives, so every copy loads a cycle
+  // later than the port asks. Level 0 still takes the same staging data, because the staging
+  // buffer is not written in the cycle after a level 0 load (a_stage_stable).
   always_ff @(posedge i_clk) begin
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      if (stage_we_r && (stage_beat_r == BEAT_W'(g))) begin
-        for (int j = 0; j < GROUP_SIZE; j++) begin
-          staging_r[g*GROUP_SIZE+j] <= {stage_invalid_r[j], stage_data_r[j*FEATURE_W+:FEATURE_W]};
-        end
-      end
+    if (!i_rst_n) begin
+      copy_load_r <= '0;
+    end else begin
+      copy_load_r <= i_copy_load;
     end
   end
 
   // Fan each load enable out to the branches of every copy set, then to the enables of every
-  // slice of ENABLE_BITS bits of each group. A copy therefore loads at the end of the second
+  // slice of ENABLE_BITS bits of each group. A copy therefore loads at the end of the third
   // cycle after its i_copy_load.
   for (genvar c = 0; c < NUM_COPIES; c++) begin : gen_set
     logic [NUM_BRANCHES-1:0] branch_load_r[DEPTH];
@@ -87,7 +114,7 @@ module oph_fbuf
         if (!i_rst_n) begin
           branch_load_r[k] <= '0;
         end else begin
-          branch_load_r[k] <= {NUM_BRANCHES{i_copy_load[k]}};
+          branch_load_r[k] <= {NUM_BRANCHES{copy_load_r[k]}};
         end
       end
     end
@@ -98,9 +125,7 @@ module oph_fbuf
       feature_t [NUM_GROUPS-1:0][GROUP_SIZE-1:0] copy_r;
 
       if (k == 0) begin : gen_source
-        for (genvar f = 0; f < NUM_FEATURES; f++) begin : gen_entry
-          assign source[f/GROUP_SIZE][f%GROUP_SIZE] = staging_r[f];
-        end
+        assign source = staging;
       end else begin : gen_source
         assign source = gen_copy[k-1].copy_r;
       end
@@ -121,28 +146,57 @@ module oph_fbuf
   end
 
   // Select one feature per lane and level in two registered stages
+  // The first stage decodes the index into one-hot selects in copies, and the second steers
+  // the copy under them.
   for (genvar l = 0; l < NUM_LANES; l++) begin : gen_lane
     localparam int SET = l / LANES_PER_COPY;
 
     for (genvar k = 0; k < DEPTH; k++) begin : gen_level
-      feature_t candidate_r[NUM_GROUPS];
-      logic [GROUP_W-1:0] group_r;
+      logic [GROUP_SIZE-1:0] entry_hit;
+      logic [NUM_GROUPS-1:0] group_hit;
+      logic [SELECT_COPIES-1:0][GROUP_SIZE-1:0] entry_select_r;
+      logic [NUM_GROUPS-1:0] group_select_r;
+      logic [NUM_GROUPS-1:0][ENTRY_W-1:0] group_word;
+      logic [ENTRY_W-1:0] feature_nxt;
       feature_t feature_r;
 
-      // Pick one of eight within every group
-      for (genvar g = 0; g < NUM_GROUPS; g++) begin : gen_group
-        always_ff @(posedge i_clk) begin
-          candidate_r[g] <= gen_set[SET].gen_copy[k].copy_r[g][i_index[l][k][BEAT_W-1:0]];
+      // Decode the index
+      for (genvar j = 0; j < GROUP_SIZE; j++) begin : gen_entry_hit
+        assign entry_hit[j] = i_index[l][k][BEAT_W-1:0] == BEAT_W'(j);
+      end
+
+      for (genvar g = 0; g < NUM_GROUPS; g++) begin : gen_group_hit
+        assign group_hit[g] = i_index[l][k][FEATURE_INDEX_W-1:BEAT_W] == GROUP_W'(g);
+      end
+
+      always_ff @(posedge i_clk) begin
+        entry_select_r <= {SELECT_COPIES{entry_hit}};
+        group_select_r <= group_hit;
+      end
+
+      // Pick the entry within every group, each slice of bits under its own copy
+      always_comb begin
+        for (int g = 0; g < NUM_GROUPS; g++) begin
+          group_word[g] = '0;
+          for (int j = 0; j < GROUP_SIZE; j++) begin
+            for (int b = 0; b < ENTRY_W; b++) begin
+              group_word[g][b] |= entry_select_r[b/SELECT_BITS][j]
+                  && gen_set[SET].gen_copy[k].copy_r[g][j][b];
+            end
+          end
+        end
+      end
+
+      // Pick the group
+      always_comb begin
+        feature_nxt = '0;
+        for (int g = 0; g < NUM_GROUPS; g++) begin
+          feature_nxt |= {ENTRY_W{group_select_r[g]}} & group_word[g];
         end
       end
 
       always_ff @(posedge i_clk) begin
-        group_r <= i_index[l][k][FEATURE_INDEX_W-1:BEAT_W];
-      end
-
-      // Pick the group
-      always_ff @(posedge i_clk) begin
-        feature_r <= candidate_r[group_r];
+        feature_r <= feature_nxt;
       end
 
       assign o_feature[l][k] = feature_r;
@@ -151,6 +205,12 @@ module oph_fbuf
 
   // Checks
 `ifndef SYNTHESIS
+  logic [NUM_GROUPS-1:0] stage_loading;
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : gen_stage_check
+    assign stage_loading[g] = gen_stage[g].u_stage.load_r[0];
+  end
+
   for (genvar k = 0; k < DEPTH; k++) begin : gen_copy_check
     // Every copy holds its event for 16 cycles
     a_copy_spacing :
@@ -167,10 +227,11 @@ module oph_fbuf
     end
   end
 
-  // The staging buffer is stable while level 0 copies it
+  // The staging buffer is not written in the cycle after a level 0 load, so that the delayed
+  // load takes the same data
   a_stage_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && gen_set[0].branch_load_r[0][0] |=> !stage_we_r)
+      i_rst_n && copy_load_r[0] |=> stage_loading == '0)
   else $error("oph_fbuf: staging written while the level 0 copy loads");
 
   // Every branch of every set loads its copies in the same cycle
@@ -180,6 +241,37 @@ module oph_fbuf
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           gen_set[c].branch_load_r[k] == {NUM_BRANCHES{gen_set[0].branch_load_r[k][0]}})
       else $error("oph_fbuf: level %0d copy enables of set %0d load apart", k, c);
+    end
+  end
+
+  // Each select takes the entry that its index names
+  // The reference registers the indexed entry beside the select, because in Verilator 5.052
+  // $past of a signal declared in a generate loop takes the value of the loop's first pass.
+  for (genvar l = 0; l < NUM_LANES; l++) begin : gen_lane_check
+    localparam int SET = l / LANES_PER_COPY;
+
+    for (genvar k = 0; k < DEPTH; k++) begin : gen_level
+      feature_index_t index_r;
+      logic known_r;
+      feature_t expected_r;
+
+      always_ff @(posedge i_clk) begin
+        index_r <= i_index[l][k];
+        known_r <= !$isunknown(index_r);
+        expected_r <= gen_set[SET].gen_copy[k].copy_r[index_r[FEATURE_INDEX_W-1:BEAT_W]][
+            index_r[BEAT_W-1:0]];
+      end
+
+      a_select :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          known_r |-> gen_lane[l].gen_level[k].feature_r === expected_r)
+      else $error("oph_fbuf: lane %0d level %0d selected a feature its index does not name", l, k);
+
+      a_select_copies :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          gen_lane[l].gen_level[k].entry_select_r
+          === {SELECT_COPIES{gen_lane[l].gen_level[k].entry_select_r[0]}})
+      else $error("oph_fbuf: lane %0d level %0d entry select copies differ", l, k);
     end
   end
 `endif
