@@ -400,8 +400,11 @@ registered copies of their enable, each copy loading a slice of the word: the
 leaf's accumulate, first-slot and result strobes (sent a cycle early for that
 reason), the load bank of the write data, readback and tag table, and the
 walk's bank select. The same rule holds for the feature buffer's copy loads,
-the reduce unit's bias selects, the decision pipeline, the loader's vector
-assembly and the register block's read and write strobes.
+staging writes and feature selects, the reduce unit's bias selects, the
+decision pipeline (configuration select and argmax), the loader's vector
+assembly and the register block's read and write strobes. A decoded enable
+that steers a wide word is registered as one-hot copies, decoded a cycle
+early where its inputs allow, so that no gate drives more than 64 pins.
 ``make synth`` reports the registers that drive the most loads in
 ``fanout.rpt``.
 
@@ -1343,8 +1346,8 @@ so that no register drives more than 32 loads.
        unused select code reads the last way.
 
 Decide's trigger register, the leaf's results, the feature buffer's level
-copies, the record unit's scores and the register bus's read data use
-``oph_slice_reg``. The bank selects of the lane and leaf, the readback select
+copies and staging groups, the record unit's scores and the register bus's
+read data and write buffer use ``oph_slice_reg``. The bank selects of the lane and leaf, the readback select
 of the lane, the RAM wrapper's row select, the FIFO's head select, the record
 unit's beat select and the merge's result select use ``oph_slice_mux``.
 
