@@ -129,7 +129,7 @@ interfaces* describes.
    * - decide, rec
      - ``oph_decide.sv``, ``oph_rec.sv``
    * - load
-     - ``oph_load.sv``, ``oph_crc32.sv``
+     - ``oph_load.sv``, ``oph_load_image.sv``, ``oph_crc32.sv``
    * - csr
      - ``oph_csr.sv``, ``oph_csr_bus.sv``, ``oph_csr_control.sv``,
        ``oph_csr_counter.sv``, ``oph_csr_counters.sv``,
@@ -950,6 +950,33 @@ because a written value of 24 is stored as 24 either way. Its cone in
 ``oph_hist`` holds the memory macros, which the proof's front end reads only
 as black boxes, and eqy's partition step then stops, so M92 is waived.
 
+Changes for the loader split and the registered decodes
+--------------------------------------------------------
+
+The image parser left ``oph_load.sv`` for ``oph_load_image.sv``, the
+histogram settings are now written byte by byte under their own enables, and
+decide, the feature buffer, the register bus and the ingest gained registered
+copies of their decoded enables. Every row whose old text is still on exactly
+one line of its file moved to that line. Six rows left: M03 (the feature
+buffer's staging write is now decoded a cycle early), M23 and M64 (their lines
+moved to ``oph_load_image.sv``, and a row never changes its file), M39
+(decide's first stage now registers the class enables of every
+configuration), and M91 and M92 (the byte merge of the histogram settings is
+gone). ``oph_load_image.sv`` joined the draw in the unit ``load``. The new
+rows were drawn from the lines changed since commit ``889a289``, the last
+before this work:
+
+.. code-block:: shell
+
+   python3 dv/mutants/draw.py --add --changed-since 889a289 --per-class 34
+
+This added M97 to M104, four control and four data rows, on the loader, the
+histograms, decide, the ingest and the feature buffer. The table then holds 34
+control and 34 data rows. The draw gave M101 (decide's class enable select
+with ``||`` for ``&&``, which enables every class) ``smoke``, which enables
+every class itself, and it survived there. Its test is ``formal_decide``,
+which checks random class enables against a reference.
+
 Results
 -------
 
@@ -963,15 +990,12 @@ killed and 5 survived. The table as it stands now was run at seed 1 by
    * - Verdict
      - Rows
    * - killed
-     - 62: M01 to M03, M10, M11, M18, M19, M22, M23, M25, M33, M34, M36, M39,
-       M42 to M48, M50 to M55, M57 to M59, M62 to M66, M68 to M89, M91,
-       M93 to M96
+     - 65: M01, M02, M10, M11, M18, M19, M22, M25, M33, M34, M36, M42 to M48,
+       M50 to M55, M57 to M59, M62, M63, M65, M66, M68 to M89, M93 to M104
    * - equivalent
      - 1: M12
    * - protocol equivalent
      - 2: M04, M37
-   * - survived (waived)
-     - 1: M92
 
 Every kill is a checker error or a failed assertion. M01, waived since version
 1.0, is now killed by ``fence_offsets`` through the ingest's assertion that no
@@ -1023,12 +1047,6 @@ staging write reaches an engine while its last event is still being copied.
        lanes and checks the lane in ``CE_WHERE``. ``ecc_walk``,
        ``scrub_repair``, ``engine_scrub17`` and ``engine_scrub32`` kill the
        fault at seed 1 as well.
-   * - M92
-     - The clamp of ``HIST_SHIFT`` compares with ``>=`` rather than ``>``
-     - Waived. A written shift of 24 is stored as 24 either way, so the
-       register never differs. The eqy proof cannot run on ``oph_hist``
-       (see Changes for fencing and histograms).
-
 The run of the current table took 1,139 s on two jobs in ``.ci/run``, beside
 the coverage step, and the table before the copies took 7 minutes on four
 jobs. The baseline takes about
