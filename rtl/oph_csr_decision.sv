@@ -79,14 +79,18 @@ module oph_csr_decision
           if (select_class_en[b][r] && i_write_strobe[0]) begin
             class_en_r[b][r] <= i_write_data[NUM_CLASSES-1:0];
           end
-          if (select_code[b][r]) begin
-            code_r[b][r] <= merge_bytes(code_r[b][r], i_write_data, i_write_strobe);
-          end
+          // Write each byte under its own strobe, so that a strobe bit feeds one gate per
+          // register rather than a select per bit
           for (int c = 0; c < NUM_CLASSES; c++) begin
-            if (select_thresh[b][r][c]) begin
-              thresh_r[b][r][c] <=
-                  SCORE_W'(merge_bytes(CSR_DATA_W'(thresh_r[b][r][c]), i_thresh_data[b][r],
-                                       i_thresh_strobe[b][r]));
+            for (int i = 0; i < CODE_W; i++) begin
+              if (select_code[b][r] && i_write_strobe[(c*CODE_W+i)/8]) begin
+                code_r[b][r][c][i] <= i_write_data[c*CODE_W+i];
+              end
+            end
+            for (int i = 0; i < SCORE_W; i++) begin
+              if (select_thresh[b][r][c] && i_thresh_strobe[b][r][i/8]) begin
+                thresh_r[b][r][c][i] <= i_thresh_data[b][r][i];
+              end
             end
           end
         end
