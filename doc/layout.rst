@@ -120,7 +120,7 @@ Layout settings
      - a soft blockage for cells beside the dense pin rows of the macros,
        and a routing channel between neighbouring macros
    * - Placement density
-     - 0.55
+     - 0.50
      - spreads the cells, which take about 27% of the rows beside the
        macros
    * - Hold repair margin
@@ -153,12 +153,22 @@ and corner spacing on metal 4) along that pin edge, so the run failed in
 extraction. The halo is now 7 um, with which the second run routed without a
 violation.
 
+The registered decodes of decide and the feature buffer moved the cells
+again. With a halo of 7 um and a placement density of 0.55 the first run on
+that RTL left 106 violations (metal spacing, end-of-line and 13 shorts on
+metal 4, cut spacing on vias 4 and 6), most of them beside pins hemmed in by
+obstructions near the right edge of the core, so the run failed in
+extraction. On the final RTL two runs were then made side by side, one with a
+halo of 8 um and one with a placement density of 0.50. Both routed without a
+violation (setup slack at WC +36.44 ps with the wider halo, +123.99 ps with
+the lower density), and the density of 0.50 was kept.
+
 Results
 -------
 
-All figures below were measured by ``make pnr`` at 575 MHz and four cores, on
-a machine shared with a CI run. The second column gives the same target on
-version 1.2, the third on version 1.1.
+All figures below were measured by ``make pnr`` at 575 MHz and four cores.
+The second column gives the same target on version 1.2, the third on version
+1.1.
 
 .. list-table::
    :header-rows: 1
@@ -168,11 +178,11 @@ version 1.2, the third on version 1.1.
      - Version 1.2
      - Version 1.1
    * - Cells after synthesis
-     - 273,370 (90 of them macros)
+     - 271,107 (90 of them macros)
      - 266,263
      - 225,189
    * - Standard cells after layout, without taps and fillers
-     - 317,724
+     - 318,241
      - 300,942
      - 263,638
    * - Macros
@@ -180,15 +190,15 @@ version 1.2, the third on version 1.1.
      - 82
      - 90
    * - Die
-     - 517.87 um x 517.87 um
+     - 516.33 um x 516.33 um
      - 507.25 um x 507.25 um
      - 464.83 um x 464.83 um
    * - Core area
-     - 247,561.9 um²
+     - 246,140.0 um²
      - 237,168.0 um²
      - 212,220.5 um²
    * - Area of standard cells
-     - 47,275.7 um²
+     - 46,926.2 um²
      - 45,252.7 um²
      - 38,954.3 um²
    * - Area of macros
@@ -196,23 +206,23 @@ version 1.2, the third on version 1.1.
      - 52,938.3 um²
      - 49,208.2 um²
    * - Utilization of the core, cells and macros
-     - 41.6%
+     - 41.7%
      - 41.4%
      - 41.5%
    * - Worst setup slack, slow corner (WC)
-     - +30.62 ps
+     - +123.99 ps
      - +72.71 ps
      - +108.28 ps
    * - Worst hold slack, slow corner (WC)
-     - +26.97 ps
+     - +38.40 ps
      - +28.72 ps
      - +37.78 ps
    * - Worst setup slack, fast corner (BC)
-     - +565.67 ps
+     - +556.51 ps
      - +564.38 ps
      - +572.63 ps
    * - Worst hold slack, fast corner (BC)
-     - +13.09 ps
+     - +9.94 ps
      - +14.34 ps
      - +12.92 ps
    * - Router DRC violations
@@ -220,20 +230,21 @@ version 1.2, the third on version 1.1.
      - 0
      - 0
    * - Routed nets
-     - 326,256 of 326,256
+     - 326,226 of 326,226
      - 308,401 of 308,401
      - 271,019 of 271,019
    * - Run time of the flow, four cores
-     - 947 s
+     - 718 s
      - 1,061 s
      - 9 min 29 s in all
    * - Peak memory
-     - 4.1 GB, in detailed routing
+     - 4.4 GB, in detailed routing
      - 4.1 GB
      - 3.6 GB
 
-This run is the second on the final RTL, with the halo of 7 um (see Layout
-settings).
+This run is one of the two made side by side on the final RTL, with the
+placement density of 0.50 (see Layout settings). It ran beside the other
+layout run and a full-size synthesis.
 
 The macros are the 80 model RAMs of four lanes and two banks (eight
 ``fakeram7_2048x39`` and 72 ``fakeram7_256x32``), the eight
@@ -250,20 +261,20 @@ Worst paths
      - Slack
      - Path
    * - Setup, WC
-     - +30.62 ps
-     - input ``i_csr_awvalid`` to a write address register of the register
-       bus, ``u_csr.u_bus.aw_word_r[11]``
+     - +123.99 ps
+     - input ``i_rec_tready`` to the unread count of the record unit,
+       ``u_rec.unread_r[7]``
    * - Hold, WC
-     - +26.97 ps
-     - second to third adder level of class 4 in the reduce unit of engine 0
-       (``gen_tree[1].sum_r[7][8]`` to ``gen_tree[2].sum_r[3][8]``)
+     - +38.40 ps
+     - second to third adder level of class 7 in the reduce unit of engine 0
+       (``gen_tree[1].sum_r[7][3]`` to ``gen_tree[2].sum_r[3][3]``)
    * - Setup, BC
-     - +565.67 ps
-     - record FIFO macro to ``o_rec_tdata[120]``
+     - +556.51 ps
+     - record FIFO macro to ``o_rec_tdata[5]``
    * - Hold, BC
-     - +13.09 ps
-     - leaf RAM address register of bank 0, lane 0 of engine 1
-       (``ram_addr_r[2]``) to its RAM macro
+     - +9.94 ps
+     - leaf write data register of lane 0, engine 0 (``write_data_r[16]``) to
+       its bank 0 RAM macro
 
 Notes
 -----
