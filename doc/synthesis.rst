@@ -128,15 +128,15 @@ those of version 1.1, before SECDED, the scrubber and the distribution trees.
      - Version 1.2
      - Version 1.1
    * - Cells
-     - 2,180,885
+     - 2,132,394
      - 2,167,238
      - 1,529,478
    * - Registers
-     - 591,241
+     - 554,583
      - 589,196
      - 400,769
    * - Area, cells and macros
-     - 1,163,032 um²
+     - 1,150,150 um²
      - 1,158,465 um²
      - 997,465 um²
    * - Area of the macros
@@ -144,11 +144,11 @@ those of version 1.1, before SECDED, the scrubber and the distribution trees.
      - 826,115 um²
      - 763,854 um²
    * - Worst slack, layout estimate
-     - +162 ps
+     - +104 ps
      - +237 ps
      - +254 ps
    * - Worst slack, ideal clocks
-     - +142.2 ps
+     - +103.6 ps
      - +137.4 ps
      - +116.3 ps
    * - Total negative slack, ideal clocks
@@ -156,15 +156,15 @@ those of version 1.1, before SECDED, the scrubber and the distribution trees.
      - 0 ps
      - 0 ps
    * - Largest load count of a register, through buffers and inverters
-     - 39
+     - 46
      - 113
      -
    * - Largest driven net
-     - 273 loads
+     - 101 loads
      - 286 loads
      - 461 loads
    * - Nets over the slew limit, before repair
-     - 25,499
+     - 39,947
      - 25,683
      - 18,965
    * - Worst slew, before repair (limit 227 ps)
@@ -172,7 +172,7 @@ those of version 1.1, before SECDED, the scrubber and the distribution trees.
      - 718 ps
      - 911 ps
    * - Nets over the capacitance limit, before repair
-     - 3,712
+     - 3,713
      - 3,732
      - 1,677
    * - Nets over the fan-out limit
@@ -181,8 +181,12 @@ those of version 1.1, before SECDED, the scrubber and the distribution trees.
      - 0
 
 Fencing, the histograms with their eight memories, and the slice registers
-add 2,045 registers and 4,567 um² over version 1.2, of which 2,752 um² are
-the histogram macros.
+added 2,045 registers and 4,567 um² over version 1.2, of which 2,752 um² are
+the histogram macros. The registered decodes of decide and the feature
+buffer then removed about 36,700 registers, most of them the feature
+buffer's first select stage, which now holds one-hot copies of the index in
+place of eight candidate features. Spread over more, shorter nets, the
+decodes leave more nets over the slew limit before repair.
 
 The macro counts from ``make synth`` match the memory plan of the
 architecture, with two engines of 32 lanes and two model banks. Each bank of
@@ -228,13 +232,13 @@ The table gives the worst endpoint of each group by ideal clocks, from the
      - Worst slack
      - Path
    * - Input to register
-     - +176.0 ps
-     - ``i_rec_tready`` to the unread count of the record unit,
-       ``u_rec.unread_r[7]``
+     - +206.8 ps
+     - reset to the load result code of the register block,
+       ``u_csr.u_control.load_code_r[3]``
    * - Register to register
-     - +142.2 ps
-     - third to fourth adder level of class 4 in ``u_reduce`` of engine 1,
-       ``gen_tree[2].sum_r[5][0]`` to ``gen_tree[3].sum_r[2][25]``
+     - +103.6 ps
+     - the ingest's armed swap to its sequence compare,
+       ``u_ingest.armed_r`` to ``u_ingest.seq_behind_r``
    * - Register to output
      - +825.4 ps
      - record FIFO macro to ``o_rec_tdata``
@@ -242,22 +246,24 @@ The table gives the worst endpoint of each group by ideal clocks, from the
      - none
      - no path from an input to an output
 
-Both slack figures are set in the adder trees of ``u_reduce``. By ideal
-clocks the three worst endpoints of ``endpoints.rpt`` lie in these trees, and
-the fourth is a scrub counter of the register block (+171.2 ps). By the layout
-estimate the latest path runs from the third to the fourth adder level of
-class 4 in engine 1, with 162 ps to spare. The histogram unit, whose write
-hold is combinational from the trigger register through the register bus's
-commit into the histogram settings, is not among the worst paths. The
-ideal-clock slack of the adders moves by some tens of picoseconds between runs
-of nearly equal RTL.
+By ideal clocks the worst endpoint is the ingest's compare of the armed
+swap's sequence number (+103.6 ps), and the next ones lie in the adder trees
+of ``u_reduce`` (+132.4 ps and from +188 ps). By the layout estimate the
+latest path runs from the fifth adder level of class 6 in engine 1 to its
+total, with 104 ps to spare. The histogram unit, whose write hold is
+combinational from the trigger register through the register bus's commit
+into the histogram settings, is not among the worst paths. The ideal-clock
+slack moves by some tens of picoseconds between runs of nearly equal RTL: a
+run of the same design before the decision registers were written byte by
+byte gave +121.3 ps and +141 ps.
 
 Fan-out
 -------
 
 ``make synth`` runs ``syn/fanout.py`` on the netlist and writes the 12
 driven nets with the most loads to ``fanout.rpt``, each with the register or
-cell that sets it. The script follows buffers and inverters, clock inverters
+cell that sets it. The register figures below come from the same script with
+``--top 400000``, which lists every driven net and cell. The script follows buffers and inverters, clock inverters
 included, back to that cell. It leaves out the clock, the reset and the nets
 of tie cells. The netlist has one tie-low net, which holds the unused write
 data and address bits of the model RAM macros, and one tie-high net.
@@ -269,8 +275,14 @@ unit interfaces (at most 32 loads per register) is checked against. Every
 wide register that one enable loads, and every wide word that one select
 steers, now goes through ``oph_slice_reg`` or ``oph_slice_mux`` (unit
 interfaces, Slice registers), and the ingest sends each engine five copies of
-its start. Of the five registers over the rule in version 1.2 (113, 80, 80,
-37 and 37 loads), four are now at 32 or fewer. Three registers are over it:
+its start. The register bus's write data and strobes are loaded in slices
+under registered copies of ``WREADY``, and the histogram settings and the
+decision registers are written byte by byte under their own enables, so that
+a strobe bit feeds one gate per register. Of the five registers over the rule
+in version 1.2 (113, 80, 80, 37 and 37 loads), and the three over it in the
+first synthesis of version 1.4 (39, 36 and 36), none is over it now. Four
+registers are over it, all copies of the strobe that the bus keeps for the
+control group of the register block:
 
 .. list-table::
    :header-rows: 1
@@ -278,36 +290,40 @@ its start. Of the five registers over the rule in version 1.2 (113, 80, 80,
    * - Register
      - Loads
      - What it drives
-   * - ``u_csr.u_bus.hist_write_strobe_r[0]``
-     - 39
-     - byte 0 of every histogram settings register in the byte merge of
-       ``oph_hist``
-   * - ``u_ingest.swap_done_r``
-     - 36
-     - the ``SWAP_LAST_SEQ`` load enable and the swap flags of the register
-       block
-   * - ``u_hist.mode_r[2]``
-     - 36
-     - the upper half of class 0's score select in ``oph_hist``
+   * - ``u_csr.u_bus.u_write_buffer.data_r[72]`` to ``[75]``
+     - 41 to 46
+     - the strobe bytes of the control group, which mask the written bits
+       of its command registers and select the bytes of the load address and
+       of ``SWAP_SEQ``
+
+Which copies come out over the rule depends on how synthesis maps the byte
+merges. In the run before the decision registers were written byte by byte,
+19 strobe copies of the control, decision and threshold groups were over it
+(up to 73 loads), and so were the loader's readback start (35) and one read
+enable copy of the bus (34). At 2 lanes the strobe copies of version 1.2
+drive up to 102 loads.
 
 The largest nets are set by gates, not registers: decoded enables that
-synthesis builds once and that drive a wide register. The largest net, 273
-loads, is the register bus's write-data capture (``WVALID`` and ``WREADY``).
-The next ones, of 233 to 253 loads, are decodes of the merged event's bank and
-region that select decide's configuration in its first stage, and decodes of
-the feature index in the second select stage of the lanes. The feature
-buffer's staging write decode reaches 272 loads through buffers. The record
-unit's accept (645 loads in version 1.2) and the gate in front of the merge
-(286) are gone. Gates are not bound
-by the rule, and these nets are left to the buffering of layout.
+synthesis builds once and that drive a wide register. The three largest of
+the first synthesis of version 1.4 are gone: the register bus's write-data
+capture (273 loads), decide's first-stage decode of the event's bank and
+region (up to 253) and the feature buffer's staging write decode (272), now
+registered one-hot copies decoded a cycle early. The feature select of the
+lanes (up to 239) now reads registered one-hot copies in the feature buffer.
+The largest net now has 101 loads. Through buffers, 1,492 gates drive more
+than 64 pins, among them the engine's bias-load decode (``bias_bank_r`` and
+``bias_beat_r``, 200 pins each), a decode of each leaf's command bank (192)
+and the write decode of the merge's metadata queue (168). Gates are not bound
+by the register rule, and these nets are left to the buffering of layout.
 
 Open items
 ----------
 
-* The 25,499 nets over the slew limit and 3,712 over the capacitance limit
+* The 39,947 nets over the slew limit and 3,713 over the capacitance limit
   are left to the repair step of layout. The full-size design is not laid
   out, so the repair of these nets at full size has not been shown.
-* Three registers drive more than 32 loads (table above).
+* Four registers drive more than 32 loads, and 1,492 gates drive more than
+  64 pins through buffers (Fan-out above).
 * Only the slow corner and setup are timed here. Hold and the fast corner are
   timed in the layout run at the reduced lane count.
 * ``make synth`` does not prove the full-size netlist equal to the RTL.
