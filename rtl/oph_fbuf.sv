@@ -156,6 +156,7 @@ module oph_fbuf
       logic [NUM_GROUPS-1:0] group_hit;
       logic [SELECT_COPIES-1:0][GROUP_SIZE-1:0] entry_select_r;
       logic [NUM_GROUPS-1:0] group_select_r;
+      logic [GROUP_SIZE-1:0][ENTRY_W-1:0] entry_mask;
       logic [NUM_GROUPS-1:0][ENTRY_W-1:0] group_word;
       logic [ENTRY_W-1:0] feature_nxt;
       feature_t feature_r;
@@ -174,15 +175,19 @@ module oph_fbuf
         group_select_r <= group_hit;
       end
 
-      // Pick the entry within every group, each slice of bits under its own copy
+      // Spread each entry's select over the bits that its copies steer
+      for (genvar j = 0; j < GROUP_SIZE; j++) begin : gen_entry_mask
+        for (genvar b = 0; b < ENTRY_W; b++) begin : gen_bit
+          assign entry_mask[j][b] = entry_select_r[b/SELECT_BITS][j];
+        end
+      end
+
+      // Pick the entry within every group
       always_comb begin
         for (int g = 0; g < NUM_GROUPS; g++) begin
           group_word[g] = '0;
           for (int j = 0; j < GROUP_SIZE; j++) begin
-            for (int b = 0; b < ENTRY_W; b++) begin
-              group_word[g][b] |= entry_select_r[b/SELECT_BITS][j]
-                  && gen_set[SET].gen_copy[k].copy_r[g][j][b];
-            end
+            group_word[g] |= entry_mask[j] & gen_set[SET].gen_copy[k].copy_r[g][j];
           end
         end
       end
