@@ -975,7 +975,11 @@ histograms, decide, the ingest and the feature buffer. The table then holds 34
 control and 34 data rows. The draw gave M101 (decide's class enable select
 with ``||`` for ``&&``, which enables every class) ``smoke``, which enables
 every class itself, and it survived there. Its test is ``formal_decide``,
-which checks random class enables against a reference.
+which checks random class enables against a reference. M103 then left with
+its line, when the feature buffer's entry select was rewritten as word
+operations, and a further draw with the same command added M105, a data row
+on the feature buffer's group decode, so that the table holds 34 rows of each
+class.
 
 Results
 -------
@@ -991,7 +995,8 @@ killed and 5 survived. The table as it stands now was run at seed 1 by
      - Rows
    * - killed
      - 65: M01, M02, M10, M11, M18, M19, M22, M25, M33, M34, M36, M42 to M48,
-       M50 to M55, M57 to M59, M62, M63, M65, M66, M68 to M89, M93 to M104
+       M50 to M55, M57 to M59, M62, M63, M65, M66, M68 to M89, M93 to M102,
+       M104, M105
    * - equivalent
      - 1: M12
    * - protocol equivalent
