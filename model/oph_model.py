@@ -1758,6 +1758,11 @@ def ingest(beats, ops=(), state=None, ue_slots=None, end_cycle=None):
             else:
                 raise ValueError(f"unknown ingest change {op.kind}")
 
+        # UE reports of last cycle, which count from this cycle for arms and unfences
+        reported = report_at.pop(cycle - 1, [])
+        for engine, bank, _ in reported:
+            state.bank_ue[engine][bank] = 1
+
         # Arm checked against this cycle's state
         if cycle in arm_at:
             seq = arm_at.pop(cycle)
@@ -1772,11 +1777,8 @@ def ingest(beats, ops=(), state=None, ue_slots=None, end_cycle=None):
 
         # Fence requests: automatic ones from last cycle's reports, engine 0 first, then software
         pending = state.fenced
-        reported = report_at.pop(cycle - 1, [])
         for engine in range(NUM_ENGINES):
             mine = [r for r in reported if r[0] == engine]
-            for _, bank, _ in mine:
-                state.bank_ue[engine][bank] = 1
             if not state.auto:
                 continue
             if any(bank == state.active_bank or (state.armed and bank == state.swap_bank())

@@ -469,8 +469,8 @@ module oph_ingest
     walk_ue_bank_r <= i_walk_ue_bank;
   end
 
-  // Banks that the next events use: the active bank, and an armed swap's bank
-  assign next_banks = armed_r ? '1 : (NUM_BANKS'(1) << active_bank_r);
+  // Banks that the next events use: the active bank, and a swap's bank unless cancelled now
+  assign next_banks = (armed_r && !cancel_ok) ? '1 : (NUM_BANKS'(1) << active_bank_r);
 
   // Form the automatic requests and the engines that may return to service
   always_comb begin

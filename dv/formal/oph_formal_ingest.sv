@@ -249,6 +249,7 @@ module oph_formal_ingest
 
   // Reference fence decisions of this cycle, engine 0's automatic request first, then
   // engine 1's, then the software request, each against the state the ones before left
+  logic ref_cancel_taken;
   logic [NUM_BANKS-1:0] ref_next_banks;
   engine_mask_t ref_auto;
   engine_mask_t ref_may_return;
@@ -266,7 +267,7 @@ module oph_formal_ingest
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       ref_next_banks[bank] = (ref_active_r == bank_t'(bank)) ||
-          (ref_armed_r && (ref_active_r != bank_t'(bank)));
+          (ref_armed_r && !ref_cancel_taken && (ref_active_r != bank_t'(bank)));
     end
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
       ref_auto[engine] = i_fence_auto &&
@@ -353,7 +354,6 @@ module oph_formal_ingest
   logic ref_behind;
   logic [NUM_BANKS-1:0] ref_bank_ue;
   logic ref_arm_taken;
-  logic ref_cancel_taken;
   logic ref_armed_now;
   seq_t ref_swap_seq_now;
   logic ref_swap_due;
