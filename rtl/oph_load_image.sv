@@ -252,9 +252,9 @@ module oph_load_image
   assign write_now = i_beat_valid && part_last && !error_seen_r && !beat_error
       && (parse_r inside {PARSE_BIAS, PARSE_TAG, PARSE_NODE, PARSE_LEAF});
 
-  // Compute the CRC over every beat before the trailer
-  assign crc_valid = i_beat_valid && (parse_r inside {PARSE_HEADER, PARSE_BIAS, PARSE_TAG,
-                                                      PARSE_NODE, PARSE_LEAF});
+  // Compute the CRC over every beat before the trailer or the first failed beat
+  assign crc_valid = i_beat_valid && !error_seen_r && !beat_error
+      && (parse_r inside {PARSE_HEADER, PARSE_BIAS, PARSE_TAG, PARSE_NODE, PARSE_LEAF});
 
   oph_crc32 u_crc (
       .i_clk  (i_clk),

@@ -169,8 +169,13 @@ def main():
                       "release_lag"):
         parser.error(f"unknown test {test}")
 
-    # Expected CRC over every beat before the trailer
+    # Expected CRC over every beat before the trailer, or before the failed beat
     params[PARAM_CRC] = zlib.crc32(image[:trailer_offset(lanes)])
+    if test == "read_error":
+        failed_beat = params[PARAM_ERROR_BURST] * model.BURST_BEATS
+        params[PARAM_CRC] = zlib.crc32(image[:failed_beat * model.BEAT_BYTES])
+    elif test in ("bad_magic", "bad_geometry"):
+        params[PARAM_CRC] = 0
     params[PARAM_BEATS] = size // model.BEAT_BYTES
     params[PARAM_BASE_LO] = base & 0xFFFFFFFF
     params[PARAM_BASE_HI] = base >> 32

@@ -1048,7 +1048,7 @@ module oph_tb_load
   endtask
 
   task automatic test_bad_header(input load_error_e expected);
-    run_load(base, expected, 0);
+    run_load(base, expected, 1);
     if (u_engine0.writes != 0) fail($sformatf("%0d writes from a bad header", u_engine0.writes));
     if (readback_starts != 0) fail("readback after a bad header");
     $display("[%0d] %0d bursts read before the header error", cycle, bursts_issued);
@@ -1057,7 +1057,7 @@ module oph_tb_load
   task automatic test_read_error();
     ar_stall_percent = 10;
     r_gap_percent = 10;
-    run_load(base, LOAD_ERR_READ, 0);
+    run_load(base, LOAD_ERR_READ, 1);
     check_writes(error_burst * AXI_BURST_BEATS);
     if (readback_starts != 0) fail("readback after a read error");
     if (bursts_issued >= BURSTS) fail("every burst was read despite the error");
