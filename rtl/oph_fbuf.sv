@@ -232,11 +232,11 @@ module oph_fbuf
     end
   end
 
-  // The staging buffer is not written in the cycle after a level 0 load, so that the delayed
-  // load takes the same data
+  // The staging buffer holds from the level 0 load request until the delayed load has taken it
   a_stage_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && copy_load_r[0] |=> stage_loading == '0)
+      i_rst_n && i_copy_load[0] |-> stage_loading == '0 ##1 stage_loading == '0
+      ##1 stage_loading == '0)
   else $error("oph_fbuf: staging written while the level 0 copy loads");
 
   // Every branch of every set loads its copies in the same cycle
