@@ -32,8 +32,8 @@ module oph_decide
   // Class candidate in the argmax tree
   // The tree steers only the score. Each level registers which side won, and the winner's
   // index, pass bit and code are taken after the last level from these bits, so that every
-  // select of the tree stays within 64 loads. An index register loaded with a constant would
-  // also stay in the netlist.
+  // select of the tree stays within 64 loads. An index carried through the tree would add a
+  // register and a select to every node.
   typedef struct packed {
     logic   enable;
     score_t score;
@@ -367,7 +367,7 @@ module oph_decide
   assert property (s1_valid_r |-> $onehot(s1_config_r[0]))
   else $error("oph_decide: configuration select is not one-hot");
 
-  // Every copy of the load enable follows stage 5
+  // Every copy of the load enable follows stage 4
   decision_load_a :
   assert property (s4_load_r == {STAGE4_COPIES{s4_valid_r}})
   else $error("oph_decide: decision load copies differ from the stage 4 valid bit");
