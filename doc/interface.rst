@@ -784,8 +784,8 @@ registers are live, as in version 1.0. A write to a decision register of bank
 b is held back while events of bank b are in flight and either b is not
 active, or a swap is armed (or an arm is being checked) with ``SWAP_SEQ``
 equal to ``NEXT_SEQ``, so that the next accepted event leaves b. Its
-``BVALID`` rises once neither holds, and the write takes effect in that
-cycle. Otherwise the write completes at once. The second condition covers a
+The write commits in the first cycle in which neither holds, takes effect
+in that cycle, and its ``BVALID`` rises in the next. Otherwise the write completes at once. The second condition covers a
 write whose ``BVALID`` would fall in the cycle right after a swap's deciding
 beat, when the old bank has just become inactive. While it holds, the only
 event that can be accepted is the swapping one, so the events of bank b leave
@@ -796,7 +796,9 @@ waits at most that long. The write channel holds no other write meanwhile,
 and reads go on.
 
 A write to the registers of the bank that an armed swap will activate
-completes at once, since no event of that bank is in flight. The events of
+completes at once when no event of that bank is in flight. After a swap back
+within ``L + 8`` cycles, events of that bank can still be in flight, and the
+write is held as above. The events of
 the swap are decided with those registers as they stand at each decision.
 
 Error correction and scrub
@@ -1170,7 +1172,9 @@ load left unverified.
 
 ``BANK_UE`` is kept per engine and bank. ``BANK_UE[e][b]`` is set by a UE
 report of engine e's walk for an event of bank b and by a scrub UE of engine
-e in bank b, and cleared when a load of bank b starts. ``COPY_STATUS`` shows
+e in bank b, and cleared when a load of bank b starts. A report in cycle r
+sets it from cycle r + 1, so an arm or an unfence checked in cycle r + 1
+already sees it. ``COPY_STATUS`` shows
 both per-engine sets. ``SCRUB_STATUS.BANK_UE[b]`` reads the OR of
 ``BANK_UE[e][b]`` over the engines in service. An arm of a swap is refused
 when that field is 1 for the inactive bank. The scrub log and the ``ECC_UE``

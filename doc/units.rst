@@ -262,7 +262,8 @@ in cycle n + 1 or r + 1 in one arbiter: engine 0's automatic request, then
 engine 1's, then the software request, each against the state the ones before
 left. An automatic request needs ``i_fence_auto`` and a bank equal to the
 active bank or to the bank of a swap armed in the check cycle (an arm being
-checked in that cycle does not count yet). ``o_fenced`` changes in the cycle
+checked in that cycle does not count yet, and a cancel checked in it has
+already disarmed the swap). ``o_fenced`` changes in the cycle
 after the check. ``o_fence_refused`` pulses in that cycle when any request of
 the check cycle was refused, and ``o_fence_auto_done`` pulses, with
 ``o_fence_auto_engine``, when an automatic fence was granted.
@@ -1181,8 +1182,9 @@ read takes the address, lets every group register its value, and raises
 ``SLVERR``. The slave gives each register group registered copies of the read
 enable (one per 4-bit slice of the read data), the read address and the write
 strobes, and the threshold registers of each bank and region their own copies
-of the write data and strobes, so that no bus register drives more than 32
-loads.
+of the write data and strobes, so that a bus register drives at most 32
+loads. The copies of the control group's strobes are the exception, at 41 to
+46 loads in ``make synth`` (see the known issues in the README).
 
 ``oph_csr_control`` (``u_control``) holds the identification, control,
 status, load and swap registers. It drives ``o_hold``, the load start and the
@@ -1262,7 +1264,7 @@ cycle of a ``FENCE_CTRL`` write with byte 0 enabled, like ``o_swap_arm``, and
 ``i_engine_busy`` as they stand. ``REFUSED``, ``AUTO_FENCED`` and
 ``AUTO_ENGINE`` are registered from the ingest's pulses, as are the ``FENCE``
 and ``FENCE_ERR`` causes, so they show three cycles after the request's
-``BVALID``. ``COPY_STATUS`` reads ``i_copy_valid`` and the per-engine
+``BVALID`` (n + 3), or after the report of an automatic request (r + 3). ``COPY_STATUS`` reads ``i_copy_valid`` and the per-engine
 ``BANK_UE``, and ``LOAD_STATUS.RB_FAIL`` is captured from
 ``i_readback_failed`` with the other end-of-load fields.
 
