@@ -2,6 +2,7 @@
 # Engine fencing test inputs
 
 import copy
+import struct
 
 import numpy as np
 
@@ -17,6 +18,8 @@ STEP_INJECT = 6
 STEP_ARM = 7
 STEP_SCRUB = 8
 STEP_CONFIG = 9
+STEP_EARLY_END = 10
+STEP_SCRUB_WATCH = 11
 
 # Results of a fence request and of an arm
 RESULT_NONE = 0
@@ -32,6 +35,11 @@ CAUSE_FENCE_ERR = 1 << 11
 # Injection states of ECC_INJECT_STATUS
 INJECT_DONE = 2
 INJECT_REFUSED = 3
+
+# Load error codes that end a load before its readback
+LOAD_HEADER = 1
+LOAD_CRC = 4
+LOAD_MISALIGNED = 7
 
 # Planned FENCE_CTRL writes in a segment are this far apart at least
 MIN_WRITE_SPACING = 6
@@ -251,6 +259,36 @@ class Script:
         armed = result["arms"][0]["result"] == "armed"
         self.step(STEP_ARM, seq=seq, result=int(armed))
         return armed
+
+    def early_end(self, image, background=False, offset=0):
+        """A load that ends before its readback: a misaligned start when offset is set, else
+        a load of an image with a bad header or CRC. Either reports RB_FAIL 0."""
+        bank = 1 - self.state.active_bank if background else self.state.active_bank
+        if offset:
+            code = LOAD_MISALIGNED
+        else:
+            code = self.inputs.images[image]["error"]
+            if code not in (LOAD_HEADER, LOAD_CRC):
+                raise SystemExit(f"gen: image {image} does not end its load before the readback")
+            start = self.at(LOAD_SPAN)
+            result = self.run_ops([model.op_load_start(start, background),
+                                   model.op_load_end(start + LOAD_SPAN // 2, error=code)])
+            if result["loads"][-1]["kind"] != "end":
+                raise SystemExit("gen: a load start in the script was ignored")
+
+            # A CRC error comes after every write, so the bank holds the new words
+            if code == LOAD_CRC:
+                self.close_windows(lambda w: w["bank"] == bank)
+        self.step(STEP_EARLY_END, image=image, background=int(background), offset=offset,
+                  code=code, bank=bank)
+        return code
+
+    def scrub_watch(self, frozen=0, quiet=True, log_ue=False):
+        """A scrub run that also checks the copies of frozen (bit 2e+b for engine e, bank b)
+        never move, and either no finding at all or a UE in the scrub log."""
+        self.scrub()
+        _, args = self.steps.pop()
+        self.step(STEP_SCRUB_WATCH, frozen=frozen, quiet=int(quiet), log_ue=int(log_ue), **args)
 
     def config(self, config, bank):
         self.step(STEP_CONFIG, config=config, bank=bank)
@@ -1055,8 +1093,121 @@ def fence_same_cycle(g, inputs):
     script.finish()
 
 
+# ---------------------------------------------------------------------------
+# fence_rb_fail: RB_FAIL after loads that end before their readback
+
+
+def bad_images(inputs, ens):
+    """An image with a bad magic and one with a flipped leaf byte and the old trailer."""
+    lanes = inputs.lanes
+    image, crc = inputs.patched_image(ens, 0, struct.pack("<I", 0x4F504843))
+    bad_header = inputs.add_image(image, expected_error=LOAD_HEADER, crc=crc, ens=ens)
+    offset = (model.image_beats(lanes) - 20) * model.BEAT_BYTES + 1
+    original = model.pack(ens, lanes)
+    image, crc = inputs.patched_image(ens, offset, bytes([original[offset] ^ 0x10]),
+                                      fix_crc=False)
+    bad_crc = inputs.add_image(image, expected_error=LOAD_CRC, crc=crc, ens=ens)
+    return bad_header, bad_crc
+
+
+def fence_rb_fail(g, inputs):
+    script = one_model(g, inputs, 400)
+    bad_header, bad_crc = bad_images(inputs, script.recipes[0][0])
+    script.config(0, 0)
+    script.load(0)
+    script.marker()
+    script.check()
+    script.play(spaced(script.take(20), 8))
+
+    # Engine 1's readback fails with both engines in service, then a load that ends before
+    # its readback must not keep naming engine 1
+    for early in ("misaligned", "header", "crc"):
+        if script.load(0, fault=0b10, fault_kind=model.LOAD_ECC) == model.LOAD_OK:
+            raise SystemExit("gen: the load with engine 1's readback fault succeeded")
+        script.check()
+        if early == "misaligned":
+            script.early_end(0, offset=16)
+        else:
+            script.early_end(bad_header if early == "header" else bad_crc)
+        script.check()
+
+    # Recovery from a hard fault: with engine 1 fenced the load succeeds and RB_FAIL names
+    # engine 1, and misaligned starts of both kinds then report 0
+    script.fence(0b10)
+    if script.load(0, fault=0b10, fault_kind=model.LOAD_READBACK) != model.LOAD_OK:
+        raise SystemExit("gen: the load with engine 1 fenced failed")
+    script.check()
+    script.early_end(0, offset=16)
+    script.check()
+    script.early_end(0, background=True, offset=128)
+    script.check()
+    script.play(spaced(script.take(40), 16))
+
+    # A fenced load that fails its CRC reports 0 as well, then a clean load and the unfence
+    script.load(0, fault=0b10, fault_kind=model.LOAD_READBACK)
+    script.early_end(bad_crc)
+    script.check()
+    script.load(0)
+    script.fence(0)
+    script.check()
+    script.marker()
+    script.play(spaced(script.take(60), 8))
+    script.check()
+    script.finish()
+
+
+# ---------------------------------------------------------------------------
+# fence_scrub_copy: a fenced engine's scrubber sweeps its valid copies only
+
+
+def fence_scrub_copy(g, inputs):
+    lanes = inputs.lanes
+    script = one_model(g, inputs, 300)
+    script.config(0, 0)
+    script.load(0)
+    script.marker()
+    script.check()
+    script.play(spaced(script.take(20), 8))
+
+    # Engine 1 fenced with AUTO set, and a load whose readback fails in engine 1 alone: the
+    # load succeeds and engine 1's copy of bank 0 stays invalid. A UE planted in that copy
+    # must never be swept, counted, logged or marked in BANK_UE.
+    script.fence(AUTO | 0b10)
+    if script.load(0, fault=0b10, fault_kind=model.LOAD_ECC) != model.LOAD_OK:
+        raise SystemExit("gen: the load with engine 1 fenced failed")
+    script.check()
+    script.mark(1, 0, lanes - 1, 4, 9 + 16 * 3, ue_bits(4))
+    script.scrub_watch(frozen=0b1110, quiet=True)
+    script.check()
+    script.play(spaced(script.take(40), 16))
+    script.check()
+
+    # After a clean load engine 1's copy is valid again and its scrubber sweeps it while the
+    # engine stays fenced: a UE injected there is found on every sweep, fences nothing more
+    # and refuses nothing, sets engine 1's BANK_UE and reaches the scrub log
+    script.load(0)
+    script.check()
+    script.mark(1, 0, lanes - 1, 4, 9 + 16 * 3, ue_bits(4), inject=True)
+    script.scrub_watch(frozen=0b1010, quiet=False, log_ue=True)
+    script.check()
+
+    # BANK_UE keeps engine 1 out until the bank is loaded again
+    if script.fence(AUTO) != RESULT_REFUSED:
+        raise SystemExit("gen: the unfence with BANK_UE set was not refused")
+    script.check()
+    script.load(0)
+    script.fence(AUTO)
+    script.check()
+    script.marker()
+    script.play(spaced(script.take(60), 8))
+    script.check()
+    script.finish()
+
+
 def tests(g):
     return {
+        "fence_rb_fail": lambda inputs: fence_rb_fail(g, inputs),
+        "fence_scrub_copy": lambda inputs: fence_scrub_copy(g, inputs),
         "fence_full_rate": lambda inputs: fence_full_rate(g, inputs),
         "fence_offsets": lambda inputs: fence_offsets(g, inputs),
         "fence_load": lambda inputs: fence_load(g, inputs),

@@ -335,9 +335,55 @@ def hist_control(g, inputs):
     inputs.manifest["hist_reset_event"] = 40
 
 
+# ---------------------------------------------------------------------------
+# CLASS_EN written around decisions: each event is binned by the enables its decision used
+
+
+def hist_class_en_race(g, inputs, count=520):
+    rng = inputs.rng
+    lanes = inputs.lanes
+    ens = inputs.ensemble()
+    image = inputs.add_ensemble_image(ens)
+    events = inputs.events(2 * count, ens)
+    events["region"] = 0
+
+    # Variant 0 enables class 0 alone, which passes at any score; variant 1 enables no class
+    enabled = model.default_config()
+    enabled["class_en"] = [0x01] * hist.NUM_REGIONS
+    enabled["code"][0][0] = 0xA
+    enabled["thresh"][0][0] = SCORE_LOW
+    disabled = model.default_config()
+    disabled["class_en"] = [0x00] + [0x01] * (hist.NUM_REGIONS - 1)
+    disabled["code"][0][0] = 0xA
+    disabled["thresh"][0][0] = SCORE_LOW
+    enabled = model.check_config(enabled)
+    inputs.add_variant(image, inputs.add_config(enabled))
+    inputs.add_variant(image, inputs.add_config(disabled))
+
+    # One window in each mode, with the bin of every event's class 0 score
+    decisions = model.expect(ens, events, enabled, lanes)
+    winner = spread_settings(winner_scores(decisions), hist.MODE_WINNER, 0x1, rng)
+    every = hist.Settings(enable=True, mode=hist.MODE_ALL, banks=0x1, base=winner.base,
+                          shift=winner.shift)
+    with open(out_path(inputs, "hist_class_en_bins.txt"), "w") as handle:
+        for window, settings in enumerate((winner, every)):
+            part = decisions["score"][window * count:(window + 1) * count]
+            for index in settings.bins_of(0, part):
+                handle.write(f"{int(index)}\n")
+    for window, settings in enumerate((winner, every)):
+        put_settings(inputs, window, settings)
+    inputs.manifest["race_writes"] = 24
+    inputs.manifest["race_events"] = 2 * count
+    g.progress(f"hist_class_en_race: 2 windows of {count} events of region 0, base "
+               f"{winner.base[0]} shift {winner.shift[0]}")
+    inputs.stream.add_events(0, inputs.split(events[:count]))
+    inputs.stream.add_events(1, inputs.split(events[count:]))
+
+
 def tests(g):
     """Tests to add to the generator's table, given the generator module."""
     return {
+        "hist_class_en_race": lambda inputs: hist_class_en_race(g, inputs),
         "hist_full_rate": lambda inputs: hist_full_rate(g, inputs, 1200),
         "hist_swap": lambda inputs: hist_swap(g, inputs),
         "hist_control": lambda inputs: hist_control(g, inputs),

@@ -10,6 +10,8 @@
   localparam int FENCE_STEP_ARM = 7;
   localparam int FENCE_STEP_SCRUB = 8;
   localparam int FENCE_STEP_CONFIG = 9;
+  localparam int FENCE_STEP_EARLY_END = 10;
+  localparam int FENCE_STEP_SCRUB_WATCH = 11;
 
   localparam int FENCE_RESULT_NONE = 0;
   localparam int FENCE_RESULT_GRANTED = 1;
@@ -412,6 +414,160 @@
     $display("tb: step %0d: copies 0x%0h scrubbed in %0d cycles", step, copies, waited);
   endtask
 
+  // A load that ends before its readback, and the LOAD_STATUS it leaves: RB_FAIL reads 0
+  task automatic fence_early_end(input int step);
+    int image;
+    bit background;
+    int offset;
+    int code;
+    int bank;
+    longint base;
+    longint started;
+    longint waited;
+    logic [31:0] data;
+    logic [31:0] status_before;
+    image = int'(step_arg(step, "image"));
+    background = step_arg(step, "background") != 0;
+    offset = int'(step_arg(step, "offset"));
+    code = int'(step_arg(step, "code"));
+    bank = int'(step_arg(step, "bank"));
+    reg_read("STATUS", status_before);
+
+    // Start the load, with the address moved off its 256-byte alignment when offset is set
+    if (background) begin
+      base = mf($sformatf("image_%0d_base", image));
+      u_dram.set_window(base, mf($sformatf("image_%0d_beats", image)) * 16);
+      reg_write("LOAD_ADDR_LO", 32'(base + offset));
+      reg_write("LOAD_ADDR_HI", 32'((base + offset) >> 32));
+      reg_write("LOAD_CTRL", field("LOAD_CTRL.SHADOW"));
+      started = last_bvalid;
+      loads++;
+    end else begin
+      load_start(image, started, -1, offset, offset == 0);
+    end
+
+    // Wait for LOAD_ERR
+    waited = 0;
+    while (irq !== 1'b1 && waited < LOAD_TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= LOAD_TIMEOUT) begin
+      fail($sformatf("step %0d: load of image %0d did not end within %0d cycles", step, image,
+                     LOAD_TIMEOUT));
+      return;
+    end
+    if (!u_dram.idle() || dram_arvalid) begin
+      fail($sformatf("step %0d: load ended with DRAM reads outstanding", step));
+    end
+    reg_read("IRQ_STATUS", data);
+    if ((data & load_causes()) != field("IRQ.LOAD_ERR")) begin
+      fail($sformatf("step %0d: load ended with IRQ_STATUS 0x%08h, expected LOAD_ERR alone", step,
+                     data));
+    end
+    reg_write("IRQ_STATUS", load_causes());
+
+    // Check the code, the bank and RB_FAIL
+    reg_read("LOAD_STATUS", data);
+    if (field_get(data, "LOAD_STATUS.ERR_CODE") != 32'(code)
+        || field_get(data, "LOAD_STATUS.DONE") != 0 || field_get(data, "LOAD_STATUS.ERROR") != 1
+        || field_get(data, "LOAD_STATUS.BANK") != 32'(bank)
+        || field_get(data, "LOAD_STATUS.RB_FAIL") != 0) begin
+      fail($sformatf(
+           "step %0d: %s load of image %0d offset %0d left LOAD_STATUS 0x%08h, expected code %0d bank %0d RB_FAIL 0",
+           step, background ? "background" : "direct", image, offset, data, code, bank));
+    end
+
+    // Check a misaligned start leaves every bank as it was
+    if (offset != 0) begin
+      reg_expect("LOAD_CYCLES", 1);
+      reg_expect("LOAD_CRC", 0);
+      reg_expect("STATUS", status_before);
+    end
+    $display("tb: step %0d: %s load of image %0d at offset %0d ended with code %0d, LOAD_STATUS 0x%08h",
+             step, background ? "background" : "direct", image, offset, code, data);
+  endtask
+
+  // Sweep positions and counts of every copy
+  task automatic fence_scrub_snapshot(output logic [31:0] position[NUM_ENGINES],
+                                      output logic [31:0] sweeps[NUM_ENGINES]);
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      reg_read("SCRUB_POSITION", position[e], e);
+      reg_read("SCRUB_SWEEPS", sweeps[e], e);
+    end
+  endtask
+
+  // A scrub run, with the copies the script names frozen, and its counters, log and cause
+  task automatic fence_scrub_watch(input int step);
+    int frozen;
+    bit quiet;
+    bit log_ue;
+    longint found_ce;
+    longint found_ue;
+    logic [31:0] position_before[NUM_ENGINES];
+    logic [31:0] sweeps_before[NUM_ENGINES];
+    logic [31:0] position_after[NUM_ENGINES];
+    logic [31:0] sweeps_after[NUM_ENGINES];
+    logic [31:0] log_status;
+    logic [31:0] causes;
+    frozen = int'(step_arg(step, "frozen"));
+    quiet = step_arg(step, "quiet") != 0;
+    log_ue = step_arg(step, "log_ue") != 0;
+
+    // Clear the scrub counters, the scrub log and the ECC causes
+    reg_write("COUNT_CLEAR", (32'h1 << COUNTER_SCRUB_CE) | (32'h1 << COUNTER_SCRUB_UE));
+    reg_write("SCRUB_LOG_STATUS", field("SCRUB_LOG_STATUS.VALID"));
+    reg_write("IRQ_STATUS", field("IRQ.ECC_UE") | field("IRQ.ECC_CE"));
+    fence_scrub_snapshot(position_before, sweeps_before);
+    fence_scrub(step);
+    fence_scrub_snapshot(position_after, sweeps_after);
+
+    // Frozen copies keep their position and sweep count
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        logic [15:0] moved_position;
+        logic [15:0] moved_sweeps;
+        if (!frozen[2*e+b]) continue;
+        moved_position = 16'(position_after[e] >> (16 * b)) ^ 16'(position_before[e] >> (16 * b));
+        moved_sweeps = 16'(sweeps_after[e] >> (16 * b)) ^ 16'(sweeps_before[e] >> (16 * b));
+        if (moved_position != 0 || moved_sweeps != 0) begin
+          fail($sformatf(
+               "step %0d: engine %0d bank %0d has no valid copy but its scrub moved: position 0x%03h to 0x%03h, sweeps %0d to %0d",
+               step, e, b, 16'(position_before[e] >> (16 * b)) & 16'h7FF,
+               16'(position_after[e] >> (16 * b)) & 16'h7FF, 16'(sweeps_before[e] >> (16 * b)),
+               16'(sweeps_after[e] >> (16 * b))));
+        end
+      end
+    end
+
+    // Findings of the run
+    counter_read(COUNTER_SCRUB_CE, found_ce);
+    counter_read(COUNTER_SCRUB_UE, found_ue);
+    reg_read("SCRUB_LOG_STATUS", log_status);
+    reg_read("IRQ_STATUS", causes);
+    if (quiet) begin
+      if (found_ce != 0 || found_ue != 0 || log_status != 0 || (causes & field("IRQ.ECC_UE")) != 0)
+      begin
+        fail($sformatf(
+             "step %0d: scrub of the valid copies found SCRUB_CE %0d SCRUB_UE %0d, SCRUB_LOG_STATUS 0x%08h, IRQ_STATUS 0x%08h; expected none",
+             step, found_ce, found_ue, log_status, causes));
+      end
+    end
+    if (log_ue) begin
+      if (found_ue == 0 || field_get(log_status, "SCRUB_LOG_STATUS.VALID") != 1
+          || field_get(log_status, "SCRUB_LOG_STATUS.UE") != 1
+          || (causes & field("IRQ.ECC_UE")) == 0) begin
+        fail($sformatf(
+             "step %0d: scrub UE expected: SCRUB_UE %0d, SCRUB_LOG_STATUS 0x%08h, IRQ_STATUS 0x%08h",
+             step, found_ue, log_status, causes));
+      end
+    end
+    reg_write("SCRUB_LOG_STATUS", field("SCRUB_LOG_STATUS.VALID"));
+    reg_write("IRQ_STATUS", field("IRQ.ECC_UE") | field("IRQ.ECC_CE"));
+    $display("tb: step %0d: frozen copies 0x%0h, SCRUB_CE %0d SCRUB_UE %0d, scrub log 0x%08h",
+             step, frozen, found_ce, found_ue, log_status);
+  endtask
+
   // -------------------------------------------------------------------------
   // Script
 
@@ -434,6 +590,8 @@
         FENCE_STEP_SCRUB: fence_scrub(step);
         FENCE_STEP_CONFIG:
         program_bank_config(int'(step_arg(step, "config")), int'(step_arg(step, "bank")));
+        FENCE_STEP_EARLY_END: fence_early_end(step);
+        FENCE_STEP_SCRUB_WATCH: fence_scrub_watch(step);
         default: $fatal(1, "tb: step %0d has the unknown kind %0d", step, step_arg(step, "kind"));
       endcase
     end
@@ -461,7 +619,8 @@
   task automatic run_fence_test(input string name, output bit found);
     found = 1'b1;
     case (name)
-      "fence_full_rate", "fence_offsets", "fence_load", "fence_limits", "fence_same_cycle":
+      "fence_full_rate", "fence_offsets", "fence_load", "fence_limits", "fence_same_cycle",
+          "fence_rb_fail", "fence_scrub_copy":
       test_fence_script();
       default: found = 1'b0;
     endcase

@@ -792,12 +792,174 @@
     final_checks();
   endtask
 
+  // -------------------------------------------------------------------------
+  // CLASS_EN written around decisions while the histograms count
+
+  // Sequence number, pass and UE flag of every trigger of the race
+  bit hist_race_logging = 0;
+  longint hist_race_seq[$];
+  longint hist_race_cycle[$];
+  bit hist_race_pass[$];
+  bit hist_race_ue[$];
+
+  always @(posedge clk) begin
+    if (rst_n && trig_valid === 1'b1 && hist_race_logging) begin
+      hist_race_seq.push_back(longint'(trig_seq));
+      hist_race_cycle.push_back(cycle);
+      hist_race_pass.push_back(trig_pass === 1'b1);
+      hist_race_ue.push_back(trig_parity_err === 1'b1);
+    end
+  end
+
+  task automatic test_hist_class_en_race();
+    int latency;
+    int writes;
+    int events;
+    int file;
+    int event_bins[$];
+    int wrong;
+    longint n;
+    longint binned;
+    longint idle;
+    longint total;
+    longint written[$];
+    int late;
+    logic [31:0] data;
+    string path;
+    bringup();
+    hist_check_map();
+    program_config(0);
+    load(0);
+    measure_write_latency(latency);
+    u_host.max_delay = 0;
+    writes = int'(mf("race_writes"));
+    events = int'(mf("race_events"));
+
+    // Bin of each event's class 0 score, from the model
+    path = {directory, "/hist_class_en_bins.txt"};
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "tb: cannot open %s", path);
+    while (1) begin
+      int index;
+      if ($fscanf(file, "%d", index) != 1) break;
+      event_bins.push_back(index);
+    end
+    $fclose(file);
+    if (event_bins.size() != events) $fatal(1, "tb: %s has %0d bins for %0d events", path, event_bins.size(),
+                                      events);
+
+    for (int window = 0; window < 2; window++) begin
+      string what;
+      what = (window == 0) ? "CLASS_EN race, WINNER window" : "CLASS_EN race, ALL window";
+      hist_program(what, window);
+      hist_race_seq.delete();
+      hist_race_cycle.delete();
+      written.delete();
+      hist_race_pass.delete();
+      hist_race_ue.delete();
+      hist_race_logging = 1;
+
+      // Toggle CLASS_EN[0] between class 0 alone and no class, BVALID at every slot phase
+      fork
+        play(window);
+        begin
+          wait_cycles(100);
+          for (int k = 0; k < writes; k++) begin
+            int old_variant;
+            int new_variant;
+            longint planned;
+            old_variant = k % 2;
+            new_variant = 1 - old_variant;
+            planned = ((cycle + 100) & ~longint'(7)) + k % EVENT_SLOT_CYCLES;
+            u_sb.set_variant(new_variant, planned + EVENT_SLOT_CYCLES - LATENCY);
+            u_sb.config_switch(planned, old_variant, new_variant);
+            reg_write("CLASS_EN", (new_variant == 0) ? 32'h01 : 32'h00, 0, -1, planned - latency);
+            if (last_bvalid != planned) begin
+              fail($sformatf("%s: CLASS_EN write BVALID at cycle %0d, planned %0d", what,
+                             last_bvalid, planned));
+            end
+            written.push_back(last_bvalid);
+            wait_cycles(100);
+          end
+        end
+      join
+      wait_decided();
+      hist_race_logging = 0;
+      hist_disable(n);
+
+      // Expected: one count in the event's bin for every decision made with class 0 enabled
+      for (int r = 0; r < NUM_REGIONS; r++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          for (int i = 0; i < HIST_BINS_PER_PAGE; i++) hist_want[r][c][i] = 0;
+        end
+      end
+      binned = 0;
+      idle = 0;
+      late = 0;
+      for (int k = 0; k < hist_race_seq.size(); k++) begin
+        // Count triggers at or after a write's BVALID that still used the value before it
+        for (int w = 0; w < written.size(); w++) begin
+          if (hist_race_cycle[k] >= written[w] && hist_race_cycle[k] < written[w] + EVENT_SLOT_CYCLES
+              && hist_race_pass[k] == (w % 2 == 0)) begin
+            late++;
+          end
+        end
+        if (hist_race_seq[k] >= events) begin
+          fail($sformatf("%s: trigger with sequence number %0d beyond the %0d events", what,
+                         hist_race_seq[k], events));
+          continue;
+        end
+        if (hist_race_pass[k] && !hist_race_ue[k]) begin
+          hist_want[0][0][event_bins[hist_race_seq[k]]]++;
+          binned++;
+        end else begin
+          idle++;
+        end
+      end
+
+      // Compare every page and HIST_EVENTS
+      wrong = 0;
+      total = 0;
+      for (int r = 0; r < NUM_REGIONS; r++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          hist_read_page(r, c);
+          for (int i = 0; i < HIST_BINS_PER_PAGE; i++) begin
+            total += hist_got[r][c][i];
+            if (hist_got[r][c][i] != hist_want[r][c][i]) begin
+              if (wrong < HIST_MAX_REPORTS) begin
+                fail($sformatf("%s: region %0d class %0d bin %0d reads %0d, expected %0d", what, r,
+                               c, i, hist_got[r][c][i], hist_want[r][c][i]));
+              end
+              wrong++;
+            end
+          end
+        end
+      end
+      reg_read("HIST_EVENTS", data);
+      if (longint'(data) != binned) begin
+        fail($sformatf("%s: HIST_EVENTS %0d, %0d decisions had class 0 enabled", what, data,
+                       binned));
+      end
+      $display("tb: %s: %0d triggers, %0d decided with class 0 enabled, %0d with none, %0d counts read, %0d bins differ",
+               what, hist_race_seq.size(), binned, idle, total, wrong);
+      $display("tb: %s: %0d triggers at or after a CLASS_EN write's BVALID were decided with the value before it",
+               what, late);
+      if (binned == 0 || idle == 0) fail($sformatf("%s: the writes did not split the events", what));
+      if (late == 0) fail($sformatf("%s: no trigger fell between a decision and its write", what));
+    end
+    final_checks();
+    $display("tb: %0d decisions within 8 cycles of a CLASS_EN write, %0d enabled, %0d disabled",
+             u_sb.switch_window, u_sb.accepted_with(0), u_sb.accepted_with(1));
+    if (u_sb.switch_window == 0) fail("CLASS_EN writes did not race any decision");
+  endtask
+
   task automatic run_hist_test(input string name, output bit found);
     found = 1'b1;
     case (name)
       "hist_full_rate": test_hist_full_rate();
       "hist_swap": test_hist_swap();
       "hist_control": test_hist_control();
+      "hist_class_en_race": test_hist_class_en_race();
       default: found = 1'b0;
     endcase
   endtask
