@@ -308,8 +308,10 @@ test and fixed in the specification.
        in an armed swap's bank did not fence.
      - low
      - The automatic fence acts on UEs in the active bank or the bank of an
-       armed swap.
-     - ``fence_limits``
+       armed swap. A cancel checked in the cycle of the request has already
+       disarmed the swap.
+     - ``fence_limits``, ``formal_ingest`` (``make formal-ingest`` and its
+       simulation run, for the cancel)
    * - DR22
      - Histograms per class only, with one base and shift, mixed one
        region's triggers with another's non-triggers, so no tail equalled a
