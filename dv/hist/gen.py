@@ -877,6 +877,110 @@ def test_read_clear(plan, rng):
     plan.end_phase()
 
 
+# Bases of the bin edge test: both score extremes and their neighbours, 0 and one each side
+EDGE_BASES = (model.SCORE_MIN, model.SCORE_MIN + 1, -5000001, 0, 3141593, model.SCORE_MAX - 1,
+              model.SCORE_MAX)
+
+
+def edge_scores(base, shift):
+    """Scores one below, at and one above every bin edge, then the two extremes, by class.
+
+    Classes 0 to 2 take the scores below, at and above the edges of odd bins, classes 3 to 5
+    those of even bins, and classes 6 and 7 the lowest and highest score, so that a score put
+    one bin off never meets another that would hide it in the same page.
+    """
+    by_class = [[] for _ in range(hist.NUM_CLASSES)]
+    for index in range(1, hist.NUM_BINS):
+        edge = hist.bin_start(index, base, shift)
+        for step, offset in enumerate((-1, 0, 1)):
+            score = edge + offset
+            if not model.SCORE_MIN <= score <= model.SCORE_MAX:
+                continue
+
+            # Check the model against the bin rule
+            expected = index - 1 if offset < 0 else index
+            if offset > 0 and shift == 0:
+                expected = min(index + 1, hist.NUM_BINS - 1)
+            seen = hist.bin_index(score, base, shift)
+            if seen != expected:
+                raise PlanError(f"model puts score {score} in bin {seen}, not {expected}, "
+                                f"for base {base} shift {shift}")
+            by_class[step + 3 * (index % 2)].append(score)
+    by_class[6].append(model.SCORE_MIN)
+    by_class[7].append(model.SCORE_MAX)
+    return by_class
+
+
+def edge_settings():
+    """Base and shift of each region for every setting, so that each base meets each shift.
+
+    The pairs are taken four at a time, shift-major, so the four regions of a setting always
+    have different bases.
+    """
+    pairs = [(EDGE_BASES[p % len(EDGE_BASES)], p // len(EDGE_BASES))
+             for p in range(len(EDGE_BASES) * (hist.SHIFT_MAX + 1))]
+    count = -(-len(pairs) // hist.NUM_REGIONS)
+    return [[pairs[(hist.NUM_REGIONS * j + r) % len(pairs)] for r in range(hist.NUM_REGIONS)]
+            for j in range(count)]
+
+
+def test_bin_edges(plan, rng):
+    """Scores at, below and above every bin edge and the score extremes, for every shift."""
+    src = Source(rng, plan)
+    reset_values(plan)
+    settings_list = edge_settings()
+    for number, pairs in enumerate(settings_list):
+        base = tuple(b for b, _ in pairs)
+        shift = tuple(k for _, k in pairs)
+        scores = [edge_scores(b, k) for b, k in pairs]
+
+        # Play one WINNER event per score, its class above every other enabled class
+        events = []
+        for region in range(hist.NUM_REGIONS):
+            for cls, values in enumerate(scores[region]):
+                for score in values:
+                    others = [int(v) for v in rng.integers(model.SCORE_MIN, score, 8)] \
+                        if score > model.SCORE_MIN else [model.SCORE_MIN] * 8
+                    others[cls] = score
+                    mask = int(rng.integers(0, 256)) if score > model.SCORE_MIN else 0
+                    event = src.make(region=region, scores=others, class_en=mask | 1 << cls)
+                    if event.winner != cls or event.score != score:
+                        raise PlanError(f"class {cls} does not win with score {score}")
+                    events.append(event)
+        winner_count = len(events)
+        play_edges(plan, rng, events, base, shift, hist.MODE_WINNER)
+
+        # Play ALL events, class c taking list c + turn so that each class meets each list
+        turn = number % hist.NUM_CLASSES
+        events = []
+        for region in range(hist.NUM_REGIONS):
+            lists = [scores[region][(c + turn) % hist.NUM_CLASSES]
+                     for c in range(hist.NUM_CLASSES)]
+            for j in range(max(len(values) for values in lists)):
+                row = [int(v) for v in rng.integers(model.SCORE_MIN, model.SCORE_MAX + 1, 8)]
+                mask = 0
+                for c, values in enumerate(lists):
+                    if j < len(values):
+                        row[c] = values[j]
+                        mask |= 1 << c
+                events.append(src.make(region=region, scores=row, class_en=mask))
+        play_edges(plan, rng, events, base, shift, hist.MODE_ALL)
+        progress(f"bin edges: setting {number + 1} of {len(settings_list)}, bases {base}, "
+                 f"shifts {shift}, {winner_count} WINNER and {len(events)} ALL events")
+
+
+def play_edges(plan, rng, events, base, shift, mode):
+    """Clear with the settings given, play the events in random order, disable, read all pages."""
+    settings = hist.Settings(enable=True, mode=mode, banks=0x3, base=base, shift=shift)
+    program(plan, settings)
+    plan.end_phase()
+    for k, index in enumerate(rng.permutation(len(events))):
+        add_event(plan, SPACING * k, events[int(index)])
+    plan.write(SPACING * len(events), REG_CTRL, settings.with_ctrl(0).ctrl_value() | 0x30)
+    plan.end_phase()
+    read_out(plan)
+
+
 TESTS = {
     "hist_unit_rate": lambda plan, rng: test_rate(plan, rng, 400),
     "hist_unit_hold": test_hold,
@@ -885,6 +989,19 @@ TESTS = {
     "hist_unit_saturate": test_saturate,
     "hist_unit_settings": test_settings,
     "hist_unit_read_clear": test_read_clear,
+    "hist_unit_bin_edges": test_bin_edges,
+}
+
+# Random stream of each test, fixed so that a new test leaves the stimulus of the others as it was
+STREAMS = {
+    "hist_unit_hold": 0,
+    "hist_unit_rate": 1,
+    "hist_unit_read_clear": 2,
+    "hist_unit_read_race": 3,
+    "hist_unit_saturate": 4,
+    "hist_unit_settings": 5,
+    "hist_unit_sweep": 6,
+    "hist_unit_bin_edges": 7,
 }
 
 
@@ -898,7 +1015,7 @@ def main(argv=None):
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     progress(f"test {args.test} seed {args.seed}")
-    rng = np.random.default_rng(args.seed * 7919 + sorted(TESTS).index(args.test))
+    rng = np.random.default_rng(args.seed * 7919 + STREAMS[args.test])
     plan = Plan(rng)
     try:
         TESTS[args.test](plan, rng)
