@@ -43,7 +43,7 @@ export CORE_MARGIN = 10
 export MACRO_PLACE_HALO = 7 7
 
 # Placement
-export PLACE_DENSITY = 0.50
+export PLACE_DENSITY = 0.45
 
 # Timing repair
 # Hold is repaired with a 20 ps margin, because the extraction after routing gives a little
