@@ -5,10 +5,10 @@ The block is placed and routed on ASAP7 at 575 MHz with two lanes per engine
 (``NUM_LANES`` = 2). Both engines with both model banks, the ingest, merge,
 decide, loader, record FIFO and register block are laid out whole, from the
 same RTL and constraints as the full-size synthesis. Only the lane count is
-reduced. At 32 lanes the design holds about 2.1 million cells and 1,282
+reduced. At 32 lanes the design holds about 2.1 million cells and 1,290
 macros (see the document Synthesis), which is beyond the layout run's reach.
 The feature buffers keep their full size at any lane count, so the two-lane
-build still contains 262,287 cells after synthesis, 82 of them macros. Every
+build still contains 270,932 cells after synthesis, 90 of them macros. Every
 unit of the full design appears in it, and only the adder tree of
 ``oph_reduce`` and the distribution trees to the lanes are narrower than at
 32 lanes.
@@ -34,7 +34,7 @@ and runs the flow from floorplan to the final GDS in ``build/pnr``, taking the
 synthesized netlist as the flow's synthesis result. The flow never
 synthesizes the design again.
 
-The run takes about 17 minutes on four cores and needs about 4.2 GB of memory.
+The run takes six to twelve minutes on four cores and needs about 4.2 GB of memory.
 On a machine that is heavily shared with other jobs it can take 45 minutes.
 You can give ``PNR_CORES=n`` to use another number of cores. Run one layout at
 a time, because a second run clears the same folder.
@@ -120,7 +120,7 @@ Layout settings
      - a soft blockage for cells beside the dense pin rows of the macros,
        and a routing channel between neighbouring macros
    * - Placement density
-     - 0.50
+     - 0.45
      - spreads the cells, which take about 27% of the rows beside the
        macros
    * - Hold repair margin
@@ -158,10 +158,18 @@ again. With a halo of 7 um and a placement density of 0.55 the first run on
 that RTL left 106 violations (metal spacing, end-of-line and 13 shorts on
 metal 4, cut spacing on vias 4 and 6), most of them beside pins hemmed in by
 obstructions near the right edge of the core, so the run failed in
-extraction. On the final RTL two runs were then made side by side, one with a
+extraction. On the next RTL two runs were then made side by side, one with a
 halo of 8 um and one with a placement density of 0.50. Both routed without a
 violation (setup slack at WC +36.44 ps with the wider halo, +123.99 ps with
 the lower density), and the density of 0.50 was kept.
+
+The last fixes to the ingest and the loader moved the cells once more. With
+a density of 0.50 the first run on the final RTL left 3 violations
+(end-of-line and metal spacing on metal 4) at a pin of one register file of
+the record FIFO, so the run failed. Two runs were then made side by side, one
+with a halo of 8 um and one with a placement density of 0.45. Both routed
+without a violation (setup slack at WC +14.38 ps with the wider halo,
++79.15 ps with the lower density), and the density of 0.45 was kept.
 
 Results
 -------
@@ -178,11 +186,11 @@ The second column gives the same target on version 1.2, the third on version
      - Version 1.2
      - Version 1.1
    * - Cells after synthesis
-     - 271,107 (90 of them macros)
+     - 270,932 (90 of them macros)
      - 266,263
      - 225,189
    * - Standard cells after layout, without taps and fillers
-     - 318,241
+     - 305,769
      - 300,942
      - 263,638
    * - Macros
@@ -190,15 +198,15 @@ The second column gives the same target on version 1.2, the third on version
      - 82
      - 90
    * - Die
-     - 516.33 um x 516.33 um
+     - 516.23 um x 516.23 um
      - 507.25 um x 507.25 um
      - 464.83 um x 464.83 um
    * - Core area
-     - 246,140.0 um²
+     - 245,952.5 um²
      - 237,168.0 um²
      - 212,220.5 um²
    * - Area of standard cells
-     - 46,926.2 um²
+     - 45,957.3 um²
      - 45,252.7 um²
      - 38,954.3 um²
    * - Area of macros
@@ -206,23 +214,23 @@ The second column gives the same target on version 1.2, the third on version
      - 52,938.3 um²
      - 49,208.2 um²
    * - Utilization of the core, cells and macros
-     - 41.7%
+     - 41.4%
      - 41.4%
      - 41.5%
    * - Worst setup slack, slow corner (WC)
-     - +123.99 ps
+     - +79.15 ps
      - +72.71 ps
      - +108.28 ps
    * - Worst hold slack, slow corner (WC)
-     - +38.40 ps
+     - +40.00 ps
      - +28.72 ps
      - +37.78 ps
    * - Worst setup slack, fast corner (BC)
-     - +556.51 ps
+     - +562.20 ps
      - +564.38 ps
      - +572.63 ps
    * - Worst hold slack, fast corner (BC)
-     - +9.94 ps
+     - +12.15 ps
      - +14.34 ps
      - +12.92 ps
    * - Router DRC violations
@@ -230,21 +238,21 @@ The second column gives the same target on version 1.2, the third on version
      - 0
      - 0
    * - Routed nets
-     - 326,226 of 326,226
+     - 314,133 of 314,133
      - 308,401 of 308,401
      - 271,019 of 271,019
    * - Run time of the flow, four cores
-     - 718 s
+     - 370 s
      - 1,061 s
      - 9 min 29 s in all
    * - Peak memory
-     - 4.4 GB, in detailed routing
+     - 4.1 GB, in detailed routing
      - 4.1 GB
      - 3.6 GB
 
 This run is one of the two made side by side on the final RTL, with the
-placement density of 0.50 (see Layout settings). It ran beside the other
-layout run and a full-size synthesis.
+placement density of 0.45 (see Layout settings). It ran beside the other
+layout run.
 
 The macros are the 80 model RAMs of four lanes and two banks (eight
 ``fakeram7_2048x39`` and 72 ``fakeram7_256x32``), the eight
@@ -261,20 +269,20 @@ Worst paths
      - Slack
      - Path
    * - Setup, WC
-     - +123.99 ps
-     - input ``i_rec_tready`` to the unread count of the record unit,
-       ``u_rec.unread_r[7]``
+     - +79.15 ps
+     - input ``i_feat_tlast``, behind 11 hold buffers, to the ingest's copy of
+       the last swap's sequence number, ``u_ingest.swap_done_seq_r[31]``
    * - Hold, WC
-     - +38.40 ps
-     - second to third adder level of class 7 in the reduce unit of engine 0
-       (``gen_tree[1].sum_r[7][3]`` to ``gen_tree[2].sum_r[3][3]``)
+     - +40.00 ps
+     - second to third adder level of class 3 in the reduce unit of engine 0
+       (``gen_tree[1].sum_r[5][20]`` to ``gen_tree[2].sum_r[2][20]``)
    * - Setup, BC
-     - +556.51 ps
-     - record FIFO macro to ``o_rec_tdata[5]``
+     - +562.20 ps
+     - record FIFO macro to ``o_rec_tdata[107]``
    * - Hold, BC
-     - +9.94 ps
-     - leaf write data register of lane 0, engine 0 (``write_data_r[16]``) to
-       its bank 0 RAM macro
+     - +12.15 ps
+     - level 6 address register of bank 1 in lane 1, engine 1
+       (``ram_addr_r[4]``) to its RAM macro
 
 Notes
 -----
