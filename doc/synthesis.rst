@@ -20,7 +20,7 @@ You start the run from the project root:
    make synth
 
 It takes six to nine minutes on four threads (about 400 s of CPU time) and
-needs about 5.6 GB of memory. On a machine that is heavily shared with other
+needs about 5.8 GB of memory. On a machine that is heavily shared with other
 jobs it can take over 20 minutes. You can give ``SYNTH_THREADS=n`` to use another
 number of threads. The netlist does not depend on it. Run one synthesis at a
 time, because a second run writes the same folder.
@@ -128,7 +128,7 @@ those of version 1.1, before SECDED, the scrubber and the distribution trees.
      - Version 1.2
      - Version 1.1
    * - Cells
-     - 2,132,394
+     - 2,133,044
      - 2,167,238
      - 1,529,478
    * - Registers
@@ -136,7 +136,7 @@ those of version 1.1, before SECDED, the scrubber and the distribution trees.
      - 589,196
      - 400,769
    * - Area, cells and macros
-     - 1,150,150 um²
+     - 1,150,197 um²
      - 1,158,465 um²
      - 997,465 um²
    * - Area of the macros
@@ -144,11 +144,11 @@ those of version 1.1, before SECDED, the scrubber and the distribution trees.
      - 826,115 um²
      - 763,854 um²
    * - Worst slack, layout estimate
-     - +104 ps
+     - +209 ps
      - +237 ps
      - +254 ps
    * - Worst slack, ideal clocks
-     - +103.6 ps
+     - +170.3 ps
      - +137.4 ps
      - +116.3 ps
    * - Total negative slack, ideal clocks
@@ -156,7 +156,7 @@ those of version 1.1, before SECDED, the scrubber and the distribution trees.
      - 0 ps
      - 0 ps
    * - Largest load count of a register, through buffers and inverters
-     - 46
+     - 43
      - 113
      -
    * - Largest driven net
@@ -164,7 +164,7 @@ those of version 1.1, before SECDED, the scrubber and the distribution trees.
      - 286 loads
      - 461 loads
    * - Nets over the slew limit, before repair
-     - 39,947
+     - 39,814
      - 25,683
      - 18,965
    * - Worst slew, before repair (limit 227 ps)
@@ -172,7 +172,7 @@ those of version 1.1, before SECDED, the scrubber and the distribution trees.
      - 718 ps
      - 911 ps
    * - Nets over the capacitance limit, before repair
-     - 3,713
+     - 3,712
      - 3,732
      - 1,677
    * - Nets over the fan-out limit
@@ -232,13 +232,13 @@ The table gives the worst endpoint of each group by ideal clocks, from the
      - Worst slack
      - Path
    * - Input to register
-     - +206.8 ps
-     - reset to the load result code of the register block,
-       ``u_csr.u_control.load_code_r[3]``
+     - +286.9 ps
+     - ``i_rec_tready`` to the unread count of the record unit,
+       ``u_rec.unread_r[7]``
    * - Register to register
-     - +103.6 ps
-     - the ingest's armed swap to its sequence compare,
-       ``u_ingest.armed_r`` to ``u_ingest.seq_behind_r``
+     - +170.3 ps
+     - the bias select of class 6 to its total in the reduce unit of engine
+       1, ``u_reduce.bias_select_r[6][0]`` to ``u_reduce.total_r[6][28]``
    * - Register to output
      - +825.4 ps
      - record FIFO macro to ``o_rec_tdata``
@@ -246,16 +246,21 @@ The table gives the worst endpoint of each group by ideal clocks, from the
      - none
      - no path from an input to an output
 
-By ideal clocks the worst endpoint is the ingest's compare of the armed
-swap's sequence number (+103.6 ps), and the next ones lie in the adder trees
-of ``u_reduce`` (+132.4 ps and from +188 ps). By the layout estimate the
-latest path runs from the fifth adder level of class 6 in engine 1 to its
-total, with 104 ps to spare. The histogram unit, whose write hold is
+By ideal clocks the 20 worst endpoints all lie in the adder trees and totals
+of ``u_reduce`` (+170.3 ps to +207.2 ps). By the layout estimate the latest
+path runs from the fifth adder level of class 2 in engine 0 to its total,
+with 209 ps to spare. In the run before the last fixes to the ingest and the
+loader, the worst endpoint by ideal clocks was the ingest's compare of the
+armed swap's sequence number (+103.6 ps), with 104 ps to spare by the layout
+estimate. The histogram unit, whose write hold is
 combinational from the trigger register through the register bus's commit
 into the histogram settings, is not among the worst paths. The ideal-clock
 slack moves by some tens of picoseconds between runs of nearly equal RTL: a
 run of the same design before the decision registers were written byte by
-byte gave +121.3 ps and +141 ps.
+byte gave +121.3 ps and +141 ps. The final RTL differs from the run before
+it by a gate in the automatic fence request and two in the CRC enable, and
+its worst endpoint moved from the ingest (+103.6 ps) to the adder trees
+(+170.3 ps).
 
 Fan-out
 -------
@@ -280,9 +285,9 @@ under registered copies of ``WREADY``, and the histogram settings and the
 decision registers are written byte by byte under their own enables, so that
 a strobe bit feeds one gate per register. Of the five registers over the rule
 in version 1.2 (113, 80, 80, 37 and 37 loads), and the three over it in the
-first synthesis of version 1.4 (39, 36 and 36), none is over it now. Four
+first synthesis of version 1.4 (39, 36 and 36), none is over it now. Five
 registers are over it, all copies of the strobe that the bus keeps for the
-control group of the register block:
+register groups:
 
 .. list-table::
    :header-rows: 1
@@ -291,13 +296,18 @@ control group of the register block:
      - Loads
      - What it drives
    * - ``u_csr.u_bus.u_write_buffer.data_r[72]`` to ``[75]``
-     - 41 to 46
+     - 39 to 43
      - the strobe bytes of the control group, which mask the written bits
        of its command registers and select the bytes of the load address and
        of ``SWAP_SEQ``
+   * - ``u_csr.u_bus.u_write_buffer.data_r[91]``
+     - 36
+     - strobe byte 3 of the scrub and injection group
 
 Which copies come out over the rule depends on how synthesis maps the byte
-merges. In the run before the decision registers were written byte by byte,
+merges. In the run before the last fixes to the ingest and the loader, the
+four control-group copies were over it at 41 to 46 loads and the scrub
+group's copy was not. In the run before the decision registers were written byte by byte,
 19 strobe copies of the control, decision and threshold groups were over it
 (up to 73 loads), and so were the loader's readback start (35) and one read
 enable copy of the bus (34). At 2 lanes the strobe copies of version 1.2
@@ -310,19 +320,20 @@ capture (273 loads), decide's first-stage decode of the event's bank and
 region (up to 253) and the feature buffer's staging write decode (272), now
 registered one-hot copies decoded a cycle early. The feature select of the
 lanes (up to 239) now reads registered one-hot copies in the feature buffer.
-The largest net now has 101 loads. Through buffers, 1,492 gates drive more
-than 64 pins, among them the engine's bias-load decode (``bias_bank_r`` and
-``bias_beat_r``, 200 pins each), a decode of each leaf's command bank (192)
-and the write decode of the merge's metadata queue (168). Gates are not bound
+The largest net now has 101 loads. Through buffers, 1,491 gates drive more
+than 64 pins, the largest 200. In the run before the last fixes, with 1,492
+such gates, the largest were the engine's bias-load decode (``bias_bank_r``
+and ``bias_beat_r``, 200 pins each), a decode of each leaf's command bank
+(192) and the write decode of the merge's metadata queue (168). Gates are not bound
 by the register rule, and these nets are left to the buffering of layout.
 
 Open items
 ----------
 
-* The 39,947 nets over the slew limit and 3,713 over the capacitance limit
+* The 39,814 nets over the slew limit and 3,712 over the capacitance limit
   are left to the repair step of layout. The full-size design is not laid
   out, so the repair of these nets at full size has not been shown.
-* Four registers drive more than 32 loads, and 1,492 gates drive more than
+* Five registers drive more than 32 loads, and 1,491 gates drive more than
   64 pins through buffers (Fan-out above).
 * Only the slow corner and setup are timed here. Hold and the fast corner are
   timed in the layout run at the reduced lane count.
