@@ -184,7 +184,7 @@ times on a machine with eight cores that was shared with other jobs.
      - Time
    * - Synthesis
      - ``make gates-synth``
-     - synthesized, 271,017 standard cells and 90 macros
+     - synthesized, 270,842 standard cells and 90 macros
      - netlist written, self-check of synthesis proved
      - about 2 min
    * - Equivalence
@@ -192,12 +192,12 @@ times on a machine with eight cores that was shared with other jobs.
      - synthesized
      - equivalent, 90 macros compared at their pins, synthesis stages used
        as hints
-     - 3 min 6 s in the checker
+     - 1 min 26 s in the checker
    * - Equivalence
      - ``make equiv NETLIST=build/pnr/results/asap7/oph_top/base/6_final.v``
-     - routed, 318,241 standard cells and 90 macros
+     - routed, 305,769 standard cells and 90 macros
      - equivalent, 90 macros compared at their pins, no hints
-     - 1 min 32 s in the checker
+     - 50 s in the checker
    * - Gate-level test
      - ``make gates``
      - synthesized
