@@ -41,10 +41,11 @@ and then runs the tests ``formal_<unit>`` through ``make test``. It fails if
 any task fails, ends with an error, is left undecided or runs out of time (600
 or 900 seconds per task), or if any simulation test fails.
 
-The table gives the wall time of ``make formal-<unit>``, all tasks of the
-unit one after another, measured on the 8-core machine while a full-size
-synthesis, a layout run and the lint ran beside it (load average 8 to 20).
-Every task stays well within a third of its limit.
+The table gives the wall time of each unit's tasks, added up, and of its
+longest task, from the log of ``make formal`` in a run of ``.ci/run`` on a
+fresh clone of the final RTL. The proofs ran on two jobs of the 8-core
+machine, beside the coverage step on two more. Every task stays well within a
+third of its limit, and the whole step took 205 s with its simulation runs.
 
 .. list-table::
    :header-rows: 1
@@ -52,55 +53,55 @@ Every task stays well within a third of its limit.
    * - Unit
      - Tasks
      - Limit per task
-     - ``make formal-<unit>``
+     - Wall time, all tasks (longest task)
    * - ``fifo``
      - 4
      - 600 s
-     - 7 s
+     - 0 s (each task under 1 s)
    * - ``merge``
      - 2
      - 900 s
-     - 220 s
+     - 111 s (64 s)
    * - ``ingest``
      - 2
      - 600 s
-     - 12 s
+     - 4 s (3 s)
    * - ``decide``
      - 2
      - 600 s
-     - 5 s
+     - 4 s (4 s)
    * - ``rec``
      - 2
      - 900 s
-     - 4 s
+     - 1 s (1 s)
    * - ``csr``
      - 12
      - 900 s
-     - 195 s (at most 19 s a task)
+     - 69 s (15 s)
    * - ``load``
      - 2
      - 900 s
-     - 137 s
+     - 82 s (81 s)
    * - ``inflight``
      - 2
      - 600 s
-     - 24 s
+     - 19 s (16 s)
    * - ``banks``
      - 2
      - 900 s
-     - 29 s
+     - 19 s (16 s)
    * - ``scrub``
      - 4
      - 600 s
-     - 10 s
+     - 6 s (3 s)
    * - ``writeback``
      - 4
      - 900 s
-     - 60 s
+     - 36 s (15 s)
    * - ``hist``
      - 1
      - 900 s
-     - 3 s
+     - 3 s (3 s)
 
 The register block's proof was one bench of all its register modules, which
 took 652 s of its 900 s limit on a loaded machine. It is now one wrapper whose
@@ -241,7 +242,8 @@ Fencing and histograms
 
 ``oph_formal_ingest`` proves the fence arbiter against an independent
 reference of the specification's order (engine 0's automatic request, engine
-1's, then the software request), that the starts of one engine are at least
+1's, then the software request), in which an automatic request counts the
+bank of an armed swap unless a cancel is checked in the same cycle, that the starts of one engine are at least
 16 cycles apart and that no staging write reaches an engine within 8 cycles
 of its accepted event's start (``engine_spacing_p``, ``engine_rest_p``), that
 no event starts on an engine whose fence took effect before its first beat
