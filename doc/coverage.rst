@@ -159,16 +159,10 @@ in the registers that its assertions use to follow a load's readback.
 Figures
 ~~~~~~~
 
-These figures were measured by ``make coverage`` with seed 1 over the CI
-tests of the final RTL, in ``.ci/run`` on a fresh clone with an empty
-``HOME`` and two coverage jobs, in 2,434 s. The six tests of the histogram
-unit bench are left out (``dv/coverage_skips.txt``), because they fail in the
-coverage model at their first register read, which returns 0 where the
-simulator of ``make test`` returns the reset value. The cause is not traced.
-That run failed on one cover point, the refusal of a histogram event by a
-full bin while ``HIST_EVENTS`` is below its limit, which cannot happen because
-a bin never counts past ``HIST_EVENTS``. The point was dropped and ``make
-coverage`` was run again on the same clone (see the README for its result).
+These figures were measured by ``make coverage`` with seed 1 over every CI
+test of the final RTL, in ``.ci/run`` on a fresh clone with an empty ``HOME``
+and two coverage jobs, in 2,407 s. No test is left out
+(``dv/coverage_skips.txt`` is empty), and every cover point was hit.
 
 .. list-table:: Coverage per unit
    :header-rows: 1
@@ -199,14 +193,14 @@ coverage`` was run again on the same clone (see the README for its result).
      - 2 / 2
      - 100.0
    * - ``oph_csr_bus.sv``
-     - 94 / 94
-     - 100.0
-     - 36 / 36
-     - 100.0
-   * - ``oph_csr_control.sv``
-     - 140 / 140
+     - 81 / 81
      - 100.0
      - 30 / 30
+     - 100.0
+   * - ``oph_csr_control.sv``
+     - 139 / 139
+     - 100.0
+     - 28 / 28
      - 100.0
    * - ``oph_csr_counter.sv``
      - 11 / 11
@@ -239,10 +233,10 @@ coverage`` was run again on the same clone (see the README for its result).
      - 28 / 28
      - 100.0
    * - ``oph_decide.sv``
-     - 65 / 66
-     - 98.5
-     - 9 / 10
-     - 90.0
+     - 102 / 102
+     - 100.0
+     - 10 / 10
+     - 100.0
    * - ``oph_distribute.sv``
      - 17 / 17
      - 100.0
@@ -254,9 +248,9 @@ coverage`` was run again on the same clone (see the README for its result).
      - 20 / 20
      - 100.0
    * - ``oph_fbuf.sv``
-     - 29 / 29
+     - 35 / 35
      - 100.0
-     - 6 / 6
+     - 4 / 4
      - 100.0
    * - ``oph_fifo.sv``
      - 16 / 16
@@ -264,10 +258,10 @@ coverage`` was run again on the same clone (see the README for its result).
      - 14 / 14
      - 100.0
    * - ``oph_hist.sv``
-     - 210 / 211
+     - 207 / 208
      - 99.5
-     - 69 / 70
-     - 98.6
+     - 79 / 80
+     - 98.8
    * - ``oph_hist_bin.sv``
      - 15 / 15
      - 100.0
@@ -279,9 +273,9 @@ coverage`` was run again on the same clone (see the README for its result).
      - 4 / 4
      - 100.0
    * - ``oph_ingest.sv``
-     - 211 / 211
+     - 216 / 216
      - 100.0
-     - 68 / 68
+     - 70 / 70
      - 100.0
    * - ``oph_lane.sv``
      - 156 / 156
@@ -294,9 +288,14 @@ coverage`` was run again on the same clone (see the README for its result).
      - 42 / 42
      - 100.0
    * - ``oph_load.sv``
-     - 306 / 306
+     - 166 / 166
      - 100.0
-     - 104 / 104
+     - 64 / 64
+     - 100.0
+   * - ``oph_load_image.sv``
+     - 139 / 139
+     - 100.0
+     - 40 / 40
      - 100.0
    * - ``oph_lowest.sv``
      - 40 / 40
@@ -364,10 +363,10 @@ coverage`` was run again on the same clone (see the README for its result).
      - 2 / 2
      - 100.0
    * - Total
-     - 2,392 / 2,436
-     - 98.2
-     - 652 / 658
-     - 99.1
+     - 2,422 / 2,465
+     - 98.3
+     - 655 / 660
+     - 99.2
 
 
 Every missed point of the RAM wrappers lies in their simulation-only backdoor,
@@ -379,12 +378,16 @@ preloads a model memory through the backdoor would reach the second.
 
 Verilator 5.052 places no counter in an ``if`` arm that ends in ``return``, so
 such an arm reads as missed even when it runs. The one missed line and branch
-of ``oph_hist.sv`` (lines 584 and 585, the bin of a negative difference in the
-rule that its assertion checks) are such an arm. This is the case for lines 45
-and 46 of ``oph_decide.sv`` (the higher class wins the argmax) and for the case
-items at lines 135 to 138 of ``oph_ram_sp.sv`` (the backdoor read, which the
-engine and top-level tests run through ``backdoor_read`` and
-``backdoor_flip``). These points are left in the figures as missed and are not
+of ``oph_hist.sv`` (lines 577 and 578, the bin of a negative difference in the
+rule that its assertion checks) are such an arm. This is also the case for
+the case items at lines 150 to 153 of ``oph_ram_sp.sv`` (the backdoor read,
+which the engine and top-level tests run through ``backdoor_read`` and
+``backdoor_flip``).
+
+The missed line of ``oph_reduce.sv`` (line 158) is the body of a loop that
+copies the flags through stages past the adder tree. With ``STAGES`` equal to
+``TREE_LEVELS + 2`` the loop has no pass, so the line is dead code. It is
+left in the figures as missed and listed in the README's known issues. These points are left in the figures as missed and are not
 waived.
 
 Every line and branch of the scrubber, the injection, the lanes' scrub reads
@@ -510,9 +513,9 @@ nothing, so no cover point is written as an implication. The sequence
 operators ``or``, ``within`` and ``[->N]`` are not used, because Verilator does
 not check them.
 
-The hit counts below are from the run before the fan-out copies. In the run
-of the current RTL (Figures) every one of the 109 cover points was hit, and
-its counts are in ``covers.txt``.
+The hit counts below are from the run of the final RTL (Figures), in which
+every one of the 151 cover points was hit. ``make coverage`` writes them to
+``build/coverage/covers.txt``.
 
 .. list-table:: Cover points and their hits, seed 1
    :header-rows: 1
@@ -523,319 +526,463 @@ its counts are in ``covers.txt``.
      - Tests with most hits
    * - ``oph_cover_bank.c_swap_done``
      - A swap to the other bank at the event with ``SWAP_SEQ``
-     - 34
-     - ``swap_races``, ``swap_write_hold``, ``swap_write_at_once``
+     - 47
+     - ``swap_races``, ``fence_random``, ``swap_write_hold``
    * - ``oph_cover_bank.c_arm_refused``
      - An arm is refused when it is checked
-     - 18
+     - 21
      - ``swap_load_errors``, ``swap_races``, ``swap_registers``
    * - ``oph_cover_bank.c_arm_bank_ue``
      - An arm to a valid bank with ``BANK_UE`` set
+     - 4
+     - ``ecc_ue_bookkeeping``, ``scrub_ue_bookkeeping``, ``fence_limits``
+   * - ``oph_cover_bank.c_arm_fenced_ue``
+     - An arm taken although the fenced engine has ``BANK_UE`` set for the bank
      - 1
-     - ``scrub_ue_bookkeeping``
+     - ``fence_limits``
+   * - ``oph_cover_bank.c_swap_half_rate``
+     - A swap taken with one engine fenced
+     - 7
+     - ``fence_random``, ``fence_limits``, ``fence_load``
    * - ``oph_cover_bank.c_seq_write_refused``
      - A ``SWAP_SEQ`` write is refused because a swap is armed
      - 4
      - ``swap_races``, ``swap_registers``
    * - ``oph_cover_bank.c_background_traffic``
      - An event is accepted while a background load runs
-     - 9,186
+     - 11,064
      - ``swap_load_errors``, ``swap_bg_load``, ``swap_write_hold``
    * - ``oph_cover_bank.c_bank1_engine0``
      - An event of bank 1 starts in engine 0
-     - 1,830
-     - ``swap_write_hold``, ``scrub_full_rate``, ``ecc_inject_limits``
+     - 2,501
+     - ``swap_write_hold``, ``fence_random``, ``scrub_full_rate``
    * - ``oph_cover_bank.c_bank1_engine1``
      - An event of bank 1 starts in engine 1
-     - 1,834
-     - ``swap_write_hold``, ``scrub_full_rate``, ``ecc_inject_limits``
+     - 2,714
+     - ``fence_random``, ``swap_write_hold``, ``scrub_full_rate``
    * - ``oph_cover_counter.c_counter_saturate``
      - A saturating counter at its limit increments
-     - 21
-     - ``counter_limits``, ``ecc_log_races``
+     - 188,276
+     - ``formal_csr``, ``counter_limits``, ``ecc_log_races``
    * - ``oph_cover_counter.c_counter_wrap``
      - A wrapping counter at its limit increments
-     - 4
-     - ``counter_limits``
+     - 197
+     - ``formal_csr``, ``counter_limits``
    * - ``oph_cover_csr.c_accepted``
      - Event accepted
-     - 39,749
-     - ``swap_load_errors``, ``scrub_repair``, ``swap_bg_load``
+     - 85,092
+     - ``formal_csr``, ``swap_load_errors``, ``fence_offsets``
    * - ``oph_cover_csr.c_overrun``
      - Event overrun
-     - 1,055
-     - ``stress``, ``outcomes``, ``framing_edges``
+     - 33,032
+     - ``formal_csr``, ``fence_random``, ``stress``
    * - ``oph_cover_csr.c_rejected``
      - Event rejected
-     - 9,391
-     - ``stress``, ``reload_5``, ``reload_1``
+     - 38,627
+     - ``formal_csr``, ``stress``, ``reload_5``
    * - ``oph_cover_csr.c_framing``
      - Event with a framing error
-     - 344
-     - ``stress``, ``outcomes``, ``framing_edges``
+     - 30,919
+     - ``formal_csr``, ``stress``, ``fence_random``
    * - ``oph_cover_csr.c_accepted_clear``
      - Accepted in the cycle of its counter clear
-     - 2
-     - ``races``, ``counter_limits``
+     - 8
+     - ``formal_csr``, ``races``, ``counter_limits``
    * - ``oph_cover_csr.c_overrun_clear``
      - Overrun in the cycle of its counter clear
-     - 1
-     - ``counter_limits``
+     - 6
+     - ``formal_csr``, ``counter_limits``
    * - ``oph_cover_csr.c_rejected_clear``
      - Rejected in the cycle of its counter clear
      - 1
      - ``counter_limits``
    * - ``oph_cover_csr.c_framing_clear``
      - Framing error in the cycle of its counter clear
-     - 1
-     - ``counter_limits``
+     - 4
+     - ``formal_csr``, ``counter_limits``
    * - ``oph_cover_csr.c_rec_dropped_clear``
      - Record dropped in the cycle of its counter clear
      - 1
      - ``counter_limits``
    * - ``oph_cover_csr.c_irq_set_clear``
      - An interrupt cause set in the cycle of its clear
-     - 2
-     - ``races``, ``ecc_log_races``
+     - 7
+     - ``formal_csr``, ``races``, ``ecc_log_races``
    * - ``oph_cover_csr.c_ue_both``
      - UE reports from both engines in one cycle
-     - 2
-     - ``perr_both_5``, ``perr_both``
+     - 787
+     - ``formal_csr``, ``perr_both_5``, ``perr_both``
    * - ``oph_cover_csr.c_ue_clear``
      - A UE report in the cycle of a clear of the uncorrectable log
      - 1
      - ``perr_clear_race``
    * - ``oph_cover_csr.c_ce_report``
      - A walk CE report reaches the corrected log
-     - 2,875
-     - ``scrub_walk_meet``, ``ecc_walk_5``, ``ecc_walk``
+     - 9,429
+     - ``scrub_walk_meet``, ``formal_csr``, ``fence_offsets``
    * - ``oph_cover_csr.c_scrub_report``
      - A scrub finding is captured by the scrub log
-     - 94
-     - ``scrub_walk_meet``, ``scrub_load_race``, ``scrub_repair``
+     - 1,536
+     - ``formal_csr``, ``scrub_walk_meet``, ``scrub_load_race``
    * - ``oph_cover_csr.c_scrub_ue_repeat``
      - A scrub UE of a bank with ``BANK_UE`` set is counted only
-     - 8
-     - ``scrub_ue_bookkeeping``, ``scrub_repair``
+     - 1,110
+     - ``formal_csr``, ``fence_limits``, ``scrub_ue_bookkeeping``
    * - ``oph_cover_csr.c_bank_ue_claim``
      - A load claims a bank with ``BANK_UE`` set
-     - 1
-     - ``scrub_ue_bookkeeping``
+     - 273
+     - ``formal_csr``, ``fence_limits``, ``fence_random``
    * - ``oph_cover_csr.c_inject_refused``
      - ``ECC_INJECT_CTRL.GO`` refused by the registers
-     - 11
-     - ``ecc_inject_limits``
+     - 52
+     - ``formal_csr``, ``ecc_inject_limits``
    * - ``oph_cover_csr.c_inject_go_pending``
      - ``GO`` while an injection is pending, ignored
      - 1
      - ``ecc_inject_limits``
    * - ``oph_cover_csr.c_inject_done``
      - An engine reports an injection done
-     - 202
-     - ``ecc_walk_5``, ``ecc_walk``, ``ecc_log_races``
+     - 276
+     - ``ecc_walk_5``, ``ecc_walk``, ``ecc_ue_bookkeeping``
    * - ``oph_cover_csr.c_inject_aborted``
      - An engine reports an injection aborted
-     - 7
-     - ``scrub_load_race``, ``ecc_inject_limits``
+     - 23
+     - ``formal_csr``, ``scrub_load_race``, ``ecc_inject_limits``
    * - ``oph_cover_csr.c_write_held``
      - A decision register write is ready to commit and held because events of its bank are in flight
-     - 66
-     - ``swap_write_hold``
+     - 8,688
+     - ``formal_csr``, ``swap_write_hold``
    * - ``oph_cover_csr.c_write_held_swap``
      - The same for a write to the active bank, held because a swap with ``SWAP_SEQ`` equal to ``NEXT_SEQ`` can come
+     - 1,789
+     - ``formal_csr``, ``swap_write_hold``
+   * - ``oph_cover_csr.c_fence_request``
+     - A ``FENCE_CTRL`` write with byte 0 enabled, which makes a request
+     - 708
+     - ``fence_offsets``, ``formal_csr``, ``fence_random``
+   * - ``oph_cover_csr.c_fence_auto_only``
+     - A ``FENCE_CTRL`` write without byte 0, which makes no request
+     - 71
+     - ``formal_csr``
+   * - ``oph_cover_csr.c_fence_refused_clear``
+     - A refused fence in the cycle its ``REFUSED`` flag is cleared
      - 1
-     - ``swap_write_hold``
+     - ``formal_csr``
+   * - ``oph_cover_csr.c_hist_write_held``
+     - A histogram control write held by the histogram unit
+     - 111
+     - ``hist_control``, ``formal_csr``, ``fence_random``
+   * - ``oph_cover_csr.c_hist_read_waiting``
+     - A read of the histogram window waits for the unit's answer
+     - 107,750
+     - ``hist_control``, ``fence_random``, ``hist_swap``
    * - ``oph_cover_decide.c_trigger_pass``
      - A decision that passes its threshold
-     - 26,624
-     - ``swap_load_errors``, ``scrub_repair``, ``swap_bg_load``
+     - 36,638
+     - ``swap_load_errors``, ``fence_offsets``, ``scrub_repair``
    * - ``oph_cover_decide.c_trigger_fail``
      - A decision that fails its threshold
-     - 13,080
-     - ``swap_load_errors``, ``scrub_repair``, ``scrub_full_rate``
+     - 18,550
+     - ``swap_load_errors``, ``hist_full_rate``, ``fence_offsets``
    * - ``oph_cover_decide.c_uncorrectable_flagged``
      - A decision carrying the uncorrectable flag
-     - 54
-     - ``perr_clear_race``, ``ecc_log_races``, ``counter_limits``
+     - 228
+     - ``ecc_ue_bookkeeping``, ``hist_control``, ``fence_random``
    * - ``oph_cover_decide.c_corrected_flagged``
      - A decision carrying the corrected flag
-     - 539
-     - ``scrub_walk_meet``, ``ecc_walk_5``, ``ecc_walk``
+     - 4,879
+     - ``fence_offsets``, ``fence_random``, ``load_bank_hold``
    * - ``oph_cover_decide.c_both_flagged``
      - A decision carrying both flags
-     - 14
-     - ``ecc_log_races``
+     - 102
+     - ``ecc_ue_bookkeeping``, ``fence_random``, ``ecc_log_races``
    * - ``oph_cover_engine.c_all_invalid``
      - An event starts with all 64 features invalid
-     - 608
+     - 825
      - ``engine_all_invalid``, ``stress``, ``swap_load_errors``
    * - ``oph_cover_engine.c_ue_node``
      - A walk UE report of a node level leaves the engine
-     - 54
-     - ``perr_clear_race``, ``ecc_log_races``, ``counter_limits``
+     - 228
+     - ``ecc_ue_bookkeeping``, ``hist_control``, ``fence_random``
    * - ``oph_cover_engine.c_ue_leaf``
      - A walk UE report of the leaf leaves the engine
-     - 21
-     - ``perr_clear_race``, ``engine_ecc32``, ``engine_ecc``
+     - 27
+     - ``perr_clear_race``, ``engine_ecc5``, ``engine_ecc32``
    * - ``oph_cover_engine.c_ce_node``
      - A walk CE report of a node level leaves the engine
-     - 5,521
-     - ``scrub_walk_meet``, ``ecc_walk_5``, ``ecc_walk``
+     - 9,865
+     - ``scrub_walk_meet``, ``fence_offsets``, ``fence_random``
    * - ``oph_cover_engine.c_ce_leaf``
      - A walk CE report of the leaf leaves the engine
-     - 35
+     - 38
      - ``ecc_log_races``, ``ecc_walk_5``, ``ecc_walk``
    * - ``oph_cover_engine.c_ue_and_ce``
      - A UE report and a CE report in one cycle
-     - 2
-     - ``engine_ecc32``, ``engine_ecc``
+     - 65
+     - ``ecc_ue_bookkeeping``, ``fence_limits``, ``engine_ecc5``
    * - ``oph_cover_engine.c_ue_bank1``
      - A walk UE report in a walk of bank 1
-     - 21
-     - ``engine_ecc32``, ``engine_ecc``, ``ecc_walk_5``
+     - 32
+     - ``fence_random``, ``engine_ecc5``, ``engine_ecc32``
    * - ``oph_cover_engine.c_ce_bank1``
      - A walk CE report in a walk of bank 1
-     - 97
-     - ``ecc_walk_5``, ``ecc_walk``, ``ecc_inject_limits``
+     - 798
+     - ``fence_random``, ``fence_load``, ``ecc_walk_5``
    * - ``oph_cover_engine.c_result_both_flags``
      - An engine result with both flags
-     - 16
-     - ``ecc_log_races``, ``engine_ecc32``, ``engine_ecc``
+     - 105
+     - ``ecc_ue_bookkeeping``, ``fence_random``, ``ecc_log_races``
    * - ``oph_cover_engine.c_scrub_ce``
      - A scrub CE report leaves the engine
-     - 104
-     - ``scrub_walk_meet``, ``scrub_load_race``, ``scrub_repair``
+     - 123
+     - ``scrub_walk_meet``, ``scrub_load_race``, ``engine_scrub32``
    * - ``oph_cover_engine.c_scrub_ue``
      - A scrub UE report leaves the engine
-     - 16
-     - ``scrub_ue_bookkeeping``, ``scrub_repair``, ``engine_scrub32``
+     - 43
+     - ``fence_limits``, ``ecc_ue_bookkeeping``, ``scrub_ue_bookkeeping``
    * - ``oph_cover_engine.c_scrub_leaf``
      - A scrub report of a leaf word leaves the engine
      - 16
      - ``scrub_ue_bookkeeping``, ``scrub_sweep_rate``, ``scrub_repair``
+   * - ``oph_cover_hist.c_winner``
+     - An event binned in ``WINNER`` mode
+     - 2,602
+     - ``hist_full_rate``, ``formal_hist``, ``fence_random``
+   * - ``oph_cover_hist.c_all_classes``
+     - An event binned in ``ALL`` mode with every class enabled
+     - 1,081
+     - ``hist_full_rate``, ``hist_swap``, ``fence_random``
+   * - ``oph_cover_hist.c_all_some``
+     - An event binned in ``ALL`` mode with several but not all classes enabled
+     - 1,535
+     - ``hist_full_rate``, ``fence_random``, ``formal_hist``
+   * - ``oph_cover_hist.c_bank_masked``
+     - An event left out by the bank mask
+     - 3,121
+     - ``formal_hist``, ``hist_swap``, ``fence_random``
+   * - ``oph_cover_hist.c_uncorrectable``
+     - An event with an uncorrectable error left out
+     - 209
+     - ``formal_hist``, ``hist_control``, ``fence_random``
+   * - ``oph_cover_hist.c_no_class``
+     - An event with no enabled class left out
+     - 1,164
+     - ``hist_class_en_race``, ``formal_hist``, ``fence_random``
+   * - ``oph_cover_hist.c_during_clear``
+     - An event left out during the clear sweep
+     - 1,222
+     - ``formal_hist``, ``fence_random``, ``hist_control``
+   * - ``oph_cover_hist.c_saturated_events``
+     - An event refused with ``HIST_EVENTS`` at its limit
+     - 30
+     - ``formal_hist``
+   * - ``oph_cover_hist.c_clear``
+     - A clear sweep starts
+     - 134
+     - ``formal_hist``, ``hist_control``, ``fence_random``
+   * - ``oph_cover_hist.c_clear_again``
+     - A clear committed while a sweep runs
+     - 59
+     - ``formal_hist``, ``fence_random``
+   * - ``oph_cover_hist.c_disable``
+     - A ``HIST_CTRL`` write clears ``ENABLE``
+     - 212
+     - ``formal_hist``, ``hist_control``, ``fence_random``
+   * - ``oph_cover_hist.c_shift_clamped``
+     - A ``HIST_SHIFT`` write above 24, stored as 24
+     - 103
+     - ``formal_hist``, ``csr_map``, ``hist_control``
+   * - ``oph_cover_hist.c_held``
+     - A disable or clear held while earlier updates are pending
+     - 254
+     - ``formal_hist``, ``hist_control``, ``fence_random``
+   * - ``oph_cover_hist.c_held_commit``
+     - A held disable or clear commits
+     - 43
+     - ``formal_hist``, ``hist_control``, ``fence_random``
+   * - ``oph_cover_hist.c_read_waits``
+     - A bin read waits for a free memory cycle
+     - 43
+     - ``formal_hist``, ``hist_control``
+   * - ``oph_cover_hist.c_read_same_bin``
+     - A bin read meets an update of the same bin still to be written
+     - 10
+     - ``hist_control``, ``formal_hist``
+   * - ``oph_cover_hist.c_read_clearing``
+     - A bin read during the clear sweep
+     - 2,121
+     - ``formal_hist``, ``hist_control``, ``hist_swap``
    * - ``oph_cover_ingest.c_reset_full_rate``
      - Reset after 16 beats back to back (two events at full rate)
-     - 4
-     - ``swap_reset``, ``reset_traffic``, ``ecc_inject_limits``
+     - 6
+     - ``swap_reset``, ``reset_traffic``, ``hist_control``
    * - ``oph_cover_ingest.c_load_request_traffic``
      - Beats arrive in the cycle in which a load asks the ingest to close
-     - 11
+     - 13
      - ``stress``, ``swap_direct_load``, ``reload_5``
+   * - ``oph_cover_ingest.c_software_fence``
+     - A software fence granted
+     - 257
+     - ``fence_offsets``, ``fence_random``, ``fence_limits``
+   * - ``oph_cover_ingest.c_software_unfence``
+     - A software unfence granted
+     - 269
+     - ``fence_offsets``, ``fence_limits``, ``fence_random``
+   * - ``oph_cover_ingest.c_auto_fence_engine0``
+     - An automatic fence of engine 0 granted
+     - 13
+     - ``fence_limits``, ``fence_same_cycle``, ``fence_random``
+   * - ``oph_cover_ingest.c_auto_fence_engine1``
+     - An automatic fence of engine 1 granted
+     - 2
+     - ``fence_random``, ``fence_limits``
+   * - ``oph_cover_ingest.c_refused_both_engines``
+     - A software request to fence both engines refused
+     - 13
+     - ``fence_random``, ``fence_limits``
+   * - ``oph_cover_ingest.c_refused_both_bits``
+     - A software request that changes both bits refused
+     - 14
+     - ``fence_random``, ``fence_limits``
+   * - ``oph_cover_ingest.c_refused_unfence_copy``
+     - An unfence refused because a copy of a valid bank is not valid
+     - 8
+     - ``fence_random``, ``fence_load``, ``fence_limits``
+   * - ``oph_cover_ingest.c_refused_unfence_bank_ue``
+     - An unfence refused because the engine has ``BANK_UE`` set
+     - 10
+     - ``fence_limits``, ``fence_random``, ``fence_scrub_copy``
+   * - ``oph_cover_ingest.c_refused_auto_partner``
+     - An automatic request refused because the other engine is fenced
+     - 8
+     - ``fence_limits``, ``fence_random``
+   * - ``oph_cover_ingest.c_refused_auto_both``
+     - Both engines request an automatic fence in one cycle with both in service
+     - 1
+     - ``fence_limits``
+   * - ``oph_cover_ingest.c_half_rate_overrun``
+     - An overrun by the half-rate rule alone
+     - 2,036
+     - ``fence_random``, ``fence_offsets``, ``fence_limits``
+   * - ``oph_cover_ingest.c_rejected_copy``
+     - An event rejected because its engine's copy of its bank is not valid
+     - 1
+     - ``fence_load``
    * - ``oph_cover_lane.c_feature_equal``
      - A valid feature equal to the node threshold at a compare, counted once per lane and cycle
-     - 1,027,465
+     - 1,052,537
      - ``engine_random32``, ``engine_banks32``, ``engine_saturate32``
    * - ``oph_cover_lane.c_walk_ue_level0``
      - A walk read of a level 0 word with a UE
-     - 1,091
-     - ``formal_writeback``, ``ecc_log_races``, ``counter_limits``
+     - 1,412
+     - ``formal_writeback``, ``hist_control``, ``ecc_ue_bookkeeping``
    * - ``oph_cover_lane.c_walk_ue_level1``
      - A walk read of a level 1 word with a UE
-     - 1,116
+     - 820
      - ``formal_writeback``
    * - ``oph_cover_lane.c_walk_ue_level2``
      - A walk read of a level 2 word with a UE
-     - 809
+     - 971
      - ``formal_writeback``
    * - ``oph_cover_lane.c_walk_ue_level3``
      - A walk read of a level 3 word with a UE
-     - 604
+     - 265
      - ``formal_writeback``, ``ecc_walk_5``, ``ecc_walk``
    * - ``oph_cover_lane.c_walk_ue_level4``
      - A walk read of a level 4 word with a UE
-     - 463
-     - ``formal_writeback``, ``engine_ecc``
+     - 534
+     - ``formal_writeback``, ``fence_random``, ``ecc_ue_bookkeeping``
    * - ``oph_cover_lane.c_walk_ue_level5``
      - A walk read of a level 5 word with a UE
-     - 196
-     - ``formal_writeback``, ``engine_ecc32``
+     - 343
+     - ``formal_writeback``, ``fence_random``, ``engine_ecc32``
    * - ``oph_cover_lane.c_walk_ue_level6``
      - A walk read of a level 6 word with a UE
-     - 207
-     - ``formal_writeback``, ``perr_clear_race``, ``perr_both_5``
+     - 165
+     - ``formal_writeback``, ``fence_limits``, ``perr_clear_race``
    * - ``oph_cover_lane.c_walk_ce_level0``
      - A walk read of a level 0 word with a CE
-     - 5,467
-     - ``scrub_walk_meet``, ``formal_writeback``, ``ecc_inject_limits``
+     - 9,796
+     - ``scrub_walk_meet``, ``fence_offsets``, ``fence_random``
    * - ``oph_cover_lane.c_walk_ce_level1``
      - A walk read of a level 1 word with a CE
      - 47
      - ``formal_writeback``, ``ecc_walk_5``, ``ecc_walk``
    * - ``oph_cover_lane.c_walk_ce_level2``
      - A walk read of a level 2 word with a CE
-     - 29
+     - 39
      - ``formal_writeback``, ``ecc_walk_5``, ``ecc_walk``
    * - ``oph_cover_lane.c_walk_ce_level3``
      - A walk read of a level 3 word with a CE
-     - 22
+     - 19
      - ``formal_writeback``, ``ecc_walk_5``, ``ecc_walk``
    * - ``oph_cover_lane.c_walk_ce_level4``
      - A walk read of a level 4 word with a CE
-     - 21
-     - ``formal_writeback``, ``ecc_walk_5``, ``ecc_walk``
+     - 18
+     - ``ecc_walk_5``, ``ecc_walk``, ``formal_writeback``
    * - ``oph_cover_lane.c_walk_ce_level5``
      - A walk read of a level 5 word with a CE
-     - 17
+     - 19
      - ``ecc_walk_5``, ``ecc_walk``, ``formal_writeback``
    * - ``oph_cover_lane.c_walk_ce_level6``
      - A walk read of a level 6 word with a CE
-     - 42
+     - 45
      - ``ecc_log_races``, ``ecc_walk_5``, ``ecc_walk``
    * - ``oph_cover_lane.c_node_ce_queued``
      - A sweep read finds a node word with a CE and queues it
-     - 1,261
+     - 1,171
      - ``formal_writeback``, ``scrub_walk_meet``, ``scrub_load_race``
    * - ``oph_cover_lane.c_node_ce_full``
      - A sweep read finds a node word with a CE and its queue full
-     - 27
+     - 31
      - ``scrub_walk_meet``, ``formal_writeback``
    * - ``oph_cover_lane.c_node_writeback``
      - A node write-back is granted
-     - 1,245
+     - 1,156
      - ``formal_writeback``, ``scrub_walk_meet``, ``scrub_load_race``
    * - ``oph_cover_lane.c_node_writeback_held``
      - A queued node write-back waits because a command takes its RAM
-     - 1,069
+     - 1,105
      - ``formal_writeback``, ``scrub_load_race``, ``scrub_walk_meet``
    * - ``oph_cover_lane.c_node_flush_drop``
      - A flush drops queued node write-backs
-     - 6
+     - 8
      - ``formal_writeback``
    * - ``oph_cover_leaf.c_walk_ue_leaf``
      - A walk read of a leaf word with a UE
-     - 344
-     - ``formal_writeback``, ``perr_clear_race``, ``engine_ecc32``
+     - 367
+     - ``formal_writeback``, ``perr_clear_race``, ``engine_ecc5``
    * - ``oph_cover_leaf.c_walk_ce_leaf``
      - A walk read of a leaf word with a CE
-     - 39
+     - 40
      - ``ecc_log_races``, ``ecc_walk_5``, ``ecc_walk``
    * - ``oph_cover_leaf.c_leaf_ce_queued``
      - A sweep read finds a leaf word with a CE and queues it
-     - 787
+     - 804
      - ``formal_writeback``, ``scrub_sweep_rate``, ``scrub_repair``
    * - ``oph_cover_leaf.c_leaf_ce_full``
      - A sweep read finds a leaf word with a CE and its queue full
-     - 28
+     - 41
      - ``formal_writeback``
    * - ``oph_cover_leaf.c_leaf_writeback``
      - A leaf write-back is granted
-     - 767
+     - 786
      - ``formal_writeback``, ``scrub_sweep_rate``, ``scrub_repair``
    * - ``oph_cover_leaf.c_leaf_writeback_walk``
      - A walk read of a bank with a queued leaf write-back
-     - 769
+     - 849
      - ``formal_writeback``
    * - ``oph_cover_leaf.c_leaf_flush_drop``
      - A flush drops queued leaf write-backs
-     - 12
+     - 9
      - ``formal_writeback``
    * - ``oph_cover_load.c_load_done``
      - A load ends without error
-     - 232
-     - ``load_edges``, ``scrub_load_race``, ``load_shadow_wait``
+     - 341
+     - ``load_edges``, ``scrub_load_race``, ``fence_limits``
    * - ``oph_cover_load.c_error_header``
      - Load error 1, header
-     - 4
+     - 5
      - ``load_errors``, ``swap_load_errors``, ``load_bad_magic``
    * - ``oph_cover_load.c_error_geometry``
      - Load error 2, geometry
@@ -847,23 +994,23 @@ its counts are in ``covers.txt``.
      - ``swap_load_errors``, ``load_read_error``, ``load_errors``
    * - ``oph_cover_load.c_error_crc``
      - Load error 4, CRC
-     - 4
-     - ``swap_load_errors``, ``load_errors``, ``load_crc_error_6``
+     - 6
+     - ``fence_rb_fail``, ``swap_load_errors``, ``load_errors``
    * - ``oph_cover_load.c_error_readback``
      - Load error 5, readback mismatch
-     - 4
-     - ``swap_load_errors``, ``load_shadow_error``, ``load_readback_parity``
+     - 20
+     - ``load_fence_edge``, ``load_readback_service``, ``load_readback_fenced``
    * - ``oph_cover_load.c_error_ecc``
      - Load error 6, readback ECC
-     - 5
-     - ``load_readback_parity``, ``swap_load_errors``, ``swap_bg_load``
+     - 16
+     - ``load_readback_service``, ``fence_rb_fail``, ``load_readback_parity``
    * - ``oph_cover_load.c_error_misaligned``
      - Load error 7, misaligned address
-     - 5
-     - ``load_misaligned``, ``swap_load_errors``, ``load_errors``
+     - 8
+     - ``load_misaligned``, ``fence_rb_fail``, ``swap_load_errors``
    * - ``oph_cover_load.c_start_in_flight``
      - A load starts while events are in the pipeline
-     - 32
+     - 37
      - ``swap_load_errors``, ``swap_refused``, ``swap_bg_load``
    * - ``oph_cover_load.c_start_ignored``
      - A start while a load is busy is ignored
@@ -871,51 +1018,67 @@ its counts are in ``covers.txt``.
      - ``load_start_armed``, ``swap_refused``, ``load_start_busy``
    * - ``oph_cover_load.c_background_wait``
      - A background load waits for the events of its target bank to leave
-     - 489
-     - ``load_shadow_wait``, ``load_shadow_2``, ``load_ctrl_bits``
+     - 568
+     - ``load_shadow_wait``, ``load_shadow_2``, ``load_fence_shadow``
    * - ``oph_cover_load.c_direct_release_wait``
      - A direct load is ready to write and waits for the scrubber's release
-     - 1,742
+     - 2,230
      - ``load_release_late``, ``load_edges``, ``scrub_load_race``
    * - ``oph_cover_load.c_background_release_wait``
      - A background load is ready to write and waits for the scrubber's release
-     - 1,557
-     - ``load_release_late``, ``scrub_load_race``, ``load_shadow_error``
+     - 2,017
+     - ``load_release_late``, ``scrub_load_race``, ``load_fence_edge``
    * - ``oph_cover_load.c_release_stale``
      - A release still high from the bank's previous claim
      - 12
      - ``load_release_lag``
+   * - ``oph_cover_load.c_done_fenced_readback_failed``
+     - A load that succeeds although the fenced engine's readback failed
+     - 21
+     - ``load_fence_edge``, ``fence_random``, ``fence_load``
+   * - ``oph_cover_load.c_error_service_readback``
+     - A load that fails on the readback of an engine in service
+     - 36
+     - ``load_fence_edge``, ``load_readback_service``, ``load_readback_fenced``
+   * - ``oph_cover_load.c_error_service_readback_fenced``
+     - As above, with the other engine fenced
+     - 5
+     - ``load_readback_fenced``, ``load_fence_shadow``
+   * - ``oph_cover_load.c_fence_change_readback``
+     - A fence change during a load's readback
+     - 6
+     - ``load_fence_edge``
    * - ``oph_cover_load.c_reset_in_load``
      - Reset while a load runs
      - 3
      - ``swap_reset``, ``reset_short``, ``reset_load``
    * - ``oph_cover_rec.c_fifo_full``
      - The record FIFO holds 42 records with the sink stalled
-     - 2,107
-     - ``counter_limits``, ``rec_backpressure``, ``rec_fill``
+     - 3,082
+     - ``counter_limits``, ``hist_swap``, ``rec_backpressure``
    * - ``oph_cover_rec.c_drop_full``
      - A record dropped because the FIFO has no room for its three beats
-     - 75
-     - ``rec_backpressure``, ``counter_limits``, ``rec_fill``
+     - 182
+     - ``hist_swap``, ``rec_backpressure``, ``ecc_ue_bookkeeping``
    * - ``oph_cover_reduce.c_clamp_high``
      - A class total above 2^24-1 is clamped to the upper rail
-     - 3,326
+     - 3,342
      - ``engine_random32``, ``engine_banks32``, ``engine_random3``
    * - ``oph_cover_reduce.c_clamp_low``
      - A class total below -2^24 is clamped to the lower rail
-     - 3,061
+     - 3,087
      - ``engine_banks32``, ``engine_random3``, ``engine_random32``
    * - ``oph_cover_scrub.c_read_clean``
      - A sweep read comes back clean
-     - 883,527
+     - 961,427
      - ``scrub_load_race``, ``scrub_random``, ``scrub_sweep_rate``
    * - ``oph_cover_scrub.c_read_ce``
      - A sweep read comes back with a CE
-     - 9,831
+     - 9,850
      - ``scrub_random``, ``formal_scrub``, ``scrub_walk_meet``
    * - ``oph_cover_scrub.c_read_ue``
      - A sweep read comes back with a UE
-     - 34,724
+     - 34,751
      - ``scrub_random``, ``formal_scrub``, ``scrub_findings_32``
    * - ``oph_cover_scrub.c_claim_reads``
      - A claim arrives with sweep reads of its bank in flight
@@ -927,19 +1090,19 @@ its counts are in ``covers.txt``.
      - ``formal_scrub``, ``scrub_random``, ``scrub_claim``
    * - ``oph_cover_scrub.c_flush``
      - A claimed bank is flushed
-     - 808
+     - 973
      - ``formal_scrub``, ``scrub_random``, ``load_edges``
    * - ``oph_cover_scrub.c_release``
      - A claimed bank is released
-     - 769
+     - 934
      - ``formal_scrub``, ``scrub_random``, ``load_edges``
    * - ``oph_cover_scrub.c_inject_done``
      - An injection write is issued (done)
-     - 918
+     - 993
      - ``scrub_random``, ``formal_scrub``, ``ecc_walk_5``
    * - ``oph_cover_scrub.c_inject_refused``
      - An injection refused by the scrubber (bank invalid or claimed)
-     - 316
+     - 317
      - ``formal_scrub``, ``scrub_random``, ``scrub_inject``
    * - ``oph_cover_scrub.c_inject_cancelled``
      - A pending injection aborted by a cancel
@@ -951,7 +1114,7 @@ its counts are in ``covers.txt``.
      - ``formal_scrub``, ``scrub_random``, ``scrub_load_race``
    * - ``oph_cover_scrub.c_inject_ram_wait``
      - A pending injection waits because the walk uses its RAM
-     - 79,487
+     - 82,161
      - ``scrub_random``, ``formal_scrub``, ``ecc_inject_limits``
    * - ``oph_cover_scrub.c_inject_writeback_wait``
      - An injection read waits for the bank's write-backs
@@ -959,12 +1122,13 @@ its counts are in ``covers.txt``.
      - ``scrub_random``, ``formal_scrub``, ``scrub_inject_32``
    * - ``oph_reduce.c_saturate_high``
      - The same per class, in the RTL (``c_saturate_high``)
-     - 5,847
+     - 5,866
      - ``engine_random32``, ``corners_5``, ``corners_1``
    * - ``oph_reduce.c_saturate_low``
      - The same per class, in the RTL (``c_saturate_low``)
-     - 5,261
+     - 5,296
      - ``corners_5``, ``corners_1``, ``corners``
+
 
 The equal-feature cover follows each level read five cycles to its compare
 stage, and the walk's error covers follow it three cycles to its decode. The
@@ -1018,13 +1182,16 @@ Known issues
 - A CE that finds the leaf queue full, a flush that drops queued write-backs,
   a walk read beside a queued leaf write-back and the wrap of the leaf queue's
   pointers are reached only by ``formal_writeback``.
-- Four counter clear points (overrun, rejected, framing and record dropped),
-  the counter limit points and the uncorrectable log race points are hit only
-  by ``counter_limits``, ``perr_both``, ``perr_both_5`` and
-  ``perr_clear_race``. ``c_arm_bank_ue``, ``c_bank_ue_claim`` and
-  ``c_inject_go_pending`` are hit once each, by ``scrub_ue_bookkeeping`` and
-  ``ecc_inject_limits``. If one of those tests stops reaching its case,
-  ``make coverage`` fails on these points.
-- ``c_write_held`` and ``c_write_held_swap`` are hit only by
-  ``swap_write_hold``, and ``c_write_held_swap`` in a single cycle. A change to
-  the timing of that test can leave the second point unhit.
+- Among the top-level tests, four counter clear points (overrun, rejected,
+  framing and record dropped), the counter limit points and the uncorrectable
+  log race points are hit only by ``counter_limits``, ``perr_both``,
+  ``perr_both_5`` and ``perr_clear_race``, two of them (rejected and record
+  dropped) by ``counter_limits`` alone. ``c_inject_go_pending`` is hit once,
+  by ``ecc_inject_limits``, and ``c_rejected_copy`` and ``c_arm_fenced_ue``
+  once each, by ``fence_load`` and ``fence_limits``. If one of those tests
+  stops reaching its case, ``make coverage`` fails on these points.
+- ``c_write_held_swap`` is hit by ``formal_csr`` and, at top level, only by
+  ``swap_write_hold`` in a single cycle. ``c_fence_auto_only`` and
+  ``c_fence_refused_clear`` are hit by ``formal_csr`` only, because no
+  top-level test writes ``FENCE_CTRL`` without byte 0 or clears a refusal in
+  the cycle it is set.
