@@ -1767,9 +1767,11 @@ AXI4-Lite behaviour
 
 Write address and write data may arrive in either order or together. One write
 and one read are handled at a time each, and a write and a read may be in
-progress together. When a read and a write to the same register complete in
-the same cycle, the read returns the value before the write. The write takes
-effect in the cycle in which ``BVALID`` rises.
+progress together. A read returns the value that the register holds in the
+cycle after its address handshake (the histogram bins follow their own rule,
+see Score histograms). When a read and a write to the same register complete
+in the same cycle, the read returns the value before the write. The write
+takes effect in the cycle in which ``BVALID`` rises.
 
 Requests that meet
 ------------------

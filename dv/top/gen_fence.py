@@ -20,6 +20,7 @@ STEP_SCRUB = 8
 STEP_CONFIG = 9
 STEP_EARLY_END = 10
 STEP_SCRUB_WATCH = 11
+STEP_STROBE = 12
 
 # Results of a fence request and of an arm
 RESULT_NONE = 0
@@ -527,6 +528,249 @@ def fence_status_expect(script, result, cycle):
         elif all(e["trigger"] + 2 <= cycle for e in mine):
             mask |= busy
     return mask, value
+
+
+# ---------------------------------------------------------------------------
+# Registers read at planned cycles, as oph_tb_fence.svh names them
+
+REG_FENCE_STATUS = 0
+REG_FENCE_CTRL = 1
+REG_IRQ_STATUS = 2
+REG_HIST_CTRL = 3
+REG_HIST_STATUS = 4
+REG_HIST_EVENTS = 5
+
+FENCE_CTRL_MASK = 0x103
+FENCE_STATUS_STATE = 0x13
+FENCE_STATUS_MASK = 0x131F
+HIST_CTRL_FIELDS = 0x33
+HIST_CTRL_RESET = 0x30
+HIST_CLEAR = 0x100
+HIST_SWEEP_CYCLES = 256
+# A register read returns the value of the cycle after its address handshake
+READ_SAMPLE = 1
+
+
+def strobe_step(script, register, value, strobe, reads, settle=16):
+    """One write with its BVALID planned in cycle n, and reads that return the register's
+    value of cycle n + offset. reads holds (register, offset, mask, value) tuples with
+    offsets in increasing order. A read returns the value of the cycle after its address
+    handshake, so each handshake is planned READ_SAMPLE cycles ahead of its offset."""
+    args = {"register": register, "value": value, "strobe": strobe, "reads": len(reads),
+            "settle": settle}
+    for j, (reg, offset, mask, expect) in enumerate(reads):
+        args[f"read_{j}_reg"] = reg
+        args[f"read_{j}_at"] = offset - READ_SAMPLE
+        args[f"read_{j}_mask"] = mask
+        args[f"read_{j}_value"] = expect
+    script.step(STEP_STROBE, **args)
+
+
+def fence_view(register, cycle, before, after, fenced_log, auto_from, shown):
+    """Mask and value of a fence register in a cycle around one request. before and after
+    hold (auto, status, causes); FENCED follows fenced_log, AUTO changes from auto_from and
+    FENCE_STATUS and the causes from shown. FENCE_STATUS.FENCED is left unchecked in the
+    cycle after FENCED itself changed and before the status shows the outcome."""
+    state = after if cycle >= shown else before
+    if register == REG_FENCE_CTRL:
+        auto = after[0] if cycle >= auto_from else before[0]
+        return FENCE_CTRL_MASK, model.fenced_at(fenced_log, cycle) | auto << 8
+    if register == REG_FENCE_STATUS:
+        mask = FENCE_STATUS_MASK
+        if cycle < shown and model.fenced_at(fenced_log, cycle) != before[1] & 3:
+            mask &= ~FENCE_STATUS_STATE
+        return mask, state[1]
+    return CAUSE_FENCE | CAUSE_FENCE_ERR, state[2]
+
+
+def fence_write(script, value, strobe, reads=()):
+    """A FENCE_CTRL write with byte strobes: byte 0 carries the request and byte 1 AUTO.
+    reads lists (register, offset) pairs, each read returning the value of cycle n + offset
+    from the BVALID cycle n."""
+    state = script.state
+    before = (state.auto, state.fence_status(), script.causes)
+    auto = value >> 8 & 1 if strobe & 0b10 else state.auto
+    n = script.at()
+    script.now += STEP_GAP
+    if strobe & 0b01:
+        result = model.ingest([], [model.op_fence(n, value & 3, auto)], state,
+                              end_cycle=n + STEP_GAP)
+        script.note_causes(result)
+        requests = result["requests"]
+        fenced_log = result["fenced"]
+    else:
+        state.auto = auto
+        requests = []
+        fenced_log = [(n, state.fenced)]
+    after = (state.auto, state.fence_status(), script.causes)
+    shown = requests[0]["cycle"] + 2 if requests else n + 3
+    expected = []
+    for register, offset in reads:
+        mask, expect = fence_view(register, n + offset, before, after, fenced_log, n, shown)
+        expected.append((register, offset, mask, expect))
+    strobe_step(script, REG_FENCE_CTRL, value, strobe, expected)
+    return requests[0]["result"] if requests else "none"
+
+
+def auto_fence_round(script, read, engine=1):
+    """A UE planted in one engine's active copy, read by an event of that engine, with AUTO
+    set, and one fence register read at an offset from the UE report cycle r."""
+    lanes = script.lanes
+    if not script.state.auto:
+        script.fence(AUTO)
+    script.check()
+    units = spaced(script.take(48), 8)
+    events = [u.event for u in units]
+    engines = preview(script, units)
+    target = next(k for k in range(12, 40) if engines[k]["engine"] == engine)
+    found = None
+    for memory in (model.MEMORY_LEAF, 6, 5):
+        found = private_word(script, events, target, list(range(0, target)), memory,
+                             lanes=range(1, lanes) if lanes > 1 else None)
+        if found is not None:
+            break
+    if found is None:
+        raise SystemExit("gen: no word read first by the target event")
+    lane, slot, address = found
+    script.mark(engine, script.state.active_bank, lane, memory, address, ue_bits(memory),
+                inject=True)
+
+    # Report cycle of the UE, relative to the segment's first beat
+    report = engines[target]["decide"] + slot + model.UE_REPORT_DELAY
+    register, offset = read
+    base = script.now + STEP_GAP
+    before = (script.state.auto, script.state.fence_status(), script.causes)
+    result = script.play(units, reads=[report + offset - READ_SAMPLE])
+    kind, args = script.steps[-1]
+    autos = [r for r in result["requests"] if r["source"] == "auto"]
+    if kind != STEP_PLAY or not autos or autos[0]["result"] != "granted":
+        raise SystemExit("gen: the planted UE did not fence its engine")
+    if autos[0]["cycle"] != base + report + 1:
+        raise SystemExit(f"gen: the model checks the automatic request in cycle "
+                         f"{autos[0]['cycle'] - base}, not {report + 1}")
+    after = (script.state.auto, script.state.fence_status(), script.causes)
+    mask, expect = fence_view(register, base + report + offset, before, after,
+                              result["fenced"], base, autos[0]["cycle"] + 2)
+    if register == REG_FENCE_STATUS:
+        # BUSY follows the traffic and is left out
+        mask &= ~0xC
+    args["read_0_reg"] = register
+    args["read_0_mask"] = mask
+    args["read_0_value"] = expect
+    script.check()
+
+    # Back in service after a reload of the bank
+    script.load(script.images[script.state.active_bank])
+    script.fence(AUTO)
+    script.check()
+    script.marker()
+    return report
+
+
+# ---------------------------------------------------------------------------
+# reg_strobes: byte strobes of FENCE_CTRL and HIST_CTRL, fence outcomes read at planned cycles
+
+
+def reg_strobes(g, inputs):
+    script = one_model(g, inputs, 900)
+    script.config(0, 0)
+    script.load(0)
+    script.marker()
+    script.check()
+    class_en = inputs.configs[script.configs[0]]["class_en"]
+    if not all(class_en):
+        raise SystemExit("gen: a region of the test's configuration has no class enabled")
+
+    # HIST_CTRL: a clear with every bank, then counting; every accepted event is binned
+    hist_ctrl = HIST_CTRL_RESET | 1
+    strobe_step(script, REG_HIST_CTRL, hist_ctrl | HIST_CLEAR, 0b1111,
+                [(REG_HIST_STATUS, HIST_SWEEP_CYCLES + 8, 0x3, 0),
+                 (REG_HIST_CTRL, HIST_SWEEP_CYCLES + 16, ~0, hist_ctrl),
+                 (REG_HIST_EVENTS, HIST_SWEEP_CYCLES + 24, ~0, 0)], settle=HIST_SWEEP_CYCLES + 32)
+    counts = []
+    for _ in range(2):
+        result = script.play(spaced(script.take(40), 8))
+        counts.append(result["totals"]["accepted"])
+        if counts[-1] == 0:
+            raise SystemExit("gen: no event of the histogram segment is accepted")
+
+        # Byte 0 alone: ENABLE, MODE and BANKS change, the CLEAR bit of the data is ignored
+        new_ctrl = 0x22 if len(counts) == 1 else 0x12
+        strobe_step(script, REG_HIST_CTRL, HIST_CLEAR | new_ctrl, 0b0001,
+                    [(REG_HIST_STATUS, 0, 0x3, 0), (REG_HIST_CTRL, 8, ~0, new_ctrl),
+                     (REG_HIST_EVENTS, 16, ~0, counts[-1])])
+
+        # Bytes 2 and 3 alone change nothing
+        strobe_step(script, REG_HIST_CTRL, 0xFFFFFFFF, 0b1100,
+                    [(REG_HIST_STATUS, 0, 0x3, 0), (REG_HIST_CTRL, 8, ~0, new_ctrl),
+                     (REG_HIST_EVENTS, 16, ~0, counts[-1])])
+
+        # Byte 1 alone: the clear starts with BVALID in cycle n and the other fields stay
+        if len(counts) == 1:
+            reads = [(REG_HIST_EVENTS, -1, ~0, counts[-1]), (REG_HIST_STATUS, 8, 0x3, 1),
+                     (REG_HIST_CTRL, 16, ~0, new_ctrl),
+                     (REG_HIST_STATUS, HIST_SWEEP_CYCLES - 1, 0x3, 1)]
+            data = HIST_CLEAR | (~new_ctrl & HIST_CTRL_FIELDS)
+        else:
+            reads = [(REG_HIST_EVENTS, 0, ~0, 0), (REG_HIST_STATUS, 8, 0x3, 1),
+                     (REG_HIST_CTRL, 16, ~0, new_ctrl),
+                     (REG_HIST_STATUS, HIST_SWEEP_CYCLES, 0x3, 0)]
+            data = HIST_CLEAR
+        reads.append((REG_HIST_EVENTS, HIST_SWEEP_CYCLES + 8, ~0, 0))
+        strobe_step(script, REG_HIST_CTRL, data, 0b0010, reads, settle=HIST_SWEEP_CYCLES + 16)
+
+        # Byte 0 alone again to count the next segment
+        strobe_step(script, REG_HIST_CTRL, hist_ctrl, 0b0001,
+                    [(REG_HIST_STATUS, 0, 0x3, 0), (REG_HIST_CTRL, 8, ~0, hist_ctrl)])
+    strobe_step(script, REG_HIST_CTRL, HIST_CTRL_RESET, 0b1111,
+                [(REG_HIST_CTRL, 8, ~0, HIST_CTRL_RESET)])
+
+    # FENCE_CTRL by byte: byte 1 holds AUTO, byte 0 the request
+    plan = [
+        (0x101, 0b0010, [(REG_FENCE_CTRL, -1), (REG_FENCE_STATUS, 8), (REG_IRQ_STATUS, 16)]),
+        (0x003, 0b0010, [(REG_FENCE_CTRL, 0), (REG_FENCE_STATUS, 8), (REG_IRQ_STATUS, 16)]),
+        (0x102, 0b0001, [(REG_FENCE_CTRL, 0), (REG_FENCE_CTRL, 8), (REG_FENCE_STATUS, 16)]),
+        (0x000, 0b1110, [(REG_FENCE_CTRL, 0), (REG_FENCE_CTRL, 8), (REG_FENCE_STATUS, 16)]),
+        (0x101, 0b0010, [(REG_FENCE_CTRL, 0), (REG_FENCE_CTRL, 8), (REG_FENCE_STATUS, 16)]),
+        (0x001, 0b0001, [(REG_FENCE_CTRL, 8), (REG_FENCE_STATUS, 16), (REG_IRQ_STATUS, 24)]),
+        (0x1FF, 0b1100, [(REG_FENCE_CTRL, 8), (REG_FENCE_STATUS, 16)]),
+        (0x000, 0b0001, [(REG_FENCE_CTRL, 8), (REG_FENCE_STATUS, 16)]),
+        (0x003, 0b0010, [(REG_FENCE_CTRL, 0), (REG_FENCE_STATUS, 8), (REG_IRQ_STATUS, 16)]),
+        (0x102, 0b0011, [(REG_FENCE_CTRL, 8), (REG_FENCE_STATUS, 16)]),
+        (0x000, 0b0011, [(REG_FENCE_CTRL, 8), (REG_FENCE_STATUS, 16)]),
+    ]
+    for value, strobe, reads in plan:
+        fence_write(script, value, strobe, reads)
+        script.check()
+
+    # Outcome of a granted fence, a refused request and AUTO, one planned read each, at the
+    # cycle the specification gives and one before it
+    trials = [
+        (0x002, REG_FENCE_CTRL, 1), (0x002, REG_FENCE_CTRL, 2),
+        (0x002, REG_FENCE_STATUS, 1), (0x002, REG_FENCE_STATUS, 2),
+        (0x002, REG_FENCE_STATUS, 3),
+        (0x003, REG_FENCE_CTRL, 2), (0x003, REG_FENCE_STATUS, 2), (0x003, REG_FENCE_STATUS, 3),
+        (0x003, REG_IRQ_STATUS, 2), (0x003, REG_IRQ_STATUS, 3),
+        (0x100, REG_FENCE_CTRL, -1), (0x100, REG_FENCE_CTRL, 0),
+    ]
+    for value, register, offset in trials:
+        fence_write(script, value, 0b0011, [(register, offset)])
+        script.check()
+        if script.state.fenced or script.state.auto:
+            fence_write(script, 0, 0b0011, [(REG_FENCE_CTRL, 8)])
+            script.check()
+
+    # Automatic fence of engine 1: FENCED from r + 2, FENCE_STATUS and the cause from r + 3
+    reports = []
+    for read in ((REG_FENCE_CTRL, 1), (REG_FENCE_CTRL, 2), (REG_FENCE_STATUS, 2),
+                 (REG_FENCE_STATUS, 3)):
+        reports.append(auto_fence_round(script, read))
+    inputs.manifest["strobe_auto_rounds"] = len(reports)
+    script.fence(0)
+    script.check()
+    script.play(spaced(script.take(40), 8))
+    script.check()
+    script.finish()
 
 
 # ---------------------------------------------------------------------------
@@ -1206,6 +1450,7 @@ def fence_scrub_copy(g, inputs):
 
 def tests(g):
     return {
+        "reg_strobes": lambda inputs: reg_strobes(g, inputs),
         "fence_rb_fail": lambda inputs: fence_rb_fail(g, inputs),
         "fence_scrub_copy": lambda inputs: fence_scrub_copy(g, inputs),
         "fence_full_rate": lambda inputs: fence_full_rate(g, inputs),

@@ -12,6 +12,15 @@
   localparam int FENCE_STEP_CONFIG = 9;
   localparam int FENCE_STEP_EARLY_END = 10;
   localparam int FENCE_STEP_SCRUB_WATCH = 11;
+  localparam int FENCE_STEP_STROBE = 12;
+
+  // Registers of the planned reads of gen_fence.py
+  localparam int FENCE_REG_FENCE_STATUS = 0;
+  localparam int FENCE_REG_FENCE_CTRL = 1;
+  localparam int FENCE_REG_IRQ_STATUS = 2;
+  localparam int FENCE_REG_HIST_CTRL = 3;
+  localparam int FENCE_REG_HIST_STATUS = 4;
+  localparam int FENCE_REG_HIST_EVENTS = 5;
 
   localparam int FENCE_RESULT_NONE = 0;
   localparam int FENCE_RESULT_GRANTED = 1;
@@ -119,20 +128,35 @@
           logic [31:0] mask;
           logic [31:0] value;
           logic [1:0] response;
+          string name;
           at = planned + step_arg(step, $sformatf("read_%0d_at", j));
           mask = 32'(step_arg(step, $sformatf("read_%0d_mask", j)));
           value = 32'(step_arg(step, $sformatf("read_%0d_value", j)));
-          u_host.read(reg_address("FENCE_STATUS"), data, response, when, at - fence_read_latency);
-          if (when != at) begin
-            fail($sformatf("step %0d: FENCE_STATUS read %0d RVALID at cycle %0d, planned %0d", step,
-                           j, when, at));
+          name = "FENCE_STATUS";
+          if (manifest.exists($sformatf("step_%0d_read_%0d_reg", step, j))) begin
+            name = fence_register_name(int'(step_arg(step, $sformatf("read_%0d_reg", j))));
+          end
+          // A read with its register named is planned by its address handshake
+          if (name != "FENCE_STATUS" || manifest.exists($sformatf("step_%0d_read_%0d_reg", step, j)))
+          begin
+            u_host.read(reg_address(name), data, response, when, at);
+            if (hist_ar_cycle != at) begin
+              fail($sformatf("step %0d: %s read %0d address handshake at cycle %0d, planned %0d",
+                             step, name, j, hist_ar_cycle, at));
+            end
+          end else begin
+            u_host.read(reg_address(name), data, response, when, at - fence_read_latency);
+            if (when != at) begin
+              fail($sformatf("step %0d: %s read %0d RVALID at cycle %0d, planned %0d", step, name,
+                             j, when, at));
+            end
           end
           if (response !== RESP_OKAY || (data & mask) !== (value & mask)) begin
             fail($sformatf(
-                 "step %0d: FENCE_STATUS read at cycle %0d is 0x%08h, expected 0x%08h (mask 0x%08h)",
-                 step, when, data, value, mask));
+                 "step %0d: %s read at cycle %0d is 0x%08h, expected 0x%08h (mask 0x%08h)",
+                 step, name, when, data, value, mask));
           end else begin
-            $display("tb: step %0d: FENCE_STATUS at cycle %0d is 0x%08h", step, when, data);
+            $display("tb: step %0d: %s at cycle %0d is 0x%08h", step, name, when, data);
           end
         end
       end
@@ -568,6 +592,78 @@
              step, frozen, found_ce, found_ue, log_status);
   endtask
 
+  function automatic string fence_register_name(input int code);
+    case (code)
+      FENCE_REG_FENCE_STATUS: return "FENCE_STATUS";
+      FENCE_REG_FENCE_CTRL: return "FENCE_CTRL";
+      FENCE_REG_IRQ_STATUS: return "IRQ_STATUS";
+      FENCE_REG_HIST_CTRL: return "HIST_CTRL";
+      FENCE_REG_HIST_STATUS: return "HIST_STATUS";
+      FENCE_REG_HIST_EVENTS: return "HIST_EVENTS";
+      default: $fatal(1, "tb: unknown register code %0d", code);
+    endcase
+    return "";
+  endfunction
+
+  // One write with byte strobes and its BVALID planned in cycle n, and reads whose address
+  // handshake is planned at offsets from n. Each read returns the value of the cycle after
+  // its handshake, as the interface specification gives.
+  task automatic fence_strobe(input int step);
+    string name;
+    logic [31:0] value;
+    logic [3:0] strobe;
+    int reads;
+    longint planned;
+    longint bvalid_cycle;
+    logic [1:0] write_response;
+    name = fence_register_name(int'(step_arg(step, "register")));
+    value = 32'(step_arg(step, "value"));
+    strobe = 4'(step_arg(step, "strobe"));
+    reads = int'(step_arg(step, "reads"));
+    enable_irq(load_causes());
+    planned = cycle + FENCE_PLAN_AHEAD + fence_write_latency + fence_read_latency;
+    fork
+      begin
+        u_host.write(reg_address(name), value, strobe, write_response, bvalid_cycle,
+                     planned - fence_write_latency);
+        if (bvalid_cycle != planned || write_response !== RESP_OKAY) begin
+          fail($sformatf("step %0d: %s write BVALID at cycle %0d response %0d, planned %0d", step,
+                         name, bvalid_cycle, write_response, planned));
+        end
+      end
+      begin
+        for (int j = 0; j < reads; j++) begin
+          string read_name;
+          longint at;
+          longint when;
+          logic [31:0] data;
+          logic [31:0] mask;
+          logic [31:0] expect_value;
+          logic [1:0] response;
+          read_name = fence_register_name(int'(step_arg(step, $sformatf("read_%0d_reg", j))));
+          at = planned + step_arg(step, $sformatf("read_%0d_at", j));
+          mask = 32'(step_arg(step, $sformatf("read_%0d_mask", j)));
+          expect_value = 32'(step_arg(step, $sformatf("read_%0d_value", j)));
+          u_host.read(reg_address(read_name), data, response, when, at);
+          if (hist_ar_cycle != at) begin
+            fail($sformatf("step %0d: %s read address handshake at cycle %0d, planned %0d", step,
+                           read_name, hist_ar_cycle, at));
+          end
+          if (response !== RESP_OKAY || (data & mask) !== (expect_value & mask)) begin
+            fail($sformatf(
+                 "step %0d: %s 0x%08h written with WSTRB 0b%04b, BVALID in cycle n = %0d: %s read with address handshake in n + %0d is 0x%08h, expected 0x%08h (mask 0x%08h)",
+                 step, name, value, strobe, planned, read_name, at - planned, data, expect_value,
+                 mask));
+          end else begin
+            $display("tb: step %0d: %s 0x%08h WSTRB 0b%04b, %s at n + %0d is 0x%08h", step, name,
+                     value, strobe, read_name, at - planned, data);
+          end
+        end
+      end
+    join
+    while (cycle < planned + step_arg(step, "settle")) @(posedge clk);
+  endtask
+
   // -------------------------------------------------------------------------
   // Script
 
@@ -592,6 +688,7 @@
         program_bank_config(int'(step_arg(step, "config")), int'(step_arg(step, "bank")));
         FENCE_STEP_EARLY_END: fence_early_end(step);
         FENCE_STEP_SCRUB_WATCH: fence_scrub_watch(step);
+        FENCE_STEP_STROBE: fence_strobe(step);
         default: $fatal(1, "tb: step %0d has the unknown kind %0d", step, step_arg(step, "kind"));
       endcase
     end
@@ -620,7 +717,7 @@
     found = 1'b1;
     case (name)
       "fence_full_rate", "fence_offsets", "fence_load", "fence_limits", "fence_same_cycle",
-          "fence_rb_fail", "fence_scrub_copy":
+          "fence_rb_fail", "fence_scrub_copy", "reg_strobes":
       test_fence_script();
       default: found = 1'b0;
     endcase
