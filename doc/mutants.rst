@@ -981,6 +981,25 @@ operations, and a further draw with the same command added M105, a data row
 on the feature buffer's group decode, so that the table holds 34 rows of each
 class.
 
+Fixes to the ingest and the loader
+----------------------------------
+
+The automatic fence request now leaves out the bank of a swap whose cancel is
+checked in the same cycle, and the loader's CRC stops at the first failed
+beat. Every row kept its line. One row of each class was drawn from the lines
+changed since commit ``8f75ff9``, the last before these fixes:
+
+.. code-block:: shell
+
+   python3 dv/mutants/draw.py --add --changed-since 8f75ff9 --per-class 35
+
+This added M106 (a control row on the CRC enable, ``load_good_2``) and M107 (a
+data row that swaps the arms of the ingest's bank select for the automatic
+request). The draw gave M107 ``swap_registers``, which never sets ``AUTO``,
+so the fault would have no automatic request to act on. Its test is
+``fence_limits``, which checks which banks an automatic request counts. Both
+were run with ``run.py --only M106,M107`` on the final RTL and killed.
+
 Results
 -------
 
@@ -994,9 +1013,9 @@ killed and 5 survived. The table as it stands now was run at seed 1 by
    * - Verdict
      - Rows
    * - killed
-     - 65: M01, M02, M10, M11, M18, M19, M22, M25, M33, M34, M36, M42 to M48,
+     - 67: M01, M02, M10, M11, M18, M19, M22, M25, M33, M34, M36, M42 to M48,
        M50 to M55, M57 to M59, M62, M63, M65, M66, M68 to M89, M93 to M102,
-       M104, M105
+       M104 to M107
    * - equivalent
      - 1: M12
    * - protocol equivalent
