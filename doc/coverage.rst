@@ -161,7 +161,7 @@ Figures
 
 These figures were measured by ``make coverage`` with seed 1 over every CI
 test of the final RTL, in ``.ci/run`` on a fresh clone with an empty ``HOME``
-and two coverage jobs, in 2,407 s. No test is left out
+and two coverage jobs, in 2,630 s. No test is left out
 (``dv/coverage_skips.txt`` is empty), and every cover point was hit.
 
 .. list-table:: Coverage per unit
@@ -570,11 +570,11 @@ every one of the 151 cover points was hit. ``make coverage`` writes them to
      - ``formal_csr``, ``counter_limits``
    * - ``oph_cover_csr.c_accepted``
      - Event accepted
-     - 85,092
+     - 85,346
      - ``formal_csr``, ``swap_load_errors``, ``fence_offsets``
    * - ``oph_cover_csr.c_overrun``
      - Event overrun
-     - 33,032
+     - 33,090
      - ``formal_csr``, ``fence_random``, ``stress``
    * - ``oph_cover_csr.c_rejected``
      - Event rejected
@@ -618,7 +618,7 @@ every one of the 151 cover points was hit. ``make coverage`` writes them to
      - ``perr_clear_race``
    * - ``oph_cover_csr.c_ce_report``
      - A walk CE report reaches the corrected log
-     - 9,429
+     - 9,529
      - ``scrub_walk_meet``, ``formal_csr``, ``fence_offsets``
    * - ``oph_cover_csr.c_scrub_report``
      - A scrub finding is captured by the scrub log
@@ -630,8 +630,8 @@ every one of the 151 cover points was hit. ``make coverage`` writes them to
      - ``formal_csr``, ``fence_limits``, ``scrub_ue_bookkeeping``
    * - ``oph_cover_csr.c_bank_ue_claim``
      - A load claims a bank with ``BANK_UE`` set
-     - 273
-     - ``formal_csr``, ``fence_limits``, ``fence_random``
+     - 277
+     - ``formal_csr``, ``fence_limits``, ``reg_strobes``
    * - ``oph_cover_csr.c_inject_refused``
      - ``ECC_INJECT_CTRL.GO`` refused by the registers
      - 52
@@ -642,7 +642,7 @@ every one of the 151 cover points was hit. ``make coverage`` writes them to
      - ``ecc_inject_limits``
    * - ``oph_cover_csr.c_inject_done``
      - An engine reports an injection done
-     - 276
+     - 280
      - ``ecc_walk_5``, ``ecc_walk``, ``ecc_ue_bookkeeping``
    * - ``oph_cover_csr.c_inject_aborted``
      - An engine reports an injection aborted
@@ -658,12 +658,12 @@ every one of the 151 cover points was hit. ``make coverage`` writes them to
      - ``formal_csr``, ``swap_write_hold``
    * - ``oph_cover_csr.c_fence_request``
      - A ``FENCE_CTRL`` write with byte 0 enabled, which makes a request
-     - 708
+     - 738
      - ``fence_offsets``, ``formal_csr``, ``fence_random``
    * - ``oph_cover_csr.c_fence_auto_only``
      - A ``FENCE_CTRL`` write without byte 0, which makes no request
-     - 71
-     - ``formal_csr``
+     - 77
+     - ``formal_csr``, ``reg_strobes``
    * - ``oph_cover_csr.c_fence_refused_clear``
      - A refused fence in the cycle its ``REFUSED`` flag is cleared
      - 1
@@ -674,27 +674,27 @@ every one of the 151 cover points was hit. ``make coverage`` writes them to
      - ``hist_control``, ``formal_csr``, ``fence_random``
    * - ``oph_cover_csr.c_hist_read_waiting``
      - A read of the histogram window waits for the unit's answer
-     - 107,750
+     - 107,780
      - ``hist_control``, ``fence_random``, ``hist_swap``
    * - ``oph_cover_decide.c_trigger_pass``
      - A decision that passes its threshold
-     - 36,638
+     - 36,825
      - ``swap_load_errors``, ``fence_offsets``, ``scrub_repair``
    * - ``oph_cover_decide.c_trigger_fail``
      - A decision that fails its threshold
-     - 18,550
+     - 18,617
      - ``swap_load_errors``, ``hist_full_rate``, ``fence_offsets``
    * - ``oph_cover_decide.c_uncorrectable_flagged``
      - A decision carrying the uncorrectable flag
-     - 228
+     - 232
      - ``ecc_ue_bookkeeping``, ``hist_control``, ``fence_random``
    * - ``oph_cover_decide.c_corrected_flagged``
      - A decision carrying the corrected flag
-     - 4,879
+     - 4,979
      - ``fence_offsets``, ``fence_random``, ``load_bank_hold``
    * - ``oph_cover_decide.c_both_flagged``
      - A decision carrying both flags
-     - 102
+     - 106
      - ``ecc_ue_bookkeeping``, ``fence_random``, ``ecc_log_races``
    * - ``oph_cover_engine.c_all_invalid``
      - An event starts with all 64 features invalid
@@ -706,11 +706,11 @@ every one of the 151 cover points was hit. ``make coverage`` writes them to
      - ``ecc_ue_bookkeeping``, ``hist_control``, ``fence_random``
    * - ``oph_cover_engine.c_ue_leaf``
      - A walk UE report of the leaf leaves the engine
-     - 27
-     - ``perr_clear_race``, ``engine_ecc5``, ``engine_ecc32``
+     - 31
+     - ``perr_clear_race``, ``reg_strobes``, ``engine_ecc5``
    * - ``oph_cover_engine.c_ce_node``
      - A walk CE report of a node level leaves the engine
-     - 9,865
+     - 9,965
      - ``scrub_walk_meet``, ``fence_offsets``, ``fence_random``
    * - ``oph_cover_engine.c_ce_leaf``
      - A walk CE report of the leaf leaves the engine
@@ -718,8 +718,8 @@ every one of the 151 cover points was hit. ``make coverage`` writes them to
      - ``ecc_log_races``, ``ecc_walk_5``, ``ecc_walk``
    * - ``oph_cover_engine.c_ue_and_ce``
      - A UE report and a CE report in one cycle
-     - 65
-     - ``ecc_ue_bookkeeping``, ``fence_limits``, ``engine_ecc5``
+     - 66
+     - ``ecc_ue_bookkeeping``, ``fence_limits``, ``reg_strobes``
    * - ``oph_cover_engine.c_ue_bank1``
      - A walk UE report in a walk of bank 1
      - 32
@@ -730,7 +730,7 @@ every one of the 151 cover points was hit. ``make coverage`` writes them to
      - ``fence_random``, ``fence_load``, ``ecc_walk_5``
    * - ``oph_cover_engine.c_result_both_flags``
      - An engine result with both flags
-     - 105
+     - 109
      - ``ecc_ue_bookkeeping``, ``fence_random``, ``ecc_log_races``
    * - ``oph_cover_engine.c_scrub_ce``
      - A scrub CE report leaves the engine
@@ -746,7 +746,7 @@ every one of the 151 cover points was hit. ``make coverage`` writes them to
      - ``scrub_ue_bookkeeping``, ``scrub_sweep_rate``, ``scrub_repair``
    * - ``oph_cover_hist.c_winner``
      - An event binned in ``WINNER`` mode
-     - 2,602
+     - 2,682
      - ``hist_full_rate``, ``formal_hist``, ``fence_random``
    * - ``oph_cover_hist.c_all_classes``
      - An event binned in ``ALL`` mode with every class enabled
@@ -778,7 +778,7 @@ every one of the 151 cover points was hit. ``make coverage`` writes them to
      - ``formal_hist``
    * - ``oph_cover_hist.c_clear``
      - A clear sweep starts
-     - 134
+     - 137
      - ``formal_hist``, ``hist_control``, ``fence_random``
    * - ``oph_cover_hist.c_clear_again``
      - A clear committed while a sweep runs
@@ -786,7 +786,7 @@ every one of the 151 cover points was hit. ``make coverage`` writes them to
      - ``formal_hist``, ``fence_random``
    * - ``oph_cover_hist.c_disable``
      - A ``HIST_CTRL`` write clears ``ENABLE``
-     - 212
+     - 215
      - ``formal_hist``, ``hist_control``, ``fence_random``
    * - ``oph_cover_hist.c_shift_clamped``
      - A ``HIST_SHIFT`` write above 24, stored as 24
@@ -822,28 +822,28 @@ every one of the 151 cover points was hit. ``make coverage`` writes them to
      - ``stress``, ``swap_direct_load``, ``reload_5``
    * - ``oph_cover_ingest.c_software_fence``
      - A software fence granted
-     - 257
-     - ``fence_offsets``, ``fence_random``, ``fence_limits``
+     - 264
+     - ``fence_offsets``, ``reg_strobes``, ``fence_random``
    * - ``oph_cover_ingest.c_software_unfence``
      - A software unfence granted
-     - 269
-     - ``fence_offsets``, ``fence_limits``, ``fence_random``
+     - 280
+     - ``fence_offsets``, ``fence_limits``, ``reg_strobes``
    * - ``oph_cover_ingest.c_auto_fence_engine0``
      - An automatic fence of engine 0 granted
      - 13
      - ``fence_limits``, ``fence_same_cycle``, ``fence_random``
    * - ``oph_cover_ingest.c_auto_fence_engine1``
      - An automatic fence of engine 1 granted
-     - 2
-     - ``fence_random``, ``fence_limits``
+     - 6
+     - ``reg_strobes``, ``fence_random``, ``fence_limits``
    * - ``oph_cover_ingest.c_refused_both_engines``
      - A software request to fence both engines refused
-     - 13
-     - ``fence_random``, ``fence_limits``
+     - 18
+     - ``fence_random``, ``reg_strobes``, ``fence_limits``
    * - ``oph_cover_ingest.c_refused_both_bits``
      - A software request that changes both bits refused
-     - 14
-     - ``fence_random``, ``fence_limits``
+     - 15
+     - ``fence_random``, ``fence_limits``, ``reg_strobes``
    * - ``oph_cover_ingest.c_refused_unfence_copy``
      - An unfence refused because a copy of a valid bank is not valid
      - 8
@@ -862,7 +862,7 @@ every one of the 151 cover points was hit. ``make coverage`` writes them to
      - ``fence_limits``
    * - ``oph_cover_ingest.c_half_rate_overrun``
      - An overrun by the half-rate rule alone
-     - 2,036
+     - 2,094
      - ``fence_random``, ``fence_offsets``, ``fence_limits``
    * - ``oph_cover_ingest.c_rejected_copy``
      - An event rejected because its engine's copy of its bank is not valid
@@ -870,7 +870,7 @@ every one of the 151 cover points was hit. ``make coverage`` writes them to
      - ``fence_load``
    * - ``oph_cover_lane.c_feature_equal``
      - A valid feature equal to the node threshold at a compare, counted once per lane and cycle
-     - 1,052,537
+     - 1,053,576
      - ``engine_random32``, ``engine_banks32``, ``engine_saturate32``
    * - ``oph_cover_lane.c_walk_ue_level0``
      - A walk read of a level 0 word with a UE
@@ -902,7 +902,7 @@ every one of the 151 cover points was hit. ``make coverage`` writes them to
      - ``formal_writeback``, ``fence_limits``, ``perr_clear_race``
    * - ``oph_cover_lane.c_walk_ce_level0``
      - A walk read of a level 0 word with a CE
-     - 9,796
+     - 9,896
      - ``scrub_walk_meet``, ``fence_offsets``, ``fence_random``
    * - ``oph_cover_lane.c_walk_ce_level1``
      - A walk read of a level 1 word with a CE
@@ -950,8 +950,8 @@ every one of the 151 cover points was hit. ``make coverage`` writes them to
      - ``formal_writeback``
    * - ``oph_cover_leaf.c_walk_ue_leaf``
      - A walk read of a leaf word with a UE
-     - 367
-     - ``formal_writeback``, ``perr_clear_race``, ``engine_ecc5``
+     - 371
+     - ``formal_writeback``, ``perr_clear_race``, ``reg_strobes``
    * - ``oph_cover_leaf.c_walk_ce_leaf``
      - A walk read of a leaf word with a CE
      - 40
@@ -978,7 +978,7 @@ every one of the 151 cover points was hit. ``make coverage`` writes them to
      - ``formal_writeback``
    * - ``oph_cover_load.c_load_done``
      - A load ends without error
-     - 341
+     - 346
      - ``load_edges``, ``scrub_load_race``, ``fence_limits``
    * - ``oph_cover_load.c_error_header``
      - Load error 1, header
@@ -1022,7 +1022,7 @@ every one of the 151 cover points was hit. ``make coverage`` writes them to
      - ``load_shadow_wait``, ``load_shadow_2``, ``load_fence_shadow``
    * - ``oph_cover_load.c_direct_release_wait``
      - A direct load is ready to write and waits for the scrubber's release
-     - 2,230
+     - 2,270
      - ``load_release_late``, ``load_edges``, ``scrub_load_race``
    * - ``oph_cover_load.c_background_release_wait``
      - A background load is ready to write and waits for the scrubber's release
@@ -1090,15 +1090,15 @@ every one of the 151 cover points was hit. ``make coverage`` writes them to
      - ``formal_scrub``, ``scrub_random``, ``scrub_claim``
    * - ``oph_cover_scrub.c_flush``
      - A claimed bank is flushed
-     - 973
+     - 983
      - ``formal_scrub``, ``scrub_random``, ``load_edges``
    * - ``oph_cover_scrub.c_release``
      - A claimed bank is released
-     - 934
+     - 944
      - ``formal_scrub``, ``scrub_random``, ``load_edges``
    * - ``oph_cover_scrub.c_inject_done``
      - An injection write is issued (done)
-     - 993
+     - 997
      - ``scrub_random``, ``formal_scrub``, ``ecc_walk_5``
    * - ``oph_cover_scrub.c_inject_refused``
      - An injection refused by the scrubber (bank invalid or claimed)
@@ -1191,7 +1191,6 @@ Known issues
   once each, by ``fence_load`` and ``fence_limits``. If one of those tests
   stops reaching its case, ``make coverage`` fails on these points.
 - ``c_write_held_swap`` is hit by ``formal_csr`` and, at top level, only by
-  ``swap_write_hold`` in a single cycle. ``c_fence_auto_only`` and
-  ``c_fence_refused_clear`` are hit by ``formal_csr`` only, because no
-  top-level test writes ``FENCE_CTRL`` without byte 0 or clears a refusal in
-  the cycle it is set.
+  ``swap_write_hold`` in a single cycle. ``c_fence_refused_clear`` is hit by
+  ``formal_csr`` only, because no top-level test clears a refusal in the
+  cycle it is set.

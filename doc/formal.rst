@@ -61,7 +61,7 @@ third of its limit, and the whole step took 205 s with its simulation runs.
    * - ``merge``
      - 2
      - 900 s
-     - 111 s (64 s)
+     - 106 s (55 s)
    * - ``ingest``
      - 2
      - 600 s
@@ -77,19 +77,19 @@ third of its limit, and the whole step took 205 s with its simulation runs.
    * - ``csr``
      - 12
      - 900 s
-     - 69 s (15 s)
+     - 62 s (12 s)
    * - ``load``
      - 2
      - 900 s
-     - 82 s (81 s)
+     - 92 s (90 s)
    * - ``inflight``
      - 2
      - 600 s
-     - 19 s (16 s)
+     - 20 s (17 s)
    * - ``banks``
      - 2
      - 900 s
-     - 19 s (16 s)
+     - 20 s (17 s)
    * - ``scrub``
      - 4
      - 600 s
@@ -97,7 +97,7 @@ third of its limit, and the whole step took 205 s with its simulation runs.
    * - ``writeback``
      - 4
      - 900 s
-     - 36 s (15 s)
+     - 42 s (16 s)
    * - ``hist``
      - 1
      - 900 s

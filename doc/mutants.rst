@@ -998,7 +998,8 @@ data row that swaps the arms of the ingest's bank select for the automatic
 request). The draw gave M107 ``swap_registers``, which never sets ``AUTO``,
 so the fault would have no automatic request to act on. Its test is
 ``fence_limits``, which checks which banks an automatic request counts. Both
-were run with ``run.py --only M106,M107`` on the final RTL and killed.
+were run with ``run.py --only M106,M107`` on the final RTL and killed, and
+again with the whole table in ``.ci/run``.
 
 Results
 -------
