@@ -382,13 +382,13 @@ of ``oph_hist.sv`` (lines 577 and 578, the bin of a negative difference in the
 rule that its assertion checks) are such an arm. This is also the case for
 the case items at lines 150 to 153 of ``oph_ram_sp.sv`` (the backdoor read,
 which the engine and top-level tests run through ``backdoor_read`` and
-``backdoor_flip``).
+``backdoor_flip``). These points are left in the figures as missed and are not
+waived.
 
 The missed line of ``oph_reduce.sv`` (line 158) is the body of a loop that
 copies the flags through stages past the adder tree. With ``STAGES`` equal to
 ``TREE_LEVELS + 2`` the loop has no pass, so the line is dead code. It is
-left in the figures as missed and listed in the README's known issues. These points are left in the figures as missed and are not
-waived.
+left in the figures as missed and listed in the README's known issues.
 
 Every line and branch of the scrubber, the injection, the lanes' scrub reads
 and write-back queues, the register block's scrub and injection registers and
