@@ -129,16 +129,15 @@
           logic [31:0] value;
           logic [1:0] response;
           string name;
+          bit named;
           at = planned + step_arg(step, $sformatf("read_%0d_at", j));
           mask = 32'(step_arg(step, $sformatf("read_%0d_mask", j)));
           value = 32'(step_arg(step, $sformatf("read_%0d_value", j)));
-          name = "FENCE_STATUS";
-          if (manifest.exists($sformatf("step_%0d_read_%0d_reg", step, j))) begin
-            name = fence_register_name(int'(step_arg(step, $sformatf("read_%0d_reg", j))));
-          end
           // A read with its register named is planned by its address handshake
-          if (name != "FENCE_STATUS" || manifest.exists($sformatf("step_%0d_read_%0d_reg", step, j)))
-          begin
+          named = manifest.exists($sformatf("step_%0d_read_%0d_reg", step, j));
+          name = named ? fence_register_name(int'(step_arg(step, $sformatf("read_%0d_reg", j))))
+                       : "FENCE_STATUS";
+          if (named) begin
             u_host.read(reg_address(name), data, response, when, at);
             if (hist_ar_cycle != at) begin
               fail($sformatf("step %0d: %s read %0d address handshake at cycle %0d, planned %0d",
@@ -445,7 +444,6 @@
     int offset;
     int code;
     int bank;
-    longint base;
     longint started;
     longint waited;
     logic [31:0] data;
@@ -459,13 +457,7 @@
 
     // Start the load, with the address moved off its 256-byte alignment when offset is set
     if (background) begin
-      base = mf($sformatf("image_%0d_base", image));
-      u_dram.set_window(base, mf($sformatf("image_%0d_beats", image)) * 16);
-      reg_write("LOAD_ADDR_LO", 32'(base + offset));
-      reg_write("LOAD_ADDR_HI", 32'((base + offset) >> 32));
-      reg_write("LOAD_CTRL", field("LOAD_CTRL.SHADOW"));
-      started = last_bvalid;
-      loads++;
+      shadow_start(image, started, offset);
     end else begin
       load_start(image, started, -1, offset, offset == 0);
     end
