@@ -452,7 +452,7 @@ loop's first pass. The other passes of the loop then check the wrong bank. A
 check with a small module showed it for both forms, and showed ``$past`` of a
 module-level array indexed by the loop variable, or of a hierarchical name
 into the loop, to be right. A coverage build of the engine bench stopped
-``engine_scrub`` on ``a_writeback_write`` of bank 1 in ``oph_leaf``, which the
+``engine_scrub`` on ``writeback_write_a`` of bank 1 in ``oph_leaf``, which the
 simulator of ``make test`` passes.
 
 The assertions that use such a signal now keep its history in registers of
@@ -468,11 +468,11 @@ its meaning.
      - Assertions
      - Registers
    * - ``oph_leaf``, per bank
-     - ``a_writeback_write``, ``a_writeback_address``, ``a_writeback_word``,
-       ``a_flush_empties``
+     - ``writeback_write_a``, ``writeback_address_a``, ``writeback_word_a``,
+       ``flush_empties_a``
      - ``grant_r``, ``flush_r``, ``head_r``
    * - ``oph_lane``, per bank
-     - ``a_flush_empties``
+     - ``flush_empties_a``
      - ``flush_r``
 
 Cover points

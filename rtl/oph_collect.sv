@@ -276,25 +276,25 @@ module oph_collect
   // keep an attempt that starts on the edge where reset ends.
 `ifndef SYNTHESIS
   for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_finding_check
-    a_finding_flags :
+    finding_flags_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         finding_any[b] == (o_scrub_finding[b].corrected || o_scrub_finding[b].uncorrectable))
     else $error("oph_collect: scrub finding of bank %0d without its CE or UE flag", b);
   end
 
-  a_report_in_slot :
+  report_in_slot_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && (o_ue_valid || o_ce_valid) |-> $past(
     i_report_slot
   ))
   else $error("oph_collect: walk report outside a tree slot");
 
-  a_report_lanes :
+  report_lanes_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && o_ue_valid && o_ce_valid |-> o_ue.lane != o_ce.lane)
   else $error("oph_collect: UE and CE reports of one slot name the same lane %0d", o_ue.lane);
 
-  a_report_lane_range :
+  report_lane_range_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && (o_ue_valid || o_ce_valid)
       |-> (!o_ue_valid || int'(o_ue.lane) < NUM_LANES) && (!o_ce_valid || int'(o_ce.lane) < NUM_LANES))

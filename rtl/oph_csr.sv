@@ -376,7 +376,7 @@ module oph_csr
   };
 
   // Requests to the loader, the ingest and the engines go with their write response
-  a_command_pulse :
+  command_pulse_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       commands != '0 |-> o_csr_bvalid && !bvalid_r && $onehot(
       commands
@@ -384,7 +384,7 @@ module oph_csr
   else $error("oph_csr: request %b outside its write response", commands);
 
   // Only mapped registers read other than 0
-  a_read_groups :
+  read_groups_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {read_control != '0, read_decision != '0, read_counters != '0, read_logs != '0,
                 read_scrub != '0}
@@ -394,12 +394,12 @@ module oph_csr
   else $error("oph_csr: two register groups answered one read");
 
   // A histogram write leaves only when the unit does not hold it
-  a_hist_write_hold :
+  hist_write_hold_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_hist_write |-> o_hist_write_pending && !i_hist_write_hold)
   else $error("oph_csr: histogram write completed under the unit's hold");
 
-  a_reset_quiet :
+  reset_quiet_a :
   assert property (@(posedge i_clk) !i_rst_n |=> commands == '0 && !o_irq && !o_hist_write &&
       !o_hist_read)
   else $error("oph_csr: request or interrupt after reset");

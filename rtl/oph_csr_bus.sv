@@ -364,14 +364,14 @@ module oph_csr_bus
     end
   end
 
-  a_bvalid_held :
+  bvalid_held_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && o_csr_bvalid && !i_csr_bready |=> o_csr_bvalid && $stable(
       o_csr_bresp
   ))
   else $error("oph_csr_bus: write response dropped or changed while stalled");
 
-  a_rvalid_held :
+  rvalid_held_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && o_csr_rvalid && !i_csr_rready |=>
       o_csr_rvalid && $stable(
@@ -381,37 +381,37 @@ module oph_csr_bus
   ))
   else $error("oph_csr_bus: read response dropped or changed while stalled");
 
-  a_one_write_response :
+  one_write_response_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_csr_bvalid |-> writes_open_r != '0 && data_open_r != '0)
   else $error("oph_csr_bus: write response without a request");
 
-  a_writes_bounded :
+  writes_bounded_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       writes_open_r <= 2'd2 && data_open_r <= 2'd2)
   else $error("oph_csr_bus: more than two writes open");
 
-  a_one_read_response :
+  one_read_response_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_csr_rvalid |-> read_busy_r && !read_step1_r && !read_step2_r)
   else $error("oph_csr_bus: read response without a request");
 
-  a_read_alone :
+  read_alone_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ar_fire |-> !read_busy_r && !o_csr_rvalid)
   else $error("oph_csr_bus: read accepted while one is open");
 
-  a_response_after_commit :
+  response_after_commit_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(o_csr_bvalid) |-> $past(commit))
   else $error("oph_csr_bus: write response without a commit");
 
   // Two rises of BVALID are at least two cycles apart
-  a_bvalid_spacing :
+  bvalid_spacing_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && commit |=> !commit)
   else $error("oph_csr_bus: write responses closer than two cycles");
 
   // The groups see the committed write through the cycle of its response
-  a_write_data_kept :
+  write_data_kept_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && commit |=> $stable(
       w_data
   ) && $stable(
@@ -422,7 +422,7 @@ module oph_csr_bus
   else $error("oph_csr_bus: write replaced in the cycle of its response");
 
   // The hold decodes follow the buffered address
-  a_hold_decode :
+  hold_decode_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       aw_full_r |-> aw_decision_r == is_decision(
       aw_address[CSR_ADDR_W-1:4]
@@ -432,30 +432,30 @@ module oph_csr_bus
   else $error("oph_csr_bus: held write decoded from another address");
 
   // A histogram write leaves only from a complete buffer that is not held
-  a_hist_write :
+  hist_write_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_hist_write |-> o_hist_write_pending && !i_write_held &&
       o_hist_write_data == w_data && o_hist_write_strobe == w_strb)
   else $error("oph_csr_bus: histogram write outside its pending buffer");
 
   // The unit answers each histogram read once, after its request
-  a_hist_request :
+  hist_request_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_hist_read |-> read_hist_r && hist_wait_r &&
       hist_read_word_r == read_address[2+:HIST_REG_ADDR_W])
   else $error("oph_csr_bus: histogram read request without its read");
 
-  a_hist_answer :
+  hist_answer_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hist_read_valid |-> hist_wait_r)
   else $error("oph_csr_bus: histogram answer without a read waiting");
 
-  a_hist_wait :
+  hist_wait_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       hist_wait_r |-> read_busy_r && read_hist_r && !rvalid_r && hist_load_r == '0)
   else $error("oph_csr_bus: histogram wait outside its read");
 
   // Every copy follows its original
-  a_read_copies :
+  read_copies_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       group_read_r == {NUM_GROUPS * NUM_SLICES{read_step1_r}}
       && hist_load_r == {NUM_SLICES{hist_load_r[0]}}
@@ -463,20 +463,20 @@ module oph_csr_bus
   else $error("oph_csr_bus: read copies differ from their originals");
 
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : gen_address_check
-    a_address_copy :
+    address_copy_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !read_busy_r || group_word_r[g] == read_word_r)
     else $error("oph_csr_bus: read address copy of group %0d differs", g);
   end
 
-  a_strobe_copies :
+  strobe_copies_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (!w_full_r && !bvalid_r) || (group_strb == {NUM_GROUPS{w_strb}} &&
       thresh_strb == {NUM_BANKS * NUM_REGIONS{w_strb}} &&
       thresh_data == {NUM_BANKS * NUM_REGIONS{w_data}}))
   else $error("oph_csr_bus: write strobe copies differ from their original");
 
-  a_reset_quiet :
+  reset_quiet_a :
   assert property (@(posedge i_clk) !i_rst_n |=>
       !o_csr_awready && !o_csr_wready && !o_csr_arready && !o_csr_bvalid && !o_csr_rvalid &&
       !o_write && !o_read && !o_hist_write_pending && !o_hist_read)

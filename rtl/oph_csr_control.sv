@@ -363,7 +363,7 @@ module oph_csr_control
   assign commands = {o_load_start, o_swap_seq_write, o_swap_arm, o_swap_cancel, o_fence_write};
 
   // Requests leave one at a time, in the cycle after their write
-  a_command_after_write :
+  command_after_write_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commands != '0 |-> $onehot(
       commands
   ) && $past(
@@ -371,16 +371,16 @@ module oph_csr_control
   ))
   else $error("oph_csr_control: request %b without its write", commands);
 
-  a_shadow_with_start :
+  shadow_with_start_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_load_shadow |-> o_load_start)
   else $error("oph_csr_control: shadow flag without a load start");
 
-  a_load_end_once :
+  load_end_once_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_load_done && i_load_error))
   else $error("oph_csr_control: load done and error together");
 
   // A fence request carries the FENCE field of its write
-  a_fence_value :
+  fence_value_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && select_fence_ctrl && i_write_strobe[0] |=> o_fence_write && o_fence_value == $past(
       i_write_data[FENCE_CTRL_FENCE+:NUM_ENGINES]
@@ -388,18 +388,18 @@ module oph_csr_control
   else $error("oph_csr_control: fence request lost its FENCE field");
 
   // The fence outcomes stay until cleared, and a new one in the cycle of the clear stays
-  a_fence_sticky :
+  fence_sticky_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && (i_fence_refused || (fence_refused_r && !fence_refused_clear)) |=>
       fence_refused_r)
   else $error("oph_csr_control: REFUSED lost");
 
-  a_auto_sticky :
+  auto_sticky_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && (i_fence_auto_done || (auto_fenced_r && !auto_fenced_clear)) |=> auto_fenced_r)
   else $error("oph_csr_control: AUTO_FENCED lost");
 
-  a_reset_quiet :
+  reset_quiet_a :
   assert property (@(posedge i_clk) !i_rst_n |=> commands == '0 && !o_fence_auto)
   else $error("oph_csr_control: request after reset");
 `endif

@@ -49,7 +49,7 @@ module oph_csr_counter #(
 
   assign expected = {1'b0, count_r} + (WIDTH + 1)'(i_increment);
 
-  a_clear_keeps_increment :
+  clear_keeps_increment_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && i_clear |=> o_count == WIDTH'($past(
       i_increment
@@ -57,7 +57,7 @@ module oph_csr_counter #(
   else $error("oph_csr_counter: clear lost a same-cycle increment");
 
   // Check steps only, because the testbenches deposit values after an idle edge
-  a_step :
+  step_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && i_increment != '0 && !i_clear && !(SATURATE && expected[WIDTH]) |=>
       o_count == $past(
@@ -66,7 +66,7 @@ module oph_csr_counter #(
   else $error("oph_csr_counter: count did not add its increment");
 
   if (SATURATE) begin : gen_saturate_check
-    a_saturate :
+    saturate_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_rst_n && !i_clear && expected[WIDTH] |=> &o_count)
     else $error("oph_csr_counter: saturated counter passed its limit");

@@ -113,12 +113,12 @@ module oph_csr_counters
 
   // Assertions
 `ifndef SYNTHESIS
-  a_clear_decode :
+  clear_decode_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       count_clear != '0 |-> i_write && i_write_address == OFFSET_COUNT_CLEAR)
   else $error("oph_csr_counters: counter cleared without a COUNT_CLEAR write");
 
-  a_scrub_steps :
+  scrub_steps_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       scrub_ce_step == SCRUB_STEP_W'($countones(
       i_scrub_ce

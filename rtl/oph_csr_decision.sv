@@ -148,27 +148,27 @@ module oph_csr_decision
 
   assign selects = {select_class_en, select_code, select_thresh};
 
-  a_one_select :
+  one_select_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(selects))
   else $error("oph_csr_decision: one write selects two registers");
 
   // A held write never completes while its bank is inactive and busy, or may
   // become so in the cycle the write takes effect
-  a_write_hold :
+  write_hold_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_write && i_write_decision |->
       !i_bank_busy[i_write_bank] || (i_write_bank == i_active_bank && !i_swap_may_come))
   else $error("oph_csr_decision: decision register written under events of its bank");
 
   // Every select is a decision register of the bank that the hold looked at
-  a_select_bank :
+  select_bank_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       |selects |-> i_write_decision && i_write_bank == i_write_address[BANK_BIT])
   else $error("oph_csr_decision: write selected outside the decoded bank");
 
   // A bank with events in flight keeps its registers unless it is active with no swap due
   for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_kept_check
-    a_bank_kept :
+    bank_kept_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_rst_n && i_bank_busy[b] && (i_active_bank != bank_t'(b) || i_swap_may_come) |=>
         $stable(

@@ -287,13 +287,13 @@ module oph_csr_logs
 
   // Assertions
 `ifndef SYNTHESIS
-  a_irq_follows :
+  irq_follows_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |=> o_irq == $past(irq_pending))
   else $error("oph_csr_logs: interrupt does not follow its causes");
 
   // Reports name the engine they come from
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : gen_engine_check
-    a_report_engine :
+    report_engine_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (!i_ue_valid[e] || i_ue[e].engine == 1'(e)) &&
         (!i_ce_valid[e] || i_ce[e].engine == 1'(e)) &&
@@ -301,7 +301,7 @@ module oph_csr_logs
     else $error("oph_csr_logs: report of engine %0d names another engine", e);
 
     // A scrub UE report goes with the count of its bank, which marks the bank
-    a_scrub_ue_counted :
+    scrub_ue_counted_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_scrub_report_valid[e] && i_scrub_report[e].uncorrectable |->
         i_scrub_count_ue[e][i_scrub_report[e].bank])
@@ -310,7 +310,7 @@ module oph_csr_logs
 
   // A claimed bank is clear in both engines, and an unclaimed bank's flag only rises
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : gen_claim_check
-    a_bank_ue_claim :
+    bank_ue_claim_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_rst_n |=> (o_engine_bank_ue[e] & $past(
         i_load_claim
@@ -323,12 +323,12 @@ module oph_csr_logs
   end
 
   // With no engine fenced, SCRUB_STATUS reads the flags of both engines
-  a_bank_ue_service :
+  bank_ue_service_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_fenced == '0 |-> bank_ue_service == bank_ue_any)
   else $error("oph_csr_logs: SCRUB_STATUS differs from the flags with both engines in service");
 
-  a_irq_reset :
+  irq_reset_a :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_irq)
   else $error("oph_csr_logs: interrupt raised after reset");
 `endif

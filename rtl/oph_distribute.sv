@@ -103,7 +103,7 @@ module oph_distribute
       assign input_slice = input_history_r[STAGES-1];
     end
 
-    a_delay :
+    delay_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_rst_n && settled_r[STAGES-1] |-> o_data[o] === input_slice)
     else $error("oph_distribute: output %0d differs from the input %0d cycles before", o, STAGES);

@@ -94,7 +94,7 @@ module oph_fbuf
   // Delay each copy load by a cycle
   // The select reads the copies a cycle after the index arrives, so every copy loads a cycle
   // later than the port asks. Level 0 still takes the same staging data, because the staging
-  // buffer is not written in the cycle after a level 0 load (a_stage_stable).
+  // buffer is not written in the cycle after a level 0 load (stage_stable_a).
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       copy_load_r <= '0;
@@ -218,14 +218,14 @@ module oph_fbuf
 
   for (genvar k = 0; k < DEPTH; k++) begin : gen_copy_check
     // Every copy holds its event for 16 cycles
-    a_copy_spacing :
+    copy_spacing_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_rst_n && i_copy_load[k] |=> !i_copy_load[k] [* NUM_SLOTS - 1])
     else $error("oph_fbuf: level %0d copy reloaded within %0d cycles", k, NUM_SLOTS);
 
     // Each copy follows the one above it by one level
     if (k > 0) begin : gen_chain
-      a_copy_chain :
+      copy_chain_a :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           i_rst_n && i_copy_load[k-1] |-> ##LEVEL_STAGES i_copy_load[k])
       else $error("oph_fbuf: level %0d copy did not follow level %0d", k, k - 1);
@@ -233,7 +233,7 @@ module oph_fbuf
   end
 
   // The staging buffer holds from the level 0 load request until the delayed load has taken it
-  a_stage_stable :
+  stage_stable_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && i_copy_load[0] |-> stage_loading == '0 ##1 stage_loading == '0
       ##1 stage_loading == '0)
@@ -242,7 +242,7 @@ module oph_fbuf
   // Every branch of every set loads its copies in the same cycle
   for (genvar c = 0; c < NUM_COPIES; c++) begin : gen_set_check
     for (genvar k = 0; k < DEPTH; k++) begin : gen_level
-      a_sets_together :
+      sets_together_a :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           gen_set[c].branch_load_r[k] == {NUM_BRANCHES{gen_set[0].branch_load_r[k][0]}})
       else $error("oph_fbuf: level %0d copy enables of set %0d load apart", k, c);
@@ -267,12 +267,12 @@ module oph_fbuf
             index_r[BEAT_W-1:0]];
       end
 
-      a_select :
+      select_a :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           known_r |-> gen_lane[l].gen_level[k].feature_r === expected_r)
       else $error("oph_fbuf: lane %0d level %0d selected a feature its index does not name", l, k);
 
-      a_select_copies :
+      select_copies_a :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           gen_lane[l].gen_level[k].entry_select_r
           === {SELECT_COPIES{gen_lane[l].gen_level[k].entry_select_r[0]}})

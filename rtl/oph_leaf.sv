@@ -729,41 +729,41 @@ module oph_leaf
     end
 
     // Scrub and injection commands keep off the RAM that the walk and the loader use
-    a_scrub_free_ram :
+    scrub_free_ram_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_rst_n && scrub_here |-> !walk_or_load)
     else $error("oph_leaf: scrub on bank %0d beside the walk or a load", b);
 
     // A write-back writes the queue head's word to the queue head's address
-    a_writeback_write :
+    writeback_write_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_r |-> ram_write)
     else $error("oph_leaf: write-back to bank %0d not written", b);
 
-    a_writeback_address :
+    writeback_address_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         grant_r |-> gen_bank[b].ram_addr_r == head_r.address)
     else $error("oph_leaf: write-back to bank %0d off its address", b);
 
-    a_writeback_word :
+    writeback_word_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         grant_r |-> write_data_r[b] == head_r.word)
     else $error("oph_leaf: write-back to bank %0d off its word", b);
 
     // The queue takes only the corrected word of a sweep read, at the address read
-    a_push_after_read :
+    push_after_read_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && push |-> $past(
         i_scrub[b].leaf_read, 3
     ))
     else $error("oph_leaf: bank %0d queued a word that no sweep read gave", b);
 
-    a_push_address :
+    push_address_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_rst_n && push |-> pushed.address == $past(
         i_scrub[b].leaf_address, 3
     ))
     else $error("oph_leaf: bank %0d queued a word for an address it did not read", b);
 
-    a_push_word :
+    push_word_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_rst_n && push |-> (pushed.word == leaf_encode(
         corrected
@@ -772,41 +772,41 @@ module oph_leaf
     ) == 1))
     else $error("oph_leaf: bank %0d queued a word that is no single-bit repair", b);
 
-    a_push_not_full :
+    push_not_full_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && push |-> !full)
     else $error("oph_leaf: bank %0d write-back queue pushed while full", b);
 
-    a_flush_empties :
+    flush_empties_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_r |-> !queued)
     else $error("oph_leaf: bank %0d write-back queue kept an entry over a flush", b);
 
     // The bank's read pipeline carries one read, so an injection read stands alone
-    a_inject_alone :
+    inject_alone_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_rst_n && inject_read_bank[b] |-> !i_scrub[b].leaf_read)
     else $error("oph_leaf: injection read beside a sweep read of bank %0d", b);
 
-    a_one_write_source :
+    one_write_source_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !(load_write_bank[b] && inject_write_bank[b]))
     else $error("oph_leaf: load and injection write bank %0d in one cycle", b);
   end
 
-  a_walk_or_load :
+  walk_or_load_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && i_read_next && load_select |-> i_read_bank != i_load_bank)
   else $error("oph_leaf: load command on the bank that the walk reads");
 
-  a_one_command :
+  one_command_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_leaf_write && i_leaf_read))
   else $error("oph_leaf: leaf write and read in one cycle");
 
-  a_first_accumulates :
+  first_accumulates_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && i_first_next |-> i_accumulate_next)
   else $error("oph_leaf: first slot flag without an accumulate");
 
-  a_result_after_accumulate :
+  result_after_accumulate_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_result_next |-> $past(
       i_accumulate_next
   ))
@@ -814,7 +814,7 @@ module oph_leaf
 
   // The load bank is set a cycle before every leaf or tag write or read, so that its copies
   // are current
-  a_load_bank_steady :
+  load_bank_steady_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && (i_leaf_write || i_leaf_read || i_tag_write || i_tag_read) |-> i_load_bank == $past(
       i_load_bank

@@ -146,12 +146,12 @@ module oph_lowest
     end
   end
 
-  a_valid :
+  valid_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && settled_r[STAGES-1] |-> o_valid === any_valid_r[STAGES-1])
   else $error("oph_lowest: valid differs from the inputs %0d cycles before", STAGES);
 
-  a_lowest :
+  lowest_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && settled_r[STAGES-1] && (o_valid === 1'b1)
       |-> o_index === lowest_index_r[STAGES-1] && o_data === lowest_data_r[STAGES-1])

@@ -205,16 +205,16 @@ module oph_readback
     end
   end
 
-  a_readback_time :
+  readback_time_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) readback_cycles < 2100)
   else $error("oph_readback: readback still running after 2100 cycles");
 
   // Test the sampled reset too, because disable iff sees the current value
-  a_node_select :
+  node_select_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_node_select == o_node_read)
   else $error("oph_readback: node select copy differs from the node strobe");
 
-  a_readback_done_once :
+  readback_done_once_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_done |=> !o_done)
   else $error("oph_readback: readback done held for two cycles");
 `endif

@@ -283,28 +283,28 @@ module oph_rec
       (write_beat_r == BEAT_HEAD) ? fill_t'(RECORD_BEATS) :
       (write_beat_r == BEAT_LOW) ? fill_t'(RECORD_BEATS - 1) : fill_t'(1);
 
-  a_decision_spacing :
+  decision_spacing_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_decision_valid |-> !write_active_r)
   else $error("oph_rec: decision while a record is still being written");
 
-  a_write_room :
+  write_room_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write_active_r |-> written < FIFO_BEATS)
   else $error("oph_rec: write with no free beat");
 
-  a_no_lost_beat :
+  no_lost_beat_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) reserved_r == written + pending)
   else $error("oph_rec: beats reserved %0d, held %0d, pending %0d", reserved_r, written, pending);
 
-  a_occupancy :
+  occupancy_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       reserved_r <= FIFO_BEATS && unread_r <= FIFO_BEATS)
   else $error("oph_rec: occupancy %0d outside 0 to %0d", reserved_r, RECORD_FIFO_BEATS);
 
-  a_read_has_data :
+  read_has_data_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read |-> unread_r != '0)
   else $error("oph_rec: read of an empty RAM");
 
-  a_stable_while_stalled :
+  stable_while_stalled_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && o_rec_tvalid && !i_rec_tready |=>
       o_rec_tvalid && $stable(
@@ -314,18 +314,18 @@ module oph_rec
   ))
   else $error("oph_rec: record beat changed while stalled");
 
-  a_whole_records :
+  whole_records_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       out_beat_r != BEAT_HEAD |-> reserved_r != '0)
   else $error("oph_rec: partial record at the output");
 
   // The beat select copies follow the write beat
-  a_beat_select :
+  beat_select_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       u_beat_select.select_r[0] == write_beat_r)
   else $error("oph_rec: beat select copies differ from the write beat");
 
-  a_reset_quiet :
+  reset_quiet_a :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_rec_tvalid && !o_count_sent && !o_count_dropped)
   else $error("oph_rec: output active after reset");
 `endif

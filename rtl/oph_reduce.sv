@@ -252,11 +252,11 @@ module oph_reduce
 
   // Checks
 `ifndef SYNTHESIS
-  a_latency :
+  latency_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_valid |-> ##REDUCE_STAGES o_valid)
   else $error("oph_reduce: result missing %0d cycles after its sums", REDUCE_STAGES);
 
-  a_flags :
+  flags_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && o_valid |-> o_result.uncorrectable == $past(
     |i_uncorrectable, STAGES
@@ -266,13 +266,13 @@ module oph_reduce
   else $error("oph_reduce: error flags differ from the lanes' flags %0d cycles before", STAGES);
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : gen_copy_check
-    a_class_copy :
+    class_copy_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_rst_n && valid_r[TREE_LEVELS-2] |-> class_bank_r[c] == bank_r[TREE_LEVELS-2]
         && class_region_r[c] == region_r[TREE_LEVELS-2])
     else $error("oph_reduce: bank or region copy of class %0d differs from the event's", c);
 
-    a_slice_copy :
+    slice_copy_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_rst_n && valid_r[TREE_LEVELS-1]
         |-> slice_bank_r[c] == {BIAS_SLICES{bank_r[TREE_LEVELS-1]}}
@@ -280,12 +280,12 @@ module oph_reduce
     else $error("oph_reduce: bank or region slice copy of class %0d differs from the event's", c);
   end
 
-  a_result_cleared :
+  result_cleared_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && !o_valid |-> o_result == '0)
   else $error("oph_reduce: result not cleared while none is due");
 
-  a_result_copies :
+  result_copies_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       result_valid_r == {RESULT_SLICES{valid_r[STAGES-1]}})
   else $error("oph_reduce: result valid copies differ from the valid bit");
@@ -300,7 +300,7 @@ module oph_reduce
     load_bank_in_trees[STAGES] = valid_r[STAGES] && (o_result.bank == i_load_bank);
   end
 
-  a_no_bias_write_in_flight :
+  no_bias_write_in_flight_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && i_bias_write |-> !(|load_bank_in_trees))
   else

@@ -49,7 +49,7 @@ module oph_signature #(
 
   // Checks
 `ifndef SYNTHESIS
-  a_no_update_on_clear :
+  no_update_on_clear_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_clear |-> !i_update)
   else $error("oph_signature: update in the cycle of a clear");
 `endif
