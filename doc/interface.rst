@@ -111,6 +111,30 @@ only the model size and the image length.
      - out
      - 1
      - A model read for this event had an uncorrectable error
+   * - ``o_trig_limited``
+     - out
+     - 1
+     - The decision passed and was limited by its bucket
+   * - ``i_ch2_tvalid``
+     - in
+     - 1
+     - Second channel stream valid
+   * - ``o_ch2_tready``
+     - out
+     - 1
+     - High in every cycle outside reset
+   * - ``i_ch2_tdata``
+     - in
+     - 128
+     - Eight second-channel features per beat
+   * - ``i_ch2_tuser``
+     - in
+     - 58
+     - Invalid flags, coordinate
+   * - ``i_ch2_tlast``
+     - in
+     - 1
+     - Last beat of a record
    * - ``o_rec_tvalid``
      - out
      - 1
@@ -386,9 +410,9 @@ Decision
 ~~~~~~~~
 
 The candidates of an event of region ``r`` are the classes whose bit is set in
-``CLASS_EN[r]``. The decision registers ``CLASS_EN``, ``THRESH`` and ``CODE``
-are those of the event's bank (see Model banks). The winner is the candidate with the highest score, and the
-lowest class index wins a tie. The decision passes when the winner's score is
+``CLASS_EN[r]``. The decision registers ``CLASS_EN``, ``THRESH``, ``CODE`` and
+``LIMIT_MAP`` are those of the event's bank (see Model banks). The winner is
+the candidate with the highest score, and the lowest class index wins a tie. The decision passes when the winner's score is
 equal to or greater than ``THRESH[r][winner]``. The trigger code is
 ``CODE[r][winner]`` when the decision passes and 0 otherwise. When no class is
 enabled the decision reports class 0, score 0, no pass and code 0.
@@ -402,18 +426,20 @@ Trigger port
 ------------
 
 For every accepted event, ``o_trig_valid`` is high for exactly one cycle,
-``L = 73`` cycles after the event's eighth beat: when the eighth beat happens
-in cycle n, ``o_trig_valid`` is high in cycle n + 73. The other trigger outputs
+``L = 74`` cycles after the event's eighth beat: when the eighth beat happens
+in cycle n, ``o_trig_valid`` is high in cycle n + 74. The other trigger outputs
 are valid in that cycle and hold no meaning in others. ``L`` is the same for
-every event, region, model, tree depth, model bank, swap, register setting
-and record backpressure. Triggers leave in event order. The trigger port has no ready, and
+every event, region, model, tree depth, model bank, swap, register setting,
+limit, second-channel match and record backpressure. Triggers leave in event order. The trigger port has no ready, and
 nothing at any other port can delay or suppress a trigger.
 
 ``o_trig_score`` is the winner's score, also when the decision does not pass.
 ``o_trig_parity_err`` is 1 when any node or leaf read of any tree for this
 event had an uncorrectable error, whether or not the tree contributed (see
 Error correction and scrub). A corrected error changes nothing on the trigger
-port.
+port. ``o_trig_limited`` is 1 when the decision passed its threshold and was
+limited by its bucket, in which case ``o_trig_pass`` and ``o_trig_code`` are 0
+(see Trigger limits).
 
 Record stream
 -------------
@@ -438,8 +464,11 @@ are kept and every later one is dropped until the sink takes beats again.
      - Stage coordinate
    * - 81:80
      - Region
-   * - 83:82
+   * - 82
      - 0
+   * - 83
+     - Matched: a second-channel record was selected for this event (see
+       Second sensor channel)
    * - 86:84
      - Class
    * - 87
@@ -453,14 +482,15 @@ are kept and every later one is dropped until the sink takes beats again.
    * - 94
      - Corrected error: a model read for this event had a corrected error
    * - 95
-     - 0
+     - Limited, as ``o_trig_limited``
    * - 127:96
      - Winning score, sign-extended to 32 bits
 
 Beat 1 carries the scores of classes 0 to 3 and beat 2 those of classes 4 to
 7, class ``c`` of the beat in bits ``32(c mod 4)+31`` to ``32(c mod 4)``, each
 sign-extended to 32 bits. Every field of a record but the bank equals the same
-field of the event's trigger, and the corrected-error bit has no trigger field.
+field of the event's trigger, and the corrected-error and matched bits have no
+trigger field.
 
 Model image
 -----------
@@ -673,8 +703,8 @@ Model banks
 
 Every engine holds two banks of the model, 0 and 1. A bank is a whole model
 image: the node levels and leaves of every lane, the slot tags and the bias
-table. ``CLASS_EN``, ``THRESH`` and ``CODE`` also exist once per bank, and a
-bank together with its decision registers is a recipe. Every accepted event
+table. ``CLASS_EN``, ``THRESH``, ``CODE`` and ``LIMIT_MAP`` also exist once per
+bank, and a bank together with its decision registers is a recipe. Every accepted event
 is computed with one bank and decided with that bank's registers from start
 to end, whatever happens to the other bank or to ``ACTIVE_BANK`` while it is
 in flight. An event is in flight from the cycle after its deciding beat up to
@@ -1322,6 +1352,247 @@ Calibrating thresholds
    threshold T at a bin edge (T = base + (i - 1) x 2^k) would have passed is
    the sum of bins i to 63. Choose ``THRESH[r][c]`` from that tail.
 
+Trigger limits
+--------------
+
+A storm of nuisance events of one class can fire the patch-capture trigger
+faster than the capture system takes images, and then real defects of other
+classes lose their captures. Eight token buckets cap the rate of passing
+triggers. Limiting never drops or delays a decision: every accepted event
+still leaves the trigger port exactly ``L`` cycles after its eighth beat. A
+limited decision leaves with ``o_trig_pass`` 0, ``o_trig_code`` 0 and
+``o_trig_limited`` 1, and its class and scores unchanged. Software that never
+enables a bucket sees the behaviour of version 1.4.
+
+Buckets and map
+~~~~~~~~~~~~~~~
+
+The eight buckets belong to the capture system, not to a recipe. Each bank
+holds a map ``LIMIT_MAP[r]`` per region that names, for each class c, the
+bucket of that class (field ``BUCKET``, 0 to 7) or none (field ``NONE`` set).
+The map is a decision register of its bank, like ``THRESH``, ``CLASS_EN`` and
+``CODE``. It is sampled with them, and writes to it follow the same rules,
+including the wait for a bank that is not active and has events in flight
+(see Model banks). Its reset value maps class c of every region to bucket c,
+so the plain per-class case needs no map writes.
+
+A decision is mapped to bucket b when its winning class maps to b in
+``LIMIT_MAP`` of the event's bank and region. A decision with no enabled class
+reports class 0 and never passes, so it is never limited.
+
+Bucket state
+~~~~~~~~~~~~
+
+Bucket b has ``LIMIT_PERIOD[b]`` (cycles per token, 32 bits), ``LIMIT_BURST[b]``
+(the bucket size, 16 bits), an enable bit ``LIMIT_CTRL.ENABLE[b]``, a token
+count ``LEVEL[b]`` and a period counter. All of them change only at rising
+edges. Below, ``X(t)`` is the value of ``X`` in cycle t, and a register written
+in cycle w is one whose write's ``BVALID`` rises in cycle w.
+
+While bucket b is disabled, ``LEVEL(t)`` is 0 and the counter is stopped. In
+each cycle t in which the bucket is enabled:
+
+* A token is due in cycle t when ``LIMIT_PERIOD`` is not 0 and the counter
+  reaches the end of a period in cycle t. The counter runs so that tokens are
+  due in cycles e + P, e + 2P, ... for a bucket enabled in cycle e with a
+  period of P, as long as the period is not written.
+* ``add(t)`` is 1 when a token is due in cycle t and ``LEVEL(t)`` is below
+  ``LIMIT_BURST(t)``.
+* ``take(t)`` is 1 when a decision reads the bucket in cycle t and takes a
+  token (see Limiting).
+* ``LEVEL(t+1)`` is the smaller of ``LEVEL(t) + add(t) - take(t)`` and
+  ``LIMIT_BURST(t+1)``.
+
+A token added and a token taken in the same cycle leave ``LEVEL`` unchanged.
+``LEVEL`` therefore never exceeds the burst, also across a write of
+``LIMIT_BURST``.
+
+Writes take effect as follows, for a write in cycle w:
+
+* Enabling a disabled bucket fills it: ``LEVEL(w+1)`` is ``LIMIT_BURST(w+1)``,
+  and the first token is due in cycle w + ``LIMIT_PERIOD``. The bucket counts
+  as disabled in cycle w, so a decision that reads it in cycle w is not
+  limited and takes no token. Writing 1 to the bit of an enabled bucket
+  changes nothing.
+* Disabling a bucket stops it: ``LEVEL(w+1)`` is 0. A decision that reads it
+  in cycle w still sees it enabled with ``LEVEL(w)``.
+* A write of ``LIMIT_PERIOD`` with P' while the bucket is enabled restarts the
+  count from the smaller of the cycles still to run and P'. If the next token
+  was due in cycle w + k (k of 1 or more, counting a token due in cycle w as
+  already given), it is now due in cycle w + min(k, P'), and tokens follow
+  every P' cycles from there. A period of 0 stops the tokens. A write of a
+  period other than 0 to a bucket whose period was 0 makes the first token
+  due in cycle w + P'. Rewriting the same period therefore never delays a
+  token.
+* A write of ``LIMIT_BURST`` is in effect from cycle w + 1, so ``LEVEL(w+1)`` is
+  clamped to it and ``add(w)`` still compares with the old burst. A burst
+  below ``LEVEL`` lowers ``LEVEL`` to it.
+
+A period of 0 adds no tokens, so an enabled bucket then only drains and gives
+a fixed number of passing triggers per enable. A burst of 0 limits every
+passing decision mapped to the bucket. The rate of bucket b is 575 MHz
+divided by ``LIMIT_PERIOD[b]`` tokens per second, from about 0.13 per second
+at a period of 2^32 - 1.
+
+Limiting
+~~~~~~~~
+
+A decision whose trigger leaves in cycle T reads its bucket in cycle T - 1.
+It takes a token (``take(T-1)`` of its bucket is 1) when it passes its
+threshold, its winning class maps to a bucket b, bucket b is enabled in cycle
+T - 1 and ``LEVEL(T-1)`` of bucket b is 1 or more. It is limited when it
+passes its threshold, maps to an enabled bucket, and that bucket's
+``LEVEL(T-1)`` is 0. A decision that does not pass, or whose class maps to no
+bucket or to a disabled one, takes no token and is never limited. A decision
+with an uncorrectable error is treated like any other.
+
+A limited decision leaves the trigger port with ``o_trig_pass`` 0,
+``o_trig_code`` 0 and ``o_trig_limited`` 1, and every other trigger field as
+without limiting. Its record carries the same pass, code and ``LIMITED`` bits
+in beat 0, with its class and all scores unchanged, so you can see what was
+held back. ``LIMIT_COUNT[b]`` counts the decisions that bucket b limited and
+the ``LIMIT`` cause is set by each of them, both visible from cycle T + 1.
+The histograms bin the scores and are not affected by limiting.
+
+``LIMIT_LEVEL[b]`` reads ``LEVEL`` of bucket b. Decisions leave at least 8
+cycles apart (16 at half rate), so a bucket is read by at most one decision
+in a cycle.
+
+Second sensor channel
+---------------------
+
+The inspection tool sees each location with a second detector channel, whose
+front end reports its candidates on the ch2 stream. Each ch2 record carries
+16 features and the stage coordinate of its location. The block pairs every
+main-stream event with the oldest ch2 record within a window around the
+event's coordinate, and evaluates the ensemble on the main features with
+those 16 in place of the features of two main-stream beats. ``L``, the
+throughput and every main-stream timing rule are unchanged. While
+``CH2_CTRL.ENABLE`` is 0 the block behaves exactly as version 1.5, and every
+ch2 record is dropped and counted.
+
+Records
+~~~~~~~
+
+A ch2 record is two beats framed by ``TLAST``, in the main stream's beat
+layout: beat ``k`` (0 or 1) carries ch2 features ``8k`` to ``8k+7`` in
+``TDATA`` with their invalid flags in ``TUSER[7:0]``, and the first beat
+carries the coordinate in ``TUSER[57:10]``. ``TUSER[9:8]`` is ignored.
+``o_ch2_tready`` is high in every cycle outside reset, and ``TVALID`` may drop
+within or between records.
+
+For matching, a coordinate is read as Y in bits 47:24 and X in bits 23:0, both
+unsigned. A record matches an event when the distance between their X values
+is at most ``CH2_TOL_X`` and the distance between their Y values is at most
+``CH2_TOL_Y``, computed without wrap.
+
+The record buffer holds ``CH2_ENTRIES`` (32) records. Every ch2 record ends
+in exactly one of five ways, so the counters add up to the records seen:
+
+.. list-table:: Record ends
+   :header-rows: 1
+
+   * - End
+     - When
+     - Counter and interrupt cause
+   * - Dropped
+     - At its first beat ``ENABLE`` is 0 or all 32 entries are held, or
+       ``ENABLE`` is 0 in a later cycle up to its last beat. The rest of
+       the record is discarded through ``TLAST``.
+     - ``CH2_DROPPED``, ``CH2``
+   * - Framing error
+     - ``TLAST`` on its first beat, or no ``TLAST`` on its second beat. The
+       rest is discarded through ``TLAST``.
+     - ``CH2_FRAMING``, ``CH2``
+   * - Matched
+     - Selected by an event that is accepted
+     - ``CH2_MATCHED``
+   * - Discarded
+     - Selected by an event that is rejected or has a framing error
+     - ``CH2_DISCARDED``
+   * - Expired
+     - Not selected within ``CH2_AGE`` cycles of its last beat, or held while
+       ``ENABLE`` is 0
+     - ``CH2_EXPIRED``
+
+A record holds an entry from its first beat to the cycle in which it ends,
+and the entry is free for a record whose first beat is in the next cycle. A
+dropped record whose first beat found no entry holds none. The conditions of
+a record's first beat are checked in the order of the table.
+
+Matching
+~~~~~~~~
+
+The match of an event runs when its first beat, in cycle F, is not an
+overrun and ``ENABLE`` is 1 in cycle F. ``ENABLE``, ``CH2_CTRL.BEAT`` and the
+window (``CH2_TOL_X``, ``CH2_TOL_Y``) are taken from cycle F and hold for the
+event up to its outcome, so a later write changes nothing for it. Whether the
+event is later accepted does not matter.
+
+The compare is in cycle F + 2. Its candidates are the records that hold an
+entry in cycle F + 2, have not ended, are not selected by another event,
+whose last beat was in cycle F + 1 or earlier, and that match the event. The
+candidate whose first beat came earliest is selected. A record whose last beat
+meets the event's first beat, or follows it by one cycle, is therefore still
+a candidate.
+
+The event's features at beats ``BEAT`` and ``BEAT`` + 1 (features
+``8 x BEAT`` to ``8 x BEAT + 15``, ``BEAT`` from 0 to 6) are replaced by the
+selected record's 16 features and invalid flags, in the record's order. When
+no record is selected, those 16 features are invalid, so the trees take their
+default directions there. The main stream's data and flags of those two beats
+are not used. An accepted event whose match ran carries ``MATCHED`` in bit 83
+of its record's beat 0 when a record was selected, and counts in
+``CH2_MISSED`` when none was. Accepted events whose match ran are therefore
+``CH2_MATCHED`` plus ``CH2_MISSED``.
+
+A selected record ends in cycle max(F + 4, D + 1), where D is the cycle of
+the event's deciding beat: matched when the event is accepted, discarded
+otherwise. A selected record never expires and is never dropped. Only one
+main-stream event is open at a time, so at most one record is selected at a
+time.
+
+Expiry
+~~~~~~
+
+A record whose last beat is in cycle n and that is not selected expires in
+the first cycle t, from n + 1 on, in which t - n - 1 is at least ``CH2_AGE``
+(its value in cycle t), or in which ``ENABLE`` is 0. No record expires in
+cycles F + 1 to F + 3 of a match, and a record due to expire then expires in
+cycle F + 4 unless it was selected. A record can therefore be a candidate
+when the lead from its last beat to the event's first beat is at most
+``CH2_AGE`` cycles.
+
+Entries and lead
+~~~~~~~~~~~~~~~~
+
+With unbroken beats, a record matched by an accepted event holds its entry
+from its first beat to F + 8, which is its lead D (last beat to the event's
+first beat) plus 10 cycles. With one record and one event every 8 cycles and
+a fixed lead D, a new record finds a free entry as long as D is at most 246
+cycles. At a lead of 247 one record in 33 is dropped and its event finds no
+record. A burst of records faster than one per 8 cycles takes one more entry
+for each record beyond that rate, which lowers the lead the buffer can hold by
+8 cycles per such record. ``CH2_AGE`` must be at least the lead. Records may
+arrive at up to one every 2 cycles.
+
+Loads, fences and swaps
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A direct load closes the main stream and leaves the ch2 stream running. The
+events it rejects discard their selected records, and the other records expire.
+Fences and swaps do not touch the ch2 stream: the features go to the engine
+chosen at the event's first beat.
+
+Counters
+~~~~~~~~
+
+A record's end and an event counted in ``CH2_MISSED`` show in their counters
+from the second cycle after the cycle in which they happen, where a missed
+event happens at its deciding beat. The ``CH2`` cause follows the same timing.
+``CH2_STATUS.ENTRIES`` is the number of records that held an entry in the
+cycle before.
+
 Registers
 ---------
 
@@ -1347,9 +1618,10 @@ and answered with ``OKAY``. The C header ``sw/oph_regs.h`` holds the same map.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010004
-     - [31:16] major, [15:0] minor. Engine fencing came with version 1.3
-       and the score histograms with 1.4.
+     - 0x00010006
+     - [31:16] major, [15:0] minor. Engine fencing came with version 1.3,
+       the score histograms with 1.4, the trigger limits with 1.5 and the
+       second sensor channel with 1.6.
    * - 0x008
      - ``GEOMETRY``
      - RO
@@ -1359,7 +1631,7 @@ and answered with ``OKAY``. The C header ``sw/oph_regs.h`` holds the same map.
    * - 0x00C
      - ``LATENCY``
      - RO
-     - 73
+     - 74
      - [7:0] ``L`` in cycles
    * - 0x010
      - ``CTRL``
@@ -1485,13 +1757,19 @@ and answered with ``OKAY``. The C header ``sw/oph_regs.h`` holds the same map.
      - RW
      - 0
      - Trigger code of class ``c`` of region ``r`` in [4c+3:4c]
+   * - 0x160 + 4r
+     - ``LIMIT_MAP[r]``
+     - RW
+     - 0x76543210
+     - Bucket of class ``c`` of region ``r`` in [4c+2:4c] (``BUCKET``), and
+       [4c+3] (``NONE``) set when the class maps to no bucket
    * - 0x200 + 32r + 4c
      - ``THRESH[r][c]``
      - RW
      - 0
      - [24:0] signed threshold, read back sign-extended to 32 bits
    * - 0x400 + the offset of bank 0
-     - ``CLASS_EN``, ``CODE`` and ``THRESH`` of bank 1
+     - ``CLASS_EN``, ``CODE``, ``LIMIT_MAP`` and ``THRESH`` of bank 1
      - RW
      - as bank 0
      - As bank 0. A write to the registers of a bank that is not active can
@@ -1634,6 +1912,53 @@ and answered with ``OKAY``. The C header ``sw/oph_regs.h`` holds the same map.
      - RO
      - 0
      - Bin ``i`` (0 to 63) of the histogram that ``HIST_PAGE`` selects
+   * - 0xA00
+     - ``LIMIT_CTRL``
+     - RW
+     - 0
+     - [7:0] ``ENABLE``, one bit per bucket
+   * - 0xA20 + 4b
+     - ``LIMIT_PERIOD[b]``
+     - RW
+     - 0
+     - Cycles per token of bucket ``b``, 0 for no tokens
+   * - 0xA40 + 4b
+     - ``LIMIT_BURST[b]``
+     - RW
+     - 0
+     - [15:0] size of bucket ``b``
+   * - 0xA60 + 4b
+     - ``LIMIT_LEVEL[b]``
+     - RO
+     - 0
+     - [15:0] tokens in bucket ``b``, 0 while it is disabled
+   * - 0xB00
+     - ``CH2_CTRL``
+     - RW
+     - 0
+     - [0] ``ENABLE``, [10:8] ``BEAT``, the first of the two main-stream
+       beats whose features the second channel replaces (0 to 6, a value of 7
+       is stored as 6)
+   * - 0xB04
+     - ``CH2_TOL_X``
+     - RW
+     - 0
+     - [23:0] window half-width in X
+   * - 0xB08
+     - ``CH2_TOL_Y``
+     - RW
+     - 0
+     - [23:0] window half-width in Y
+   * - 0xB0C
+     - ``CH2_AGE``
+     - RW
+     - 0xFFFF
+     - [15:0] cycles a record waits after its last beat before it expires
+   * - 0xB10
+     - ``CH2_STATUS``
+     - RO
+     - 0
+     - [5:0] ``ENTRIES``, records holding an entry
 
 .. list-table:: Counters
    :header-rows: 1
@@ -1693,6 +2018,41 @@ and answered with ``OKAY``. The C header ``sw/oph_regs.h`` holds the same map.
      - 0x0A4
      - ``SCRUB_UE``
      - Scrub reads with a UE, up to four in one cycle
+     - saturates
+   * - 10 + b
+     - 0x0A8 + 4b
+     - ``LIMIT_COUNT[b]``
+     - Decisions limited by bucket ``b`` (0 to 7)
+     - saturates
+   * - 18
+     - 0x0C8
+     - ``CH2_MATCHED``
+     - Second-channel records matched by an accepted event
+     - wraps
+   * - 19
+     - 0x0CC
+     - ``CH2_MISSED``
+     - Accepted events whose match found no record
+     - saturates
+   * - 20
+     - 0x0D0
+     - ``CH2_EXPIRED``
+     - Second-channel records expired
+     - saturates
+   * - 21
+     - 0x0D4
+     - ``CH2_DISCARDED``
+     - Second-channel records selected by an event that was not accepted
+     - saturates
+   * - 22
+     - 0x0D8
+     - ``CH2_DROPPED``
+     - Second-channel records dropped
+     - saturates
+   * - 23
+     - 0x0DC
+     - ``CH2_FRAMING``
+     - Second-channel records with a framing error
      - saturates
 
 A counter that increments in the cycle in which software clears it reads 1
@@ -1756,6 +2116,12 @@ Interrupt
    * - 11
      - ``FENCE_ERR``
      - A fence request, from software or automatic, was refused
+   * - 12
+     - ``LIMIT``
+     - A decision is limited
+   * - 13
+     - ``CH2``
+     - A second-channel record is dropped or has a framing error
 
 ``o_irq`` is the registered OR of the causes that are both pending and
 enabled, so it follows a change of either by one cycle. When hardware sets a
@@ -1852,12 +2218,36 @@ Requests that meet
    * - A ``HIST_BIN`` read and an update of the same bin
      - The read returns the count before or after the update (see Score
        histograms)
+   * - A decision and a token added to its bucket in its read cycle
+     - The decision reads ``LEVEL`` before the token, and a take and an add
+       in one cycle leave ``LEVEL`` unchanged
+   * - A ``LIMIT_CTRL`` write and a decision that reads the bucket in the
+       write's cycle
+     - The decision sees the bucket as before the write
+   * - A ``LIMIT_BURST`` or ``LIMIT_PERIOD`` write while the bucket is enabled
+     - See Bucket state under Trigger limits
+   * - A ``LIMIT_MAP`` write and a swap
+     - Each event is limited by the map of its own bank, as sampled with its
+       other decision registers
+   * - A ch2 record whose last beat is in cycle F or F + 1 of an event's first
+       beat F
+     - The record is a candidate of that event's match
+   * - A ch2 record's first beat and an entry freed in the same cycle
+     - The entry is free for records whose first beat comes in the next cycle
+   * - A ``CH2_CTRL``, ``CH2_TOL_X`` or ``CH2_TOL_Y`` write and an event
+     - The event uses the values in effect in the cycle of its first beat
+   * - ``ENABLE`` cleared while a record is arriving
+     - The record is dropped once, and its remaining beats are discarded
+   * - ``ENABLE`` cleared while a record is selected
+     - The record ends with its event, as matched or discarded
+   * - A load request and a match in progress
+     - The match runs, and the rejected event discards its record
 
 Reset
 -----
 
 In every cycle that follows an edge at which ``i_rst_n`` was sampled low, the
-block holds ``o_feat_tready``, ``o_csr_awready``,
+block holds ``o_feat_tready``, ``o_ch2_tready``, ``o_csr_awready``,
 ``o_csr_wready``, ``o_csr_arready`` and ``o_dram_rready`` low, and
 ``o_trig_valid``, ``o_rec_tvalid``, ``o_dram_arvalid``, ``o_csr_bvalid``,
 ``o_csr_rvalid`` and ``o_irq`` low. Reset clears every register to its reset
@@ -1869,7 +2259,9 @@ counts, ``BANK_UE``, the three logs and the injection state, and drops every
 queued write-back and a pending injection. It puts both engines in service,
 clears ``FENCE_CTRL``, ``FENCE_STATUS`` and every ``COPY_VALID`` bit, resets
 the histogram registers and starts the same 256-cycle clear of the bins
-that ``HIST_CTRL.CLEAR`` runs. A write-back or injection cut off by
+that ``HIST_CTRL.CLEAR`` runs. It disables every bucket, so every ``LEVEL`` is
+0, and sets every ``LIMIT_MAP`` to its reset value. It empties the ch2 record
+buffer and resets ``CH2_CTRL`` and the other ch2 registers. A write-back or injection cut off by
 reset leaves no word that is read before the next load, because no bank is
 valid. The model memories keep their contents but every
 event is rejected until a load succeeds, or until a background load
