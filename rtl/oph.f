@@ -19,7 +19,10 @@ rtl/oph_csr_bus.sv
 rtl/oph_csr_control.sv
 rtl/oph_csr_decision.sv
 rtl/oph_csr_scrub.sv
+rtl/oph_csr_limit.sv
+rtl/oph_csr_ch2.sv
 rtl/oph_ingest.sv
+rtl/oph_pair.sv
 rtl/oph_inflight.sv
 rtl/oph_fbuf.sv
 rtl/oph_lane.sv
@@ -31,6 +34,7 @@ rtl/oph_collect.sv
 rtl/oph_engine.sv
 rtl/oph_merge.sv
 rtl/oph_decide.sv
+rtl/oph_limit.sv
 rtl/oph_rec.sv
 rtl/oph_hist.sv
 rtl/oph_hist_bin.sv

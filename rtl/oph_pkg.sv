@@ -128,6 +128,24 @@ package oph_pkg;
   // Cycles from an event's trigger to the last write of its updates
   localparam int HIST_UPDATE_CYCLES = 7;
 
+  // Trigger limits: eight token buckets, each mapped from a class by the decision registers
+  localparam int NUM_BUCKETS = 8;
+  localparam int BUCKET_W = 3;
+  localparam int LIMIT_PERIOD_W = 32;
+  localparam int LIMIT_BURST_W = 16;
+
+  // Second sensor channel: two-beat records of 16 features, held in a buffer of 32 entries
+  localparam int CH2_ENTRIES = 32;
+  localparam int CH2_ENTRY_W = 5;
+  localparam int CH2_BEATS = 2;
+  localparam int CH2_FEATURES = CH2_BEATS * FEATURES_PER_BEAT;
+  localparam int CH2_AXIS_W = 24;
+  localparam int CH2_AGE_W = 16;
+  localparam logic [CH2_AGE_W-1:0] CH2_AGE_RESET = '1;
+  localparam int CH2_LAST_BEAT_INDEX = BEATS_PER_EVENT - CH2_BEATS;
+  // Copies of ENABLE and CH2_AGE, each serving the expiry compares of eight entries
+  localparam int CH2_SETTING_COPIES = 4;
+
   // Metadata queue
   localparam int META_QUEUE_DEPTH = 16;
 
@@ -143,9 +161,11 @@ package oph_pkg;
   localparam int REDUCE_STAGES = 7;
   localparam int MERGE_STAGES = 1;
   localparam int DECIDE_STAGES = 6;
+  localparam int LIMIT_STAGES = 1;
   localparam int ENGINE_STAGES = ISSUE_STAGES + DIST_STAGES + (NUM_SLOTS - 1)
       + DEPTH * LEVEL_STAGES + LEAF_STAGES + REDUCE_STAGES;
-  localparam int LATENCY = INGEST_STAGES + ENGINE_STAGES + MERGE_STAGES + DECIDE_STAGES;
+  localparam int LATENCY = INGEST_STAGES + ENGINE_STAGES + MERGE_STAGES + DECIDE_STAGES
+      + LIMIT_STAGES;
   localparam int LATENCY_LIMIT = 80;
   // Cycles from a scrub command leaving the scrubber to its finding at the scrubber's input
   localparam int SCRUB_RESULT_LATENCY = DIST_STAGES + SCRUB_LANE_LATENCY + COLLECT_STAGES;
@@ -232,6 +252,36 @@ package oph_pkg;
   typedef logic signed [SCORE_W-1:0] score_t;
   typedef lane_sum_t [NUM_CLASSES-1:0] lane_sums_t;
   typedef score_t [NUM_CLASSES-1:0] scores_t;
+  typedef logic [NUM_BUCKETS-1:0] bucket_mask_t;
+  typedef logic [LIMIT_PERIOD_W-1:0] limit_period_t;
+  typedef logic [LIMIT_BURST_W-1:0] limit_burst_t;
+  typedef logic [CH2_AXIS_W-1:0] ch2_tolerance_t;
+  typedef logic [CH2_AGE_W-1:0] ch2_age_t;
+  typedef logic [CH2_ENTRY_W:0] ch2_count_t;
+
+  // Bucket of a class, one LIMIT_MAP field
+  typedef struct packed {
+    logic none;
+    logic [BUCKET_W-1:0] bucket;
+  } limit_target_t;
+
+  typedef limit_target_t [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] limit_maps_t;
+
+  // Reset map, class c to bucket c in every region
+  function automatic limit_target_t [NUM_CLASSES-1:0] limit_map_reset();
+    limit_target_t [NUM_CLASSES-1:0] map;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      map[c].none   = 1'b0;
+      map[c].bucket = BUCKET_W'(c);
+    end
+    return map;
+  endfunction
+
+  // Second-channel features of one record, written to two beats of a staging buffer
+  typedef struct packed {
+    logic [CH2_FEATURES-1:0] invalid;
+    logic [CH2_BEATS*AXIS_DATA_W-1:0] data;
+  } ch2_features_t;
 
   typedef struct packed {
     logic invalid;
@@ -274,6 +324,7 @@ package oph_pkg;
 
   // Event metadata from ingest to merge
   typedef struct packed {
+    logic matched;
     logic engine;
     bank_t bank;
     region_t region;
@@ -300,7 +351,11 @@ package oph_pkg;
   } merged_event_t;
 
   // Decision, also the record payload
+  // Decide fills the bucket of the winning class, and the limiter the limited flag.
   typedef struct packed {
+    limit_target_t target;
+    logic limited;
+    logic matched;
     logic corrected;
     logic uncorrectable;
     bank_t bank;
@@ -426,7 +481,9 @@ package oph_pkg;
   localparam int IRQ_ECC_CE = 9;
   localparam int IRQ_FENCE = 10;
   localparam int IRQ_FENCE_ERR = 11;
-  localparam int NUM_IRQ = 12;
+  localparam int IRQ_LIMIT = 12;
+  localparam int IRQ_CH2 = 13;
+  localparam int NUM_IRQ = 14;
 
   // Hsiao check matrix, one odd-weight column per data bit. Leaf words use columns 0 to 15.
   // Bit j of a column is set when check bit j covers that data bit.

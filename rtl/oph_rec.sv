@@ -41,14 +41,15 @@ module oph_rec
   // Beat 0 of a record
   typedef struct packed {
     logic [SCORE_FIELD_W-1:0] score;
-    logic zero_95;
+    logic limited;
     logic corrected;
     logic uncorrectable;
     logic pass;
     code_t code;
     bank_t bank;
     class_t class_index;
-    logic [1:0] zero_83;
+    logic matched;
+    logic zero_82;
     region_t region;
     coord_t coord;
     seq_t seq;
@@ -57,7 +58,10 @@ module oph_rec
   // Write side
   logic accept;
   logic drop;
+  // The bucket target serves the limiter only
+  /* verilator lint_off UNUSEDSIGNAL */
   decision_t decision_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   scores_t scores_r;
   logic write_active_r;
   logic write_active_nxt;
@@ -156,6 +160,8 @@ module oph_rec
     head.pass = decision_r.pass;
     head.corrected = decision_r.corrected;
     head.uncorrectable = decision_r.uncorrectable;
+    head.matched = decision_r.matched;
+    head.limited = decision_r.limited;
     head.score = SCORE_FIELD_W'(decision_r.score);
   end
 

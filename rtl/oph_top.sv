@@ -21,6 +21,12 @@ module oph_top
   output code_t                     o_trig_code,
   output logic                      o_trig_pass,
   output logic                      o_trig_parity_err,
+  output logic                      o_trig_limited,
+  input  logic                      i_ch2_tvalid,
+  output logic                      o_ch2_tready,
+  input  logic    [AXIS_DATA_W-1:0] i_ch2_tdata,
+  input  logic    [FEAT_USER_W-1:0] i_ch2_tuser,
+  input  logic                      i_ch2_tlast,
   output logic                      o_rec_tvalid,
   input  logic                      i_rec_tready,
   output logic    [AXIS_DATA_W-1:0] o_rec_tdata,
@@ -73,6 +79,27 @@ module oph_top
   bank_t start_bank;
   logic meta_valid;
   event_meta_t meta;
+
+  // Second channel
+  logic pair_start;
+  logic pair_engine;
+  coord_t pair_coord;
+  logic pair_matched;
+  logic [NUM_ENGINES-1:0] ch2_stage_we;
+  logic [BEAT_W-1:0] ch2_stage_beat;
+  ch2_features_t ch2_stage_features;
+  logic [CH2_SETTING_COPIES-1:0] ch2_enable;
+  logic [BEAT_W-1:0] ch2_beat;
+  ch2_tolerance_t ch2_tol_x;
+  ch2_tolerance_t ch2_tol_y;
+  ch2_age_t [CH2_SETTING_COPIES-1:0] ch2_age;
+  ch2_count_t ch2_entries;
+  logic count_ch2_matched;
+  logic count_ch2_missed;
+  ch2_count_t count_ch2_expired;
+  logic count_ch2_discarded;
+  logic count_ch2_dropped;
+  logic count_ch2_framing;
 
   // Banks and swap
   bank_t active_bank;
@@ -149,10 +176,23 @@ module oph_top
   merged_event_t merged_event;
   logic merge_idle;
 
-  // Decide to trigger port and records
+  // Decide to the limiter, and the limiter to the trigger port and records
   logic decision_valid;
   decision_t decision;
   logic decide_idle;
+  logic trigger_valid;
+  decision_t trigger;
+  logic limit_idle;
+  logic [NUM_CLASSES-1:0] trigger_class_en;
+
+  // Trigger limits
+  limit_maps_t limit_map;
+  bucket_mask_t limit_enable;
+  limit_period_t [NUM_BUCKETS-1:0] limit_period;
+  bucket_mask_t limit_period_write;
+  limit_burst_t [NUM_BUCKETS-1:0] limit_burst;
+  limit_burst_t [NUM_BUCKETS-1:0] limit_level;
+  bucket_mask_t count_limited;
 
   // Model load bus
   logic load_request;
@@ -219,6 +259,12 @@ module oph_top
     .i_walk_ue_valid    (ue_valid),
     .i_walk_ue_bank     (walk_ue_bank),
     .i_scrub_ue         (scrub_count_ue),
+    .i_ch2_enable       (ch2_enable[0]),
+    .i_ch2_beat         (ch2_beat),
+    .i_pair_matched     (pair_matched),
+    .o_pair_start       (pair_start),
+    .o_pair_engine      (pair_engine),
+    .o_pair_coord       (pair_coord),
     .o_closed           (ingest_closed),
     .o_stage_we         (stage_we),
     .o_stage_beat       (stage_beat),
@@ -248,6 +294,39 @@ module oph_top
     .o_fence_auto_engine(fence_auto_engine)
   );
 
+  // Second channel record buffer and match
+  oph_pair u_pair (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_ch2_tvalid       (i_ch2_tvalid),
+    .o_ch2_tready       (o_ch2_tready),
+    .i_ch2_tdata        (i_ch2_tdata),
+    .i_ch2_tuser        (i_ch2_tuser),
+    .i_ch2_tlast        (i_ch2_tlast),
+    .i_enable           (ch2_enable),
+    .i_beat             (ch2_beat),
+    .i_tol_x            (ch2_tol_x),
+    .i_tol_y            (ch2_tol_y),
+    .i_age              (ch2_age),
+    .i_match_start      (pair_start),
+    .i_match_engine     (pair_engine),
+    .i_match_coord      (pair_coord),
+    .i_outcome_accepted (count_accepted),
+    .i_outcome_rejected (count_rejected),
+    .i_outcome_framing  (count_framing),
+    .o_matched          (pair_matched),
+    .o_stage_we         (ch2_stage_we),
+    .o_stage_beat       (ch2_stage_beat),
+    .o_stage_features   (ch2_stage_features),
+    .o_entries          (ch2_entries),
+    .o_count_matched    (count_ch2_matched),
+    .o_count_missed     (count_ch2_missed),
+    .o_count_expired    (count_ch2_expired),
+    .o_count_discarded  (count_ch2_discarded),
+    .o_count_dropped    (count_ch2_dropped),
+    .o_count_framing    (count_ch2_framing)
+  );
+
   // Gather each engine's start copies
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : gen_engine_start
     for (genvar c = 0; c < START_COPIES; c++) begin : gen_copy
@@ -265,8 +344,8 @@ module oph_top
     .i_rst_n        (i_rst_n),
     .i_accept       (meta_valid),
     .i_accept_bank  (meta.bank),
-    .i_retire       (decision_valid),
-    .i_retire_bank  (decision.bank),
+    .i_retire       (trigger_valid),
+    .i_retire_bank  (trigger.bank),
     .o_bank_busy    (bank_busy),
     .i_accept_engine(meta.engine),
     .i_result_valid (event_valid),
@@ -286,6 +365,9 @@ module oph_top
       .i_stage_beat         (stage_beat),
       .i_stage_data         (stage_data),
       .i_stage_invalid      (stage_invalid),
+      .i_ch2_we             (ch2_stage_we[e]),
+      .i_ch2_beat           (ch2_stage_beat),
+      .i_ch2_features       (ch2_stage_features),
       .i_start              (engine_start[e]),
       .i_start_region       (start_region),
       .i_start_seq          (start_seq),
@@ -359,32 +441,53 @@ module oph_top
     .i_class_en      (class_en),
     .i_thresh        (thresh),
     .i_code          (code),
+    .i_limit_map     (limit_map),
     .o_decision_valid(decision_valid),
     .o_decision      (decision),
     .o_class_en      (decision_class_en),
     .o_idle          (decide_idle)
   );
 
-  // Trigger port
-  assign o_trig_valid = decision_valid;
-  assign o_trig_seq = decision.seq;
-  assign o_trig_coord = decision.coord;
-  assign o_trig_region = decision.region;
-  assign o_trig_class = decision.class_index;
-  assign o_trig_score = decision.score;
-  assign o_trig_code = decision.code;
-  assign o_trig_pass = decision.pass;
-  assign o_trig_parity_err = decision.uncorrectable;
+  // Trigger limits
+  oph_limit u_limit (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_decision_valid(decision_valid),
+    .i_decision      (decision),
+    .i_class_en      (decision_class_en),
+    .i_enable        (limit_enable),
+    .i_period        (limit_period),
+    .i_period_write  (limit_period_write),
+    .i_burst         (limit_burst),
+    .o_level         (limit_level),
+    .o_count_limited (count_limited),
+    .o_trigger_valid (trigger_valid),
+    .o_trigger       (trigger),
+    .o_class_en      (trigger_class_en),
+    .o_idle          (limit_idle)
+  );
 
-  assign count_uncorrectable = decision_valid && decision.uncorrectable;
-  assign count_corrected = decision_valid && decision.corrected;
+  // Trigger port
+  assign o_trig_valid = trigger_valid;
+  assign o_trig_seq = trigger.seq;
+  assign o_trig_coord = trigger.coord;
+  assign o_trig_region = trigger.region;
+  assign o_trig_class = trigger.class_index;
+  assign o_trig_score = trigger.score;
+  assign o_trig_code = trigger.code;
+  assign o_trig_pass = trigger.pass;
+  assign o_trig_parity_err = trigger.uncorrectable;
+  assign o_trig_limited = trigger.limited;
+
+  assign count_uncorrectable = trigger_valid && trigger.uncorrectable;
+  assign count_corrected = trigger_valid && trigger.corrected;
 
   // Record stream
   oph_rec u_rec (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
-    .i_decision_valid(decision_valid),
-    .i_decision      (decision),
+    .i_decision_valid(trigger_valid),
+    .i_decision      (trigger),
     .o_rec_tvalid    (o_rec_tvalid),
     .i_rec_tready    (i_rec_tready),
     .o_rec_tdata     (o_rec_tdata),
@@ -397,9 +500,9 @@ module oph_top
   oph_hist u_hist (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
-    .i_decision_valid(decision_valid),
-    .i_decision      (decision),
-    .i_class_en      (decision_class_en),
+    .i_decision_valid(trigger_valid),
+    .i_decision      (trigger),
+    .i_class_en      (trigger_class_en),
     .i_write_pending (hist_write_pending),
     .i_write         (hist_write),
     .i_write_address (hist_write_address),
@@ -423,7 +526,7 @@ module oph_top
     .i_start_addr         (csr_load_addr),
     .o_load_request       (load_request),
     .i_ingest_closed      (ingest_closed),
-    .i_pipe_idle          (merge_idle && decide_idle),
+    .i_pipe_idle          (merge_idle && decide_idle && limit_idle),
     .i_active_bank        (active_bank),
     .i_swap_armed         (swap_armed),
     .i_bank_busy          (bank_busy),
@@ -567,6 +670,25 @@ module oph_top
     .o_class_en          (class_en),
     .o_thresh            (thresh),
     .o_code              (code),
+    .o_limit_map         (limit_map),
+    .o_limit_enable      (limit_enable),
+    .o_limit_period      (limit_period),
+    .o_limit_period_write(limit_period_write),
+    .o_limit_burst       (limit_burst),
+    .i_limit_level       (limit_level),
+    .i_count_limited     (count_limited),
+    .o_ch2_enable        (ch2_enable),
+    .o_ch2_beat          (ch2_beat),
+    .o_ch2_tol_x         (ch2_tol_x),
+    .o_ch2_tol_y         (ch2_tol_y),
+    .o_ch2_age           (ch2_age),
+    .i_ch2_entries       (ch2_entries),
+    .i_count_ch2_matched (count_ch2_matched),
+    .i_count_ch2_missed  (count_ch2_missed),
+    .i_count_ch2_expired (count_ch2_expired),
+    .i_count_ch2_discarded(count_ch2_discarded),
+    .i_count_ch2_dropped (count_ch2_dropped),
+    .i_count_ch2_framing (count_ch2_framing),
     .o_irq               (o_irq)
   );
 
@@ -625,8 +747,8 @@ module oph_top
 
   // An event keeps the bank it was accepted with up to its trigger
   trigger_bank_a :
-  assert property (o_trig_valid |-> decision.bank == $past(meta.bank, TRIGGER_DELAY))
-  else $error("oph_top: trigger bank %0d differs from the bank at acceptance", decision.bank);
+  assert property (o_trig_valid |-> trigger.bank == $past(meta.bank, TRIGGER_DELAY))
+  else $error("oph_top: trigger bank %0d differs from the bank at acceptance", trigger.bank);
 
   /* verilator lint_on TICKCOUNT */
 
@@ -639,7 +761,7 @@ module oph_top
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_recipe_check
     recipe_kept_a :
     assert property ($changed(
-      {class_en[bank], thresh[bank], code[bank]}
+      {class_en[bank], thresh[bank], code[bank], limit_map[bank]}
     ) |-> active_bank == bank_t'(bank) || !bank_busy[bank])
     else $error("oph_top: decision registers of bank %0d changed under its events", bank);
   end
