@@ -103,9 +103,30 @@ module oph_csr
   output logic                                    o_irq,
 
   // Decision registers of both banks
-  output logic   [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] o_class_en,
-  output score_t [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] o_thresh,
-  output code_t  [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] o_code
+  output logic        [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] o_class_en,
+  output score_t      [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] o_thresh,
+  output code_t       [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] o_code,
+  output limit_maps_t                                                   o_limit_map,
+
+  // Trigger limits and the second channel
+  output bucket_mask_t                     o_limit_enable,
+  output limit_period_t  [NUM_BUCKETS-1:0] o_limit_period,
+  output bucket_mask_t                     o_limit_period_write,
+  output limit_burst_t   [NUM_BUCKETS-1:0] o_limit_burst,
+  input  limit_burst_t   [NUM_BUCKETS-1:0] i_limit_level,
+  input  bucket_mask_t                     i_count_limited,
+  output logic  [CH2_SETTING_COPIES-1:0]   o_ch2_enable,
+  output logic           [     BEAT_W-1:0] o_ch2_beat,
+  output ch2_tolerance_t                   o_ch2_tol_x,
+  output ch2_tolerance_t                   o_ch2_tol_y,
+  output ch2_age_t [CH2_SETTING_COPIES-1:0] o_ch2_age,
+  input  ch2_count_t                       i_ch2_entries,
+  input  logic                             i_count_ch2_matched,
+  input  logic                             i_count_ch2_missed,
+  input  ch2_count_t                       i_count_ch2_expired,
+  input  logic                             i_count_ch2_discarded,
+  input  logic                             i_count_ch2_dropped,
+  input  logic                             i_count_ch2_framing
 );
 
   // Committed write, seen by every register group
@@ -116,6 +137,10 @@ module oph_csr
   group_strobes_t write_strobe;
   thresh_strobes_t thresh_strobe;
   thresh_data_t thresh_data;
+  csr_data_t limit_map_data;
+  csr_strb_t limit_map_strobe;
+  csr_data_t limit_ch2_data;
+  csr_strb_t merge_strobe;
   logic write_decision;
   bank_t write_bank;
   logic decision_held;
@@ -131,11 +156,13 @@ module oph_csr
   csr_data_t read_counters;
   csr_data_t read_logs;
   csr_data_t read_scrub;
+  csr_data_t read_limit;
+  csr_data_t read_ch2;
   csr_data_t read_data;
 
   // Causes and counts
   logic swap_refused;
-  logic [NUM_EVENT_COUNTERS-1:0] events;
+  count_step_t [NUM_COUNTERS-1:0] count_steps;
 
   // Bus slave
   oph_csr_bus u_bus (
@@ -164,6 +191,10 @@ module oph_csr
     .o_group_strobe      (write_strobe),
     .o_thresh_strobe     (thresh_strobe),
     .o_thresh_data       (thresh_data),
+    .o_limit_map_data    (limit_map_data),
+    .o_limit_map_strobe  (limit_map_strobe),
+    .o_limit_ch2_data    (limit_ch2_data),
+    .o_merge_strobe      (merge_strobe),
     .o_write_decision    (write_decision),
     .o_write_bank        (write_bank),
     .i_write_held        (write_held),
@@ -188,7 +219,8 @@ module oph_csr
   assign o_hist_write_pending = hist_write_pending;
 
   // Each group reads 0 outside its own registers
-  assign read_data = read_control | read_decision | read_counters | read_logs | read_scrub;
+  assign read_data = read_control | read_decision | read_counters | read_logs | read_scrub |
+      read_limit | read_ch2;
 
   // Control, load and swap
   oph_csr_control #(
@@ -200,6 +232,7 @@ module oph_csr
     .i_write_address     (write_address),
     .i_write_data        (write_data),
     .i_write_strobe      (write_strobe[GROUP_CONTROL]),
+    .i_merge_strobe      (merge_strobe),
     .i_read              (group_read[GROUP_CONTROL]),
     .i_read_address      (read_address[GROUP_CONTROL]),
     .o_read_data         (read_control),
@@ -244,37 +277,91 @@ module oph_csr
 
   // Decision registers and their write hold
   oph_csr_decision u_decision (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_write         (write),
-    .i_write_address (write_address),
-    .i_write_data    (write_data),
-    .i_write_strobe  (write_strobe[GROUP_DECISION]),
-    .i_thresh_strobe (thresh_strobe),
-    .i_thresh_data   (thresh_data),
-    .i_write_decision(write_decision),
-    .i_write_bank    (write_bank),
-    .o_write_held    (decision_held),
-    .i_read          (group_read[GROUP_DECISION]),
-    .i_read_address  (read_address[GROUP_DECISION]),
-    .o_read_data     (read_decision),
-    .i_bank_busy     (i_bank_busy),
-    .i_active_bank   (i_active_bank),
-    .i_swap_may_come (i_swap_may_come),
-    .o_class_en      (o_class_en),
-    .o_thresh        (o_thresh),
-    .o_code          (o_code)
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_write           (write),
+    .i_write_address   (write_address),
+    .i_write_data      (write_data),
+    .i_write_strobe    (write_strobe[GROUP_DECISION]),
+    .i_thresh_strobe   (thresh_strobe),
+    .i_thresh_data     (thresh_data),
+    .i_limit_map_data  (limit_map_data),
+    .i_limit_map_strobe(limit_map_strobe),
+    .i_write_decision  (write_decision),
+    .i_write_bank      (write_bank),
+    .o_write_held      (decision_held),
+    .i_read            (group_read[GROUP_DECISION]),
+    .i_read_address    (read_address[GROUP_DECISION]),
+    .o_read_data       (read_decision),
+    .i_bank_busy       (i_bank_busy),
+    .i_active_bank     (i_active_bank),
+    .i_swap_may_come   (i_swap_may_come),
+    .o_class_en        (o_class_en),
+    .o_thresh          (o_thresh),
+    .o_code            (o_code),
+    .o_limit_map       (o_limit_map)
   );
 
-  // Counters
-  assign events[COUNT_ACCEPTED] = i_count_accepted;
-  assign events[COUNT_OVERRUN] = i_count_overrun;
-  assign events[COUNT_REJECTED] = i_count_rejected;
-  assign events[COUNT_FRAMING] = i_count_framing;
-  assign events[COUNT_REC_SENT] = i_count_rec_sent;
-  assign events[COUNT_REC_DROPPED] = i_count_rec_dropped;
-  assign events[COUNT_UNCORRECTABLE] = i_count_uncorrectable;
-  assign events[COUNT_CORRECTED] = i_count_corrected;
+  // Trigger limit registers, written from the data copy they share with the second channel
+  oph_csr_limit u_limit (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_write        (write),
+    .i_write_address(write_address),
+    .i_write_data   (limit_ch2_data),
+    .i_write_strobe (write_strobe[GROUP_LIMIT]),
+    .i_read         (group_read[GROUP_LIMIT]),
+    .i_read_address (read_address[GROUP_LIMIT]),
+    .o_read_data    (read_limit),
+    .o_enable       (o_limit_enable),
+    .o_period       (o_limit_period),
+    .o_period_write (o_limit_period_write),
+    .o_burst        (o_limit_burst),
+    .i_level        (i_limit_level)
+  );
+
+  // Second channel registers
+  oph_csr_ch2 u_ch2 (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_write        (write),
+    .i_write_address(write_address),
+    .i_write_data   (limit_ch2_data),
+    .i_write_strobe (write_strobe[GROUP_CH2]),
+    .i_read         (group_read[GROUP_CH2]),
+    .i_read_address (read_address[GROUP_CH2]),
+    .o_read_data    (read_ch2),
+    .o_enable       (o_ch2_enable),
+    .o_beat         (o_ch2_beat),
+    .o_tol_x        (o_ch2_tol_x),
+    .o_tol_y        (o_ch2_tol_y),
+    .o_age          (o_ch2_age),
+    .i_entries      (i_ch2_entries)
+  );
+
+  // Count steps in the order of the counter table
+  always_comb begin
+    count_steps = '0;
+    count_steps[COUNT_ACCEPTED] = count_step_t'(i_count_accepted);
+    count_steps[COUNT_OVERRUN] = count_step_t'(i_count_overrun);
+    count_steps[COUNT_REJECTED] = count_step_t'(i_count_rejected);
+    count_steps[COUNT_FRAMING] = count_step_t'(i_count_framing);
+    count_steps[COUNT_REC_SENT] = count_step_t'(i_count_rec_sent);
+    count_steps[COUNT_REC_DROPPED] = count_step_t'(i_count_rec_dropped);
+    count_steps[COUNT_UNCORRECTABLE] = count_step_t'(i_count_uncorrectable);
+    count_steps[COUNT_CORRECTED] = count_step_t'(i_count_corrected);
+    count_steps[COUNT_SCRUB_CE] = count_step_t'(count_ones(i_scrub_count_ce));
+    count_steps[COUNT_SCRUB_UE] = count_step_t'(count_ones(i_scrub_count_ue));
+    for (int b = 0; b < NUM_BUCKETS; b++) begin
+      count_steps[COUNT_LIMIT+b] = count_step_t'(i_count_limited[b]);
+    end
+    count_steps[COUNT_CH2_MATCHED] = count_step_t'(i_count_ch2_matched);
+    count_steps[COUNT_CH2_MISSED] = count_step_t'(i_count_ch2_missed);
+    count_steps[COUNT_CH2_EXPIRED] = count_step_t'(i_count_ch2_expired);
+    count_steps[COUNT_CH2_DISCARDED] = count_step_t'(i_count_ch2_discarded);
+    count_steps[COUNT_CH2_DROPPED] = count_step_t'(i_count_ch2_dropped);
+    count_steps[COUNT_CH2_FRAMING] = count_step_t'(i_count_ch2_framing);
+  end
 
   oph_csr_counters u_counters (
     .i_clk          (i_clk),
@@ -286,9 +373,7 @@ module oph_csr
     .i_read         (group_read[GROUP_COUNTERS]),
     .i_read_address (read_address[GROUP_COUNTERS]),
     .o_read_data    (read_counters),
-    .i_events       (events),
-    .i_scrub_ce     (i_scrub_count_ce),
-    .i_scrub_ue     (i_scrub_count_ue)
+    .i_steps        (count_steps)
   );
 
   // Logs, bank error flags and interrupt
@@ -321,6 +406,9 @@ module oph_csr
     .i_fenced            (i_fenced),
     .i_fence_refused     (i_fence_refused),
     .i_fence_auto_done   (i_fence_auto_done),
+    .i_limited           (i_count_limited),
+    .i_ch2_dropped       (i_count_ch2_dropped),
+    .i_ch2_framing       (i_count_ch2_framing),
     .o_engine_bank_ue    (engine_bank_ue),
     .o_irq               (o_irq)
   );
@@ -355,7 +443,7 @@ module oph_csr
   // Assertions
 `ifndef SYNTHESIS
   logic bvalid_r;
-  logic [6:0] commands;
+  logic [7:0] commands;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -372,7 +460,8 @@ module oph_csr
     o_swap_cancel,
     |o_inject_start,
     o_inject_cancel,
-    o_fence_write
+    o_fence_write,
+    |o_limit_period_write
   };
 
   // Requests to the loader, the ingest and the engines go with their write response
@@ -387,7 +476,7 @@ module oph_csr
   read_groups_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {read_control != '0, read_decision != '0, read_counters != '0, read_logs != '0,
-                read_scrub != '0}
+                read_scrub != '0, read_limit != '0, read_ch2 != '0}
   ) || !$past(
       read
   ))
@@ -398,6 +487,33 @@ module oph_csr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_hist_write |-> o_hist_write_pending && !i_hist_write_hold)
   else $error("oph_csr: histogram write completed under the unit's hold");
+
+  // The scrub counters take one count per engine and bank that reports
+  scrub_steps_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      count_steps[COUNT_SCRUB_CE] == count_step_t'($countones(
+      i_scrub_count_ce
+  )) && count_steps[COUNT_SCRUB_UE] == count_step_t'($countones(
+      i_scrub_count_ue
+  )))
+  else $error("oph_csr: scrub step differs from its pulses");
+
+  // Settings of the limiter and the second channel change only after a commit
+  settings_kept_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !write |=> $stable(
+      {
+        o_limit_map,
+        o_limit_enable,
+        o_limit_period,
+        o_limit_burst,
+        o_ch2_enable,
+        o_ch2_beat,
+        o_ch2_tol_x,
+        o_ch2_tol_y,
+        o_ch2_age
+      }
+  ))
+  else $error("oph_csr: limit or second channel setting changed without a write");
 
   reset_quiet_a :
   assert property (@(posedge i_clk) !i_rst_n |=> commands == '0 && !o_irq && !o_hist_write &&

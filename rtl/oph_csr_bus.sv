@@ -35,6 +35,10 @@ module oph_csr_bus
   output group_strobes_t         o_group_strobe,
   output thresh_strobes_t        o_thresh_strobe,
   output thresh_data_t           o_thresh_data,
+  output csr_data_t              o_limit_map_data,
+  output csr_strb_t              o_limit_map_strobe,
+  output csr_data_t              o_limit_ch2_data,
+  output csr_strb_t              o_merge_strobe,
   output logic                   o_write_decision,
   output bank_t                  o_write_bank,
   input  logic                   i_write_held,
@@ -54,11 +58,12 @@ module oph_csr_bus
 );
 
   // Write data buffer: the data and strobes, and copies of them for the histogram unit, the
-  // groups and each bank and region of thresholds
+  // groups, each bank and region of thresholds, the limit maps, the trigger limit and second
+  // channel groups together, and the load address
   localparam int THRESH_COPIES = NUM_BANKS * NUM_REGIONS;
   localparam int STRB_W = CSR_DATA_W / 8;
   localparam int WRITE_BUFFER_W =
-      (2 + THRESH_COPIES) * CSR_DATA_W + (2 + NUM_GROUPS + THRESH_COPIES) * STRB_W;
+      (4 + THRESH_COPIES) * CSR_DATA_W + (4 + NUM_GROUPS + THRESH_COPIES) * STRB_W;
   // A register that holds its value takes its load enable on up to three pins of its input
   // gate, so a slice of 8 bits keeps each copy of the enable under 32 loads.
   localparam int WRITE_SLICE_W = 8;
@@ -71,7 +76,7 @@ module oph_csr_bus
   logic b_fire;
   logic r_fire;
   logic aw_full_r;
-  logic [CSR_ADDR_W-1:2] aw_word_r;
+  csr_word_t aw_word_r;
   csr_addr_t aw_address;
   logic aw_decision_r;
   bank_t aw_bank_r;
@@ -85,6 +90,10 @@ module oph_csr_bus
   group_strobes_t group_strb;
   thresh_strobes_t thresh_strb;
   thresh_data_t thresh_data;
+  csr_data_t limit_map_data;
+  csr_strb_t limit_map_strb;
+  csr_data_t limit_ch2_data;
+  csr_strb_t merge_strb;
   logic write_ready;
   logic commit;
   logic bvalid_r;
@@ -102,8 +111,8 @@ module oph_csr_bus
   logic read_step1_r;
   logic read_step2_r;
   group_slices_t group_read_r;
-  logic [CSR_ADDR_W-1:2] read_word_r;
-  logic [CSR_ADDR_W-1:2] group_word_r[NUM_GROUPS];
+  csr_word_t read_word_r;
+  csr_word_t group_word_r[NUM_GROUPS];
   csr_addr_t read_address;
   logic read_hit_r;
   csr_slices_t rdata_hit_r;
@@ -184,25 +193,32 @@ module oph_csr_bus
   // Buffer the address, decoded for the holds
   always_ff @(posedge i_clk) begin
     if (aw_fire) begin
-      aw_word_r         <= i_csr_awaddr[CSR_ADDR_W-1:2];
-      aw_decision_r     <= is_decision(i_csr_awaddr[CSR_ADDR_W-1:4]);
+      aw_word_r         <= i_csr_awaddr[CSR_ADDR_W-1:WORD_LSB];
+      aw_decision_r     <= is_decision(i_csr_awaddr[CSR_ADDR_W-1:ROW_LSB]);
       aw_bank_r         <= i_csr_awaddr[BANK_BIT];
-      aw_hist_r         <= is_hist_writable(i_csr_awaddr[CSR_ADDR_W-1:2]);
-      hist_write_word_r <= i_csr_awaddr[2+:HIST_REG_ADDR_W];
+      aw_hist_r         <= is_hist_writable(i_csr_awaddr[CSR_ADDR_W-1:WORD_LSB]);
+      hist_write_word_r <= i_csr_awaddr[WORD_LSB+:HIST_REG_ADDR_W];
     end
   end
 
   // Take the write data and strobes in every cycle in which WREADY is high
-  // Loaded under the handshake, WVALID would enable some 380 register bits, so the buffer
+  // Loaded under the handshake, WVALID would enable some 460 register bits, so the buffer
   // loads under registered copies of WREADY instead, formed from its next state. It stops at
   // the handshake's data. WREADY rises again only after the commit, so the data stays
   // through the cycle in which BVALID rises, and what the buffer takes after that is never
   // used. The threshold registers take most of the write loads, so each of their copies
-  // serves eight of them.
+  // serves eight of them. The limit maps and the bucket registers take eight loads a bit each,
+  // which the groups' shared copy has no room for, so they have copies of their own. A byte
+  // merge takes up to three gate pins per bit of a strobe's byte, so the control group merges
+  // LOAD_ADDR_LO from a strobe copy of its own and SWAP_SEQ from the group's copy.
   assign write_buffer_in = {
     {THRESH_COPIES{i_csr_wdata}},
     {THRESH_COPIES{i_csr_wstrb}},
     {NUM_GROUPS{i_csr_wstrb}},
+    i_csr_wstrb,
+    i_csr_wdata,
+    i_csr_wstrb,
+    i_csr_wdata,
     i_csr_wdata,
     i_csr_wstrb,
     i_csr_wdata,
@@ -221,10 +237,20 @@ module oph_csr_bus
   );
 
   assign {
-    thresh_data, thresh_strb, group_strb, hist_write_data, hist_write_strobe, w_data, w_strb
+    thresh_data,
+    thresh_strb,
+    group_strb,
+    merge_strb,
+    limit_map_data,
+    limit_map_strb,
+    limit_ch2_data,
+    hist_write_data,
+    hist_write_strobe,
+    w_data,
+    w_strb
   } = write_buffer;
 
-  assign aw_address  = {aw_word_r, 2'b00};
+  assign aw_address = {aw_word_r, WORD_LSB'(0)};
 
   // Read step 1, take the address
   // A read of the histogram window skips the response of step 3 and waits for
@@ -253,11 +279,11 @@ module oph_csr_bus
       group_read_r <= {NUM_GROUPS * NUM_SLICES{ar_fire}};
       read_step2_r <= read_step1_r;
       if (ar_fire) begin
-        read_hist_r <= is_hist(i_csr_araddr[CSR_ADDR_W-1:2]);
+        read_hist_r <= is_hist(i_csr_araddr[CSR_ADDR_W-1:WORD_LSB]);
       end
-      hist_read_r <= ar_fire && is_hist(i_csr_araddr[CSR_ADDR_W-1:2]);
+      hist_read_r <= ar_fire && is_hist(i_csr_araddr[CSR_ADDR_W-1:WORD_LSB]);
       if (ar_fire) begin
-        hist_wait_r <= is_hist(i_csr_araddr[CSR_ADDR_W-1:2]);
+        hist_wait_r <= is_hist(i_csr_araddr[CSR_ADDR_W-1:WORD_LSB]);
       end else if (i_hist_read_valid) begin
         hist_wait_r <= 1'b0;
       end
@@ -274,11 +300,11 @@ module oph_csr_bus
   // Take the address for the map decode, and a copy for each group's decode
   always_ff @(posedge i_clk) begin
     if (ar_fire) begin
-      read_word_r <= i_csr_araddr[CSR_ADDR_W-1:2];
+      read_word_r <= i_csr_araddr[CSR_ADDR_W-1:WORD_LSB];
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        group_word_r[g] <= i_csr_araddr[CSR_ADDR_W-1:2];
+        group_word_r[g] <= i_csr_araddr[CSR_ADDR_W-1:WORD_LSB];
       end
-      hist_read_word_r <= i_csr_araddr[2+:HIST_REG_ADDR_W];
+      hist_read_word_r <= i_csr_araddr[WORD_LSB+:HIST_REG_ADDR_W];
     end
   end
 
@@ -290,7 +316,7 @@ module oph_csr_bus
   end
 
   // Read step 2, the register groups take their values
-  assign read_address = {read_word_r, 2'b00};
+  assign read_address = {read_word_r, WORD_LSB'(0)};
 
   // The histogram window is mapped, but its data comes from the unit, not the groups
   always_ff @(posedge i_clk) begin
@@ -332,6 +358,10 @@ module oph_csr_bus
   assign o_group_strobe = group_strb;
   assign o_thresh_strobe = thresh_strb;
   assign o_thresh_data = thresh_data;
+  assign o_limit_map_data = limit_map_data;
+  assign o_limit_map_strobe = limit_map_strb;
+  assign o_limit_ch2_data = limit_ch2_data;
+  assign o_merge_strobe = merge_strb;
   assign o_write_decision = aw_decision_r;
   assign o_write_bank = aw_bank_r;
   assign o_read = read_step1_r;
@@ -345,7 +375,7 @@ module oph_csr_bus
   assign o_hist_read_address = hist_read_word_r;
 
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : gen_group_address
-    assign o_group_read_address[g] = {group_word_r[g], 2'b00};
+    assign o_group_read_address[g] = {group_word_r[g], WORD_LSB'(0)};
   end
 
   // Assertions
@@ -428,7 +458,7 @@ module oph_csr_bus
       aw_address[CSR_ADDR_W-1:4]
   ) && aw_bank_r == aw_address[BANK_BIT] && aw_hist_r == is_hist_writable(
       aw_word_r
-  ) && hist_write_word_r == aw_address[2+:HIST_REG_ADDR_W])
+  ) && hist_write_word_r == aw_address[WORD_LSB+:HIST_REG_ADDR_W])
   else $error("oph_csr_bus: held write decoded from another address");
 
   // A histogram write leaves only from a complete buffer that is not held
@@ -442,7 +472,7 @@ module oph_csr_bus
   hist_request_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_hist_read |-> read_hist_r && hist_wait_r &&
-      hist_read_word_r == read_address[2+:HIST_REG_ADDR_W])
+      hist_read_word_r == read_address[WORD_LSB+:HIST_REG_ADDR_W])
   else $error("oph_csr_bus: histogram read request without its read");
 
   hist_answer_a :
@@ -473,7 +503,8 @@ module oph_csr_bus
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (!w_full_r && !bvalid_r) || (group_strb == {NUM_GROUPS{w_strb}} &&
       thresh_strb == {NUM_BANKS * NUM_REGIONS{w_strb}} &&
-      thresh_data == {NUM_BANKS * NUM_REGIONS{w_data}}))
+      thresh_data == {NUM_BANKS * NUM_REGIONS{w_data}} && limit_map_data == w_data &&
+      limit_map_strb == w_strb && limit_ch2_data == w_data && merge_strb == w_strb))
   else $error("oph_csr_bus: write strobe copies differ from their original");
 
   reset_quiet_a :
@@ -501,7 +532,9 @@ module oph_csr_bus
                     ((!w_full_r && !bvalid_r) ||
                      (group_strb == {NUM_GROUPS{w_strb}} &&
                       thresh_strb == {NUM_BANKS * NUM_REGIONS{w_strb}} &&
-                      thresh_data == {NUM_BANKS * NUM_REGIONS{w_data}}))));
+                      thresh_data == {NUM_BANKS * NUM_REGIONS{w_data}} &&
+                      limit_map_data == w_data && limit_map_strb == w_strb &&
+                      limit_ch2_data == w_data && merge_strb == w_strb))));
 `endif
 
 endmodule

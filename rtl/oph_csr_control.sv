@@ -12,6 +12,7 @@ module oph_csr_control
   input  csr_addr_t                      i_write_address,
   input  csr_data_t                      i_write_data,
   input  csr_strb_t                      i_write_strobe,
+  input  csr_strb_t                      i_merge_strobe,
   input  csr_slices_t                    i_read,
   input  csr_addr_t                      i_read_address,
   output csr_data_t                      o_read_data,
@@ -102,6 +103,7 @@ module oph_csr_control
   logic swap_refused_clear;
 
   // Fence requests and status
+  logic fence_request;
   logic fence_write_r;
   engine_mask_t fence_value_r;
   logic fence_auto_r;
@@ -140,8 +142,8 @@ module oph_csr_control
       load_addr_lo_r <= '0;
       load_addr_hi_r <= '0;
     end else begin
-      if (select_ctrl && i_write_strobe[0]) begin
-        hold_r <= i_write_data[0];
+      if (select_ctrl && i_write_strobe[field_byte(CTRL_HOLD)]) begin
+        hold_r <= i_write_data[CTRL_HOLD];
       end
       load_start_r <= select_load_ctrl &&
           (write_bits[LOAD_CTRL_START] != write_bits[LOAD_CTRL_SHADOW]);
@@ -152,10 +154,10 @@ module oph_csr_control
         select_load_ctrl && write_bits[LOAD_CTRL_START] && write_bits[LOAD_CTRL_SHADOW]
       };
       if (select_addr_lo) begin
-        load_addr_lo_r <= merge_bytes(load_addr_lo_r, i_write_data, i_write_strobe);
+        load_addr_lo_r <= merge_bytes(load_addr_lo_r, i_write_data, i_merge_strobe);
       end
-      if (select_addr_hi && i_write_strobe[0]) begin
-        load_addr_hi_r <= i_write_data[ADDR_HI_W-1:0];
+      if (select_addr_hi && i_write_strobe[field_byte(LOAD_ADDR_HI_ADDRESS)]) begin
+        load_addr_hi_r <= i_write_data[LOAD_ADDR_HI_ADDRESS+:LOAD_ADDR_HI_ADDRESS_W];
       end
     end
   end
@@ -236,18 +238,20 @@ module oph_csr_control
   end
 
   // Pass fence requests to the ingest in the cycle their BVALID rises, as the swap requests
-  // Only byte 0 carries a request. AUTO in byte 1 is a register of its own.
+  // Only the byte of FENCE carries a request. AUTO in the next byte is a register of its own.
+  assign fence_request = select_fence_ctrl && i_write_strobe[field_byte(FENCE_CTRL_FENCE)];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fence_write_r <= 1'b0;
       fence_value_r <= '0;
       fence_auto_r  <= 1'b0;
     end else begin
-      fence_write_r <= select_fence_ctrl && i_write_strobe[0];
-      if (select_fence_ctrl && i_write_strobe[0]) begin
-        fence_value_r <= i_write_data[FENCE_CTRL_FENCE+:NUM_ENGINES];
+      fence_write_r <= fence_request;
+      if (fence_request) begin
+        fence_value_r <= i_write_data[FENCE_CTRL_FENCE+:FENCE_CTRL_FENCE_W];
       end
-      if (select_fence_ctrl && i_write_strobe[1]) begin
+      if (select_fence_ctrl && i_write_strobe[field_byte(FENCE_CTRL_AUTO)]) begin
         fence_auto_r <= i_write_data[FENCE_CTRL_AUTO];
       end
     end
@@ -278,30 +282,31 @@ module oph_csr_control
       OFFSET_ID: read_value = IMAGE_MAGIC;
       OFFSET_VERSION: read_value = VERSION_VALUE;
       OFFSET_GEOMETRY: begin
-        read_value[7:0]   = 8'(NUM_LANES);
-        read_value[15:8]  = 8'(NUM_SLOTS);
-        read_value[23:16] = 8'(DEPTH);
-        read_value[27:24] = 4'(NUM_CLASSES);
-        read_value[31:28] = 4'(NUM_REGIONS);
+        read_value[GEOMETRY_LANES+:GEOMETRY_LANES_W] = GEOMETRY_LANES_W'(NUM_LANES);
+        read_value[GEOMETRY_SLOTS+:GEOMETRY_SLOTS_W] = GEOMETRY_SLOTS_W'(NUM_SLOTS);
+        read_value[GEOMETRY_DEPTH+:GEOMETRY_DEPTH_W] = GEOMETRY_DEPTH_W'(DEPTH);
+        read_value[GEOMETRY_CLASSES+:GEOMETRY_CLASSES_W] = GEOMETRY_CLASSES_W'(NUM_CLASSES);
+        read_value[GEOMETRY_REGIONS+:GEOMETRY_REGIONS_W] = GEOMETRY_REGIONS_W'(NUM_REGIONS);
       end
-      OFFSET_LATENCY: read_value[7:0] = 8'(LATENCY);
-      OFFSET_CTRL: read_value[0] = hold_r;
+      OFFSET_LATENCY: read_value[LATENCY_L+:LATENCY_L_W] = LATENCY_L_W'(LATENCY);
+      OFFSET_CTRL: read_value[CTRL_HOLD] = hold_r;
       OFFSET_STATUS: begin
         read_value[STATUS_MODEL_VALID] = i_bank_valid[active_bank_r];
         read_value[STATUS_LOAD_BUSY] = i_load_busy;
         read_value[STATUS_INGEST_CLOSED] = i_ingest_closed;
         read_value[STATUS_ACTIVE_BANK] = active_bank_r;
-        read_value[STATUS_BANK_VALID+:NUM_BANKS] = i_bank_valid;
+        read_value[STATUS_BANK_VALID+:STATUS_BANK_VALID_W] = i_bank_valid;
       end
       OFFSET_LOAD_ADDR_LO: read_value = load_addr_lo_r;
-      OFFSET_LOAD_ADDR_HI: read_value[ADDR_HI_W-1:0] = load_addr_hi_r;
+      OFFSET_LOAD_ADDR_HI:
+      read_value[LOAD_ADDR_HI_ADDRESS+:LOAD_ADDR_HI_ADDRESS_W] = load_addr_hi_r;
       OFFSET_LOAD_STATUS: begin
-        read_value[3:0] = load_code_r;
+        read_value[LOAD_STATUS_ERR_CODE+:LOAD_STATUS_ERR_CODE_W] = load_code_r;
         read_value[LOAD_STATUS_DONE] = load_done_r;
         read_value[LOAD_STATUS_ERROR] = load_error_r;
         read_value[LOAD_STATUS_BANK] = i_load_bank;
         read_value[LOAD_STATUS_START_IGNORED] = start_ignored_r;
-        read_value[LOAD_STATUS_RB_FAIL+:NUM_ENGINES] = rb_fail_r;
+        read_value[LOAD_STATUS_RB_FAIL+:LOAD_STATUS_RB_FAIL_W] = rb_fail_r;
       end
       OFFSET_LOAD_CRC: read_value = load_crc_r;
       OFFSET_LOAD_CYCLES: read_value = load_cycles_r;
@@ -314,20 +319,20 @@ module oph_csr_control
       end
       OFFSET_SWAP_LAST_SEQ: read_value = swap_last_seq_r;
       OFFSET_FENCE_CTRL: begin
-        read_value[FENCE_CTRL_FENCE+:NUM_ENGINES] = i_fenced;
+        read_value[FENCE_CTRL_FENCE+:FENCE_CTRL_FENCE_W] = i_fenced;
         read_value[FENCE_CTRL_AUTO] = fence_auto_r;
       end
       OFFSET_FENCE_STATUS: begin
-        read_value[FENCE_STATUS_FENCED+:NUM_ENGINES] = i_fenced;
-        read_value[FENCE_STATUS_BUSY+:NUM_ENGINES] = i_engine_busy;
+        read_value[FENCE_STATUS_FENCED+:FENCE_STATUS_FENCED_W] = i_fenced;
+        read_value[FENCE_STATUS_BUSY+:FENCE_STATUS_BUSY_W] = i_engine_busy;
         read_value[FENCE_STATUS_HALF_RATE] = |i_fenced;
         read_value[FENCE_STATUS_REFUSED] = fence_refused_r;
         read_value[FENCE_STATUS_AUTO_FENCED] = auto_fenced_r;
         read_value[FENCE_STATUS_AUTO_ENGINE] = auto_engine_r;
       end
       OFFSET_COPY_STATUS: begin
-        read_value[COPY_STATUS_COPY_VALID+:NUM_ENGINES*NUM_BANKS] = i_copy_valid;
-        read_value[COPY_STATUS_BANK_UE+:NUM_ENGINES*NUM_BANKS] = i_engine_bank_ue;
+        read_value[COPY_STATUS_COPY_VALID+:COPY_STATUS_COPY_VALID_W] = i_copy_valid;
+        read_value[COPY_STATUS_BANK_UE+:COPY_STATUS_BANK_UE_W] = i_engine_bank_ue;
       end
       default: read_value = '0;
     endcase
@@ -382,8 +387,8 @@ module oph_csr_control
   // A fence request carries the FENCE field of its write
   fence_value_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && select_fence_ctrl && i_write_strobe[0] |=> o_fence_write && o_fence_value == $past(
-      i_write_data[FENCE_CTRL_FENCE+:NUM_ENGINES]
+      i_rst_n && fence_request |=> o_fence_write && o_fence_value == $past(
+      i_write_data[FENCE_CTRL_FENCE+:FENCE_CTRL_FENCE_W]
   ))
   else $error("oph_csr_control: fence request lost its FENCE field");
 

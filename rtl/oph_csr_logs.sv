@@ -32,6 +32,9 @@ module oph_csr_logs
   input  engine_mask_t                    i_fenced,
   input  logic                            i_fence_refused,
   input  logic                            i_fence_auto_done,
+  input  bucket_mask_t                    i_limited,
+  input  logic                            i_ch2_dropped,
+  input  logic                            i_ch2_framing,
   output engine_banks_t                   o_engine_bank_ue,
   output logic                            o_irq
 );
@@ -199,8 +202,10 @@ module oph_csr_logs
   assign irq_set[IRQ_ECC_CE] = |i_ce_valid;
   assign irq_set[IRQ_FENCE] = i_fence_auto_done;
   assign irq_set[IRQ_FENCE_ERR] = i_fence_refused;
+  assign irq_set[IRQ_LIMIT] = |i_limited;
+  assign irq_set[IRQ_CH2] = i_ch2_dropped || i_ch2_framing;
   assign irq_pending = |(irq_status_r & irq_enable_r);
-  assign irq_clear = select_irq_status ? write_bits[NUM_IRQ-1:0] : '0;
+  assign irq_clear = select_irq_status ? write_bits[IRQ_CAUSES+:IRQ_CAUSES_W] : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -209,9 +214,10 @@ module oph_csr_logs
       irq_r <= 1'b0;
     end else begin
       irq_status_r <= (irq_status_r & ~irq_clear) | irq_set;
-      if (select_irq_enable) begin
-        irq_enable_r <=
-            NUM_IRQ'(merge_bytes(CSR_DATA_W'(irq_enable_r), i_write_data, i_write_strobe));
+      for (int i = 0; i < IRQ_CAUSES_W; i++) begin
+        if (select_irq_enable && i_write_strobe[field_byte(IRQ_CAUSES+i)]) begin
+          irq_enable_r[i] <= i_write_data[IRQ_CAUSES+i];
+        end
       end
       irq_r <= irq_pending;
     end
@@ -222,12 +228,13 @@ module oph_csr_logs
   always_comb begin
     read_value = '0;
     case (i_read_address)
-      OFFSET_IRQ_STATUS: read_value[NUM_IRQ-1:0] = irq_status_r;
-      OFFSET_IRQ_ENABLE: read_value[NUM_IRQ-1:0] = irq_enable_r;
+      OFFSET_IRQ_STATUS: read_value[IRQ_CAUSES+:IRQ_CAUSES_W] = irq_status_r;
+      OFFSET_IRQ_ENABLE: read_value[IRQ_CAUSES+:IRQ_CAUSES_W] = irq_enable_r;
       OFFSET_UE_STATUS: begin
         read_value[LOG_STATUS_VALID] = ue_valid_r;
         read_value[LOG_STATUS_OVERFLOW] = ue_overflow_r;
-        read_value[LOG_STATUS_SYNDROME+:ECC_CHECK_W] = ue_valid_r ? ue_report_r.syndrome : '0;
+        read_value[LOG_STATUS_SYNDROME+:LOG_STATUS_SYNDROME_W] =
+            ue_valid_r ? ue_report_r.syndrome : '0;
       end
       OFFSET_UE_WHERE:
       read_value = where_word(
@@ -241,7 +248,8 @@ module oph_csr_logs
       OFFSET_CE_STATUS: begin
         read_value[LOG_STATUS_VALID] = ce_valid_r;
         read_value[LOG_STATUS_OVERFLOW] = ce_overflow_r;
-        read_value[LOG_STATUS_SYNDROME+:ECC_CHECK_W] = ce_valid_r ? ce_report_r.syndrome : '0;
+        read_value[LOG_STATUS_SYNDROME+:LOG_STATUS_SYNDROME_W] =
+            ce_valid_r ? ce_report_r.syndrome : '0;
       end
       OFFSET_CE_WHERE:
       read_value = where_word(
@@ -252,12 +260,14 @@ module oph_csr_logs
         ce_report_r.address
       );
       OFFSET_CE_SEQ: read_value = ce_report_r.seq;
-      OFFSET_SCRUB_STATUS: read_value[SCRUB_STATUS_BANK_UE+:NUM_BANKS] = bank_ue_service;
+      OFFSET_SCRUB_STATUS:
+      read_value[SCRUB_STATUS_BANK_UE+:SCRUB_STATUS_BANK_UE_W] = bank_ue_service;
       OFFSET_SCRUB_LOG_STATUS: begin
         read_value[LOG_STATUS_VALID] = scrub_valid_r;
         read_value[LOG_STATUS_OVERFLOW] = scrub_overflow_r;
         read_value[LOG_STATUS_UE] = scrub_valid_r && scrub_report_r.uncorrectable;
-        read_value[LOG_STATUS_SYNDROME+:ECC_CHECK_W] = scrub_valid_r ? scrub_report_r.syndrome : '0;
+        read_value[LOG_STATUS_SYNDROME+:LOG_STATUS_SYNDROME_W] =
+            scrub_valid_r ? scrub_report_r.syndrome : '0;
       end
       OFFSET_SCRUB_LOG_WHERE:
       read_value = where_word(
@@ -287,6 +297,17 @@ module oph_csr_logs
 
   // Assertions
 `ifndef SYNTHESIS
+  // The new causes follow their pulses
+  cause_set_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && (i_limited != '0 || i_ch2_dropped || i_ch2_framing) |=>
+      (!$past(
+      i_limited != '0
+  ) || irq_status_r[IRQ_LIMIT]) && (!$past(
+      i_ch2_dropped || i_ch2_framing
+  ) || irq_status_r[IRQ_CH2]))
+  else $error("oph_csr_logs: LIMIT or CH2 cause lost");
+
   irq_follows_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |=> o_irq == $past(irq_pending))
   else $error("oph_csr_logs: interrupt does not follow its causes");

@@ -88,21 +88,22 @@ module oph_csr_scrub
   // Decode the write address
   assign write_bits = i_write_data & strobe_mask(i_write_strobe);
   assign select_scrub_ctrl = i_write && (i_write_address == OFFSET_SCRUB_CTRL);
-  assign select_where = i_write && (i_write_address == OFFSET_INJECT_WHERE);
-  assign select_bits = i_write && (i_write_address == OFFSET_INJECT_BITS);
-  assign select_inject_ctrl = i_write && (i_write_address == OFFSET_INJECT_CTRL);
-  assign cancel = select_inject_ctrl && write_bits[INJECT_CTRL_CANCEL];
-  assign go = select_inject_ctrl && write_bits[INJECT_CTRL_GO] && !write_bits[INJECT_CTRL_CANCEL];
+  assign select_where = i_write && (i_write_address == OFFSET_ECC_INJECT_WHERE);
+  assign select_bits = i_write && (i_write_address == OFFSET_ECC_INJECT_BITS);
+  assign select_inject_ctrl = i_write && (i_write_address == OFFSET_ECC_INJECT_CTRL);
+  assign cancel = select_inject_ctrl && write_bits[ECC_INJECT_CTRL_CANCEL];
+  assign go = select_inject_ctrl && write_bits[ECC_INJECT_CTRL_GO] &&
+      !write_bits[ECC_INJECT_CTRL_CANCEL];
 
   // Lay out the registers as they read
   always_comb begin
     scrub_ctrl_word = '0;
     scrub_ctrl_word[SCRUB_CTRL_ENABLE] = scrub_enable_r;
-    scrub_ctrl_word[SCRUB_CTRL_INTERVAL+:SCRUB_INTERVAL_W] = scrub_interval_r;
+    scrub_ctrl_word[SCRUB_CTRL_INTERVAL+:SCRUB_CTRL_INTERVAL_W] = scrub_interval_r;
     bits_word = '0;
-    bits_word[INJECT_BITS_FIRST+:BIT_POSITION_W] = first_r;
-    bits_word[INJECT_BITS_SECOND+:BIT_POSITION_W] = second_r;
-    bits_word[INJECT_BITS_TWO] = two_r;
+    bits_word[ECC_INJECT_BITS_FIRST+:ECC_INJECT_BITS_FIRST_W] = first_r;
+    bits_word[ECC_INJECT_BITS_SECOND+:ECC_INJECT_BITS_SECOND_W] = second_r;
+    bits_word[ECC_INJECT_BITS_TWO] = two_r;
   end
 
   // Merge written bytes into the registers in their read layout
@@ -123,7 +124,7 @@ module oph_csr_scrub
       scrub_interval_r <= '0;
     end else if (select_scrub_ctrl) begin
       scrub_enable_r   <= control_word[SCRUB_CTRL_ENABLE];
-      scrub_interval_r <= control_word[SCRUB_CTRL_INTERVAL+:SCRUB_INTERVAL_W];
+      scrub_interval_r <= control_word[SCRUB_CTRL_INTERVAL+:SCRUB_CTRL_INTERVAL_W];
     end
   end
 
@@ -145,17 +146,18 @@ module oph_csr_scrub
       if (select_where) begin
         where_engine_r <= where_merged[WHERE_ENGINE];
         where_bank_r <= where_merged[WHERE_BANK];
-        where_lane_r <= where_merged[WHERE_LANE+:LANE_W];
-        where_memory_r <= where_merged[WHERE_MEMORY+:MEMORY_W];
-        where_address_r <= where_merged[WHERE_ADDRESS+:LEAF_ADDR_W];
+        where_lane_r <= where_merged[WHERE_LANE+:WHERE_LANE_W];
+        where_memory_r <= where_merged[WHERE_MEMORY+:WHERE_MEMORY_W];
+        where_address_r <= where_merged[WHERE_ADDRESS+:WHERE_ADDRESS_W];
       end
       if (select_bits) begin
-        first_r <= bits_merged[INJECT_BITS_FIRST+:BIT_POSITION_W];
-        second_r <= bits_merged[INJECT_BITS_SECOND+:BIT_POSITION_W];
-        two_r <= bits_merged[INJECT_BITS_TWO];
-        first_flip_r <= {FLIP_COPIES{bits_merged[INJECT_BITS_FIRST+:BIT_POSITION_W]}};
-        second_flip_r <= {FLIP_COPIES{bits_merged[INJECT_BITS_SECOND+:BIT_POSITION_W]}};
-        two_flip_r <= {FLIP_COPIES{bits_merged[INJECT_BITS_TWO]}};
+        first_r <= bits_merged[ECC_INJECT_BITS_FIRST+:ECC_INJECT_BITS_FIRST_W];
+        second_r <= bits_merged[ECC_INJECT_BITS_SECOND+:ECC_INJECT_BITS_SECOND_W];
+        two_r <= bits_merged[ECC_INJECT_BITS_TWO];
+        first_flip_r <= {FLIP_COPIES{bits_merged[ECC_INJECT_BITS_FIRST+:ECC_INJECT_BITS_FIRST_W]}};
+        second_flip_r <=
+            {FLIP_COPIES{bits_merged[ECC_INJECT_BITS_SECOND+:ECC_INJECT_BITS_SECOND_W]}};
+        two_flip_r <= {FLIP_COPIES{bits_merged[ECC_INJECT_BITS_TWO]}};
       end
     end
   end
@@ -223,16 +225,17 @@ module oph_csr_scrub
     read_value = '0;
     case (i_read_address)
       OFFSET_SCRUB_CTRL: read_value = scrub_ctrl_word;
-      OFFSET_INJECT_WHERE:
+      OFFSET_ECC_INJECT_WHERE:
       read_value =
           where_word(where_engine_r, where_bank_r, where_lane_r, where_memory_r, where_address_r);
-      OFFSET_INJECT_BITS: read_value = bits_word;
-      OFFSET_INJECT_STATUS: read_value[2:0] = state_r;
+      OFFSET_ECC_INJECT_BITS: read_value = bits_word;
+      OFFSET_ECC_INJECT_STATUS:
+      read_value[ECC_INJECT_STATUS_STATE+:ECC_INJECT_STATUS_STATE_W] = state_r;
       default: begin
         for (int engine = 0; engine < NUM_ENGINES; engine++) begin
           if (i_read_address == OFFSET_SCRUB_POSITION + csr_addr_t'(4 * engine)) begin
             for (int bank = 0; bank < NUM_BANKS; bank++) begin
-              read_value[SCRUB_BANK_FIELD*bank+:LEAF_ADDR_W] = i_scrub_position[engine][bank];
+              read_value[SCRUB_BANK_FIELD*bank+:SCRUB_POSITION_W] = i_scrub_position[engine][bank];
             end
           end
           if (i_read_address == OFFSET_SCRUB_SWEEPS + csr_addr_t'(4 * engine)) begin

@@ -6,39 +6,45 @@ module oph_cover_csr
   parameter int NUM_COUNTERS = 10,
   parameter int NUM_CAUSES   = 12
 ) (
-  input logic                    i_clk,
-  input logic                    i_rst_n,
-  input logic                    i_count_accepted,
-  input logic                    i_count_overrun,
-  input logic                    i_count_rejected,
-  input logic                    i_count_framing,
-  input logic                    i_count_rec_dropped,
-  input logic [NUM_COUNTERS-1:0] i_count_clear,
-  input logic [  NUM_CAUSES-1:0] i_irq_set,
-  input logic [  NUM_CAUSES-1:0] i_irq_clear,
-  input logic [ NUM_ENGINES-1:0] i_ue_valid,
-  input logic                    i_ue_clear,
-  input logic [ NUM_ENGINES-1:0] i_ce_valid,
-  input logic [ NUM_ENGINES-1:0] i_scrub_report_valid,
-  input logic [ NUM_ENGINES-1:0] i_scrub_logged,
-  input logic [   NUM_BANKS-1:0] i_bank_ue,
-  input logic [   NUM_BANKS-1:0] i_load_claim,
-  input logic                    i_inject_go,
-  input logic                    i_inject_pending,
-  input logic                    i_inject_ok,
-  input logic [ NUM_ENGINES-1:0] i_inject_done,
-  input logic [ NUM_ENGINES-1:0] i_inject_aborted,
-  input logic                    i_write_ready,
-  input logic                    i_write_held,
-  input logic                    i_swap_may_come,
-  input logic                    i_fence_ctrl_write,
-  input logic                    i_fence_byte_0,
-  input logic                    i_fence_refused,
-  input logic                    i_fence_refused_clear,
-  input logic                    i_hist_write_pending,
-  input logic                    i_hist_write_hold,
-  input logic                    i_hist_waiting,
-  input logic                    i_hist_read_valid
+  input logic                             i_clk,
+  input logic                             i_rst_n,
+  input logic                             i_count_accepted,
+  input logic                             i_count_overrun,
+  input logic                             i_count_rejected,
+  input logic                             i_count_framing,
+  input logic                             i_count_rec_dropped,
+  input logic          [NUM_COUNTERS-1:0] i_count_clear,
+  input logic          [  NUM_CAUSES-1:0] i_irq_set,
+  input logic          [  NUM_CAUSES-1:0] i_irq_clear,
+  input logic          [ NUM_ENGINES-1:0] i_ue_valid,
+  input logic                             i_ue_clear,
+  input logic          [ NUM_ENGINES-1:0] i_ce_valid,
+  input logic          [ NUM_ENGINES-1:0] i_scrub_report_valid,
+  input logic          [ NUM_ENGINES-1:0] i_scrub_logged,
+  input logic          [   NUM_BANKS-1:0] i_bank_ue,
+  input logic          [   NUM_BANKS-1:0] i_load_claim,
+  input logic                             i_inject_go,
+  input logic                             i_inject_pending,
+  input logic                             i_inject_ok,
+  input logic          [ NUM_ENGINES-1:0] i_inject_done,
+  input logic          [ NUM_ENGINES-1:0] i_inject_aborted,
+  input logic                             i_write_ready,
+  input logic                             i_write_held,
+  input logic                             i_swap_may_come,
+  input logic                             i_fence_ctrl_write,
+  input logic                             i_fence_byte_0,
+  input logic                             i_fence_refused,
+  input logic                             i_fence_refused_clear,
+  input logic                             i_hist_write_pending,
+  input logic                             i_hist_write_hold,
+  input logic                             i_hist_waiting,
+  input logic                             i_hist_read_valid,
+  input logic          [ NUM_BUCKETS-1:0] i_period_write,
+  input limit_period_t [ NUM_BUCKETS-1:0] i_period,
+  input logic                             i_ch2_ctrl_select,
+  input logic          [             3:0] i_ch2_strobe,
+  input logic          [      BEAT_W-1:0] i_ch2_beat_written,
+  input logic          [   CH2_ENTRY_W:0] i_ch2_expired
 );
 
   // Counter table indices
@@ -150,6 +156,28 @@ module oph_cover_csr
   c_hist_read_waiting :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_hist_waiting && !i_hist_read_valid);
 
+  // A period rewritten with its own value, which still restarts the bucket's count
+  limit_period_t [NUM_BUCKETS-1:0] period_r;
+
+  always_ff @(posedge i_clk) begin
+    period_r <= i_period;
+  end
+
+  c_limit_period_rewrite :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |i_period_write && i_period == period_r);
+
+  // A BEAT of 7 stored as 6
+  localparam int BEAT_BYTE = oph_csr_pkg::field_byte(oph_csr_pkg::CH2_CTRL_BEAT);
+
+  c_ch2_beat_clamped :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ch2_ctrl_select && i_ch2_strobe[BEAT_BYTE] &&
+    i_ch2_beat_written > oph_csr_pkg::CH2_BEAT_LAST);
+
+  // Several records expiring in one cycle
+  c_ch2_expired_several :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_ch2_expired > 1);
+
 endmodule
 
 bind oph_csr oph_cover_csr #(
@@ -188,5 +216,11 @@ bind oph_csr oph_cover_csr #(
   .i_hist_write_pending (hist_write_pending),
   .i_hist_write_hold    (i_hist_write_hold),
   .i_hist_waiting       (u_bus.hist_wait_r),
-  .i_hist_read_valid    (i_hist_read_valid)
+  .i_hist_read_valid    (i_hist_read_valid),
+  .i_period_write       (o_limit_period_write),
+  .i_period             (o_limit_period),
+  .i_ch2_ctrl_select    (u_ch2.select_ctrl),
+  .i_ch2_strobe         (u_ch2.i_write_strobe),
+  .i_ch2_beat_written   (u_ch2.beat_written),
+  .i_ch2_expired        (i_count_ch2_expired)
 );

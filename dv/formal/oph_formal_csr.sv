@@ -13,76 +13,89 @@ module oph_formal_csr
   parameter bit PROVE_DECISION = 1'b1,
   parameter bit PROVE_COUNTERS = 1'b1,
   parameter bit PROVE_LOGS = 1'b1,
-  parameter bit PROVE_SCRUB = 1'b1
+  parameter bit PROVE_SCRUB = 1'b1,
+  parameter bit PROVE_LIMIT = 1'b1
 ) (
-  input  logic                            i_clk,
-  input  logic                            i_rst_n,
-  input  logic                            i_csr_awvalid,
-  input  logic          [ CSR_ADDR_W-1:0] i_csr_awaddr,
-  input  logic                            i_csr_wvalid,
-  input  logic          [ CSR_DATA_W-1:0] i_csr_wdata,
-  input  logic          [            3:0] i_csr_wstrb,
-  input  logic                            i_csr_bready,
-  input  logic                            i_csr_arvalid,
-  input  logic          [ CSR_ADDR_W-1:0] i_csr_araddr,
-  input  logic                            i_csr_rready,
-  input  logic          [  NUM_BANKS-1:0] i_bank_valid,
-  input  bank_t                           i_active_bank,
-  input  logic          [  NUM_BANKS-1:0] i_bank_busy,
-  input  bank_t                           i_load_bank,
-  input  logic          [  NUM_BANKS-1:0] i_load_claim,
-  input  logic                            i_swap_armed,
-  input  seq_t                            i_swap_seq,
-  input  seq_t                            i_next_seq,
-  input  logic                            i_swap_may_come,
-  input  logic                            i_swap_done,
-  input  seq_t                            i_swap_done_seq,
-  input  logic                            i_swap_refused,
-  input  logic                            i_load_busy,
-  input  logic                            i_ingest_closed,
-  input  logic                            i_load_done,
-  input  logic                            i_load_error,
-  input  load_error_e                     i_load_error_code,
-  input  logic          [           31:0] i_load_crc,
-  input  logic          [           31:0] i_load_cycles,
-  input  logic                            i_load_start_ignored,
-  input  logic                            i_count_accepted,
-  input  logic                            i_count_overrun,
-  input  logic                            i_count_rejected,
-  input  logic                            i_count_framing,
-  input  logic                            i_count_rec_sent,
-  input  logic                            i_count_rec_dropped,
-  input  logic                            i_count_uncorrectable,
-  input  logic                            i_count_corrected,
-  input  logic          [NUM_ENGINES-1:0] i_ue_valid,
-  input  ecc_report_t                     i_ue                 [NUM_ENGINES],
-  input  logic          [NUM_ENGINES-1:0] i_ce_valid,
-  input  ecc_report_t                     i_ce                 [NUM_ENGINES],
-  input  logic          [NUM_ENGINES-1:0] i_scrub_report_valid,
-  input  scrub_report_t                   i_scrub_report       [NUM_ENGINES],
-  input  engine_banks_t                   i_scrub_count_ce,
-  input  engine_banks_t                   i_scrub_count_ue,
-  input  positions_t                      i_scrub_position,
-  input  sweeps_t                         i_scrub_sweeps,
-  input  logic          [NUM_ENGINES-1:0] i_inject_done,
-  input  logic          [NUM_ENGINES-1:0] i_inject_refused,
-  input  logic          [NUM_ENGINES-1:0] i_inject_aborted,
-  input  logic          [NUM_ENGINES-1:0] i_fenced,
-  input  logic          [NUM_ENGINES-1:0] i_engine_busy,
-  input  logic                            i_fence_refused,
-  input  logic                            i_fence_auto_done,
-  input  logic                            i_fence_auto_engine,
-  input  engine_banks_t                   i_copy_valid,
-  input  logic          [NUM_ENGINES-1:0] i_readback_failed,
-  input  logic                            i_hist_write_hold,
-  input  logic                            i_hist_answer,
-  input  logic          [ CSR_DATA_W-1:0] i_hist_read_data,
-  output logic                            o_csr_awready,
-  output logic                            o_csr_wready,
-  output logic                            o_csr_bvalid,
-  output logic                            o_csr_arready,
-  output logic                            o_csr_rvalid,
-  output logic                            o_inject_pending
+  input logic                            i_clk,
+  input logic                            i_rst_n,
+  input logic                            i_csr_awvalid,
+  input logic          [ CSR_ADDR_W-1:0] i_csr_awaddr,
+  input logic                            i_csr_wvalid,
+  input logic          [ CSR_DATA_W-1:0] i_csr_wdata,
+  input logic          [            3:0] i_csr_wstrb,
+  input logic                            i_csr_bready,
+  input logic                            i_csr_arvalid,
+  input logic          [ CSR_ADDR_W-1:0] i_csr_araddr,
+  input logic                            i_csr_rready,
+  input logic          [  NUM_BANKS-1:0] i_bank_valid,
+  input bank_t                           i_active_bank,
+  input logic          [  NUM_BANKS-1:0] i_bank_busy,
+  input bank_t                           i_load_bank,
+  input logic          [  NUM_BANKS-1:0] i_load_claim,
+  input logic                            i_swap_armed,
+  input seq_t                            i_swap_seq,
+  input seq_t                            i_next_seq,
+  input logic                            i_swap_may_come,
+  input logic                            i_swap_done,
+  input seq_t                            i_swap_done_seq,
+  input logic                            i_swap_refused,
+  input logic                            i_load_busy,
+  input logic                            i_ingest_closed,
+  input logic                            i_load_done,
+  input logic                            i_load_error,
+  input load_error_e                     i_load_error_code,
+  input logic          [           31:0] i_load_crc,
+  input logic          [           31:0] i_load_cycles,
+  input logic                            i_load_start_ignored,
+  input logic                            i_count_accepted,
+  input logic                            i_count_overrun,
+  input logic                            i_count_rejected,
+  input logic                            i_count_framing,
+  input logic                            i_count_rec_sent,
+  input logic                            i_count_rec_dropped,
+  input logic                            i_count_uncorrectable,
+  input logic                            i_count_corrected,
+  input logic          [NUM_ENGINES-1:0] i_ue_valid,
+  input ecc_report_t                     i_ue                 [NUM_ENGINES],
+  input logic          [NUM_ENGINES-1:0] i_ce_valid,
+  input ecc_report_t                     i_ce                 [NUM_ENGINES],
+  input logic          [NUM_ENGINES-1:0] i_scrub_report_valid,
+  input scrub_report_t                   i_scrub_report       [NUM_ENGINES],
+  input engine_banks_t                   i_scrub_count_ce,
+  input engine_banks_t                   i_scrub_count_ue,
+  input positions_t                      i_scrub_position,
+  input sweeps_t                         i_scrub_sweeps,
+  input logic          [NUM_ENGINES-1:0] i_inject_done,
+  input logic          [NUM_ENGINES-1:0] i_inject_refused,
+  input logic          [NUM_ENGINES-1:0] i_inject_aborted,
+  input logic          [NUM_ENGINES-1:0] i_fenced,
+  input logic          [NUM_ENGINES-1:0] i_engine_busy,
+  input logic                            i_fence_refused,
+  input logic                            i_fence_auto_done,
+  input logic                            i_fence_auto_engine,
+  input engine_banks_t                   i_copy_valid,
+  input logic          [NUM_ENGINES-1:0] i_readback_failed,
+  input logic                            i_hist_write_hold,
+  input logic                            i_hist_answer,
+  input logic          [ CSR_DATA_W-1:0] i_hist_read_data,
+
+  // Trigger limit and second channel inputs, free in the proof and idle where a bench leaves
+  // them open
+  input  bucket_mask_t                   i_count_limited = '0,
+  input  limit_burst_t [NUM_BUCKETS-1:0] i_limit_level = '0,
+  input  ch2_count_t                     i_ch2_entries = '0,
+  input  logic                           i_count_ch2_matched = 1'b0,
+  input  logic                           i_count_ch2_missed = 1'b0,
+  input  ch2_count_t                     i_count_ch2_expired = '0,
+  input  logic                           i_count_ch2_discarded = 1'b0,
+  input  logic                           i_count_ch2_dropped = 1'b0,
+  input  logic                           i_count_ch2_framing = 1'b0,
+  output logic                           o_csr_awready,
+  output logic                           o_csr_wready,
+  output logic                           o_csr_bvalid,
+  output logic                           o_csr_arready,
+  output logic                           o_csr_rvalid,
+  output logic                           o_inject_pending
 );
 
   localparam int READ_STEPS = 3;
@@ -123,6 +136,16 @@ module oph_formal_csr
   localparam address_t OFFSET_FENCE_STATUS = 12'h7C4;
   localparam address_t OFFSET_COPY_STATUS = 12'h7C8;
   localparam address_t OFFSET_HIST = 12'h800;
+  localparam address_t OFFSET_LIMIT_MAP = 12'h160;
+  localparam address_t OFFSET_LIMIT_CTRL = 12'hA00;
+  localparam address_t OFFSET_LIMIT_PERIOD = 12'hA20;
+  localparam address_t OFFSET_LIMIT_BURST = 12'hA40;
+  localparam address_t OFFSET_LIMIT_LEVEL = 12'hA60;
+  localparam address_t OFFSET_CH2_CTRL = 12'hB00;
+  localparam address_t OFFSET_CH2_TOL_X = 12'hB04;
+  localparam address_t OFFSET_CH2_TOL_Y = 12'hB08;
+  localparam address_t OFFSET_CH2_AGE = 12'hB0C;
+  localparam address_t OFFSET_CH2_STATUS = 12'hB10;
   localparam int BANK_BIT = 10;
   localparam int LOAD_CTRL_START = 0;
   localparam int LOAD_CTRL_SHADOW = 1;
@@ -132,10 +155,13 @@ module oph_formal_csr
   localparam int FENCE_REFUSED = 8;
   localparam int FENCE_AUTO_FENCED = 9;
   localparam word_t ID_VALUE = 32'h4F50_4842;
-  localparam word_t VERSION_VALUE = 32'h0001_0004;
+  localparam word_t VERSION_VALUE = 32'h0001_0006;
+  localparam word_t LIMIT_MAP_RESET = 32'h7654_3210;
+  localparam word_t CH2_AGE_RESET_VALUE = 32'h0000_FFFF;
 
-  // Interrupt causes, with FENCE and FENCE_ERR above those of release 1.2
-  localparam int CAUSES = 12;
+  // Interrupt causes, with FENCE and FENCE_ERR above those of release 1.2, and LIMIT and CH2
+  // above those
+  localparam int CAUSES = 14;
   localparam int CAUSE_SWAP_ERR = 8;
 
   // Writable bits of the scrub control and injection registers
@@ -161,10 +187,19 @@ module oph_formal_csr
   localparam int REFUSED_DELAY = 3;
 
   // Counter table
-  localparam int COUNTERS = 10;
-  localparam int STEP_W = 3;
-  // ACCEPTED and REC_SENT wrap, the others saturate
-  localparam logic [COUNTERS-1:0] COUNTER_WRAPS = 10'b00_0001_0001;
+  localparam int COUNTERS = 24;
+  localparam int STEP_W = 6;
+  // ACCEPTED, REC_SENT and CH2_MATCHED wrap, the others saturate
+  localparam logic [COUNTERS-1:0] COUNTER_WRAPS = 24'h04_0011;
+
+  // Writable bits of the trigger limit and second channel registers
+  localparam word_t LIMIT_CTRL_MASK = 32'h0000_00FF;
+  localparam word_t LIMIT_BURST_MASK = 32'h0000_FFFF;
+  localparam word_t CH2_CTRL_MASK = 32'h0000_0701;
+  localparam word_t CH2_TOL_MASK = 32'h00FF_FFFF;
+  localparam word_t CH2_AGE_MASK = 32'h0000_FFFF;
+  localparam int CH2_BEAT = 8;
+  localparam logic [2:0] CH2_BEAT_LAST = 3'd6;
 
   typedef logic [NUM_REGIONS-1:0][NUM_CLASSES-1:0] class_en_t;
   typedef score_t [NUM_REGIONS-1:0][NUM_CLASSES-1:0] thresh_t;
@@ -201,6 +236,16 @@ module oph_formal_csr
   class_en_t [NUM_BANKS-1:0] class_en;
   thresh_t [NUM_BANKS-1:0] thresh;
   code_set_t [NUM_BANKS-1:0] code;
+  limit_maps_t limit_map;
+  bucket_mask_t limit_enable;
+  limit_period_t [NUM_BUCKETS-1:0] limit_period;
+  bucket_mask_t limit_period_write;
+  limit_burst_t [NUM_BUCKETS-1:0] limit_burst;
+  logic [CH2_SETTING_COPIES-1:0] ch2_enable;
+  logic [BEAT_W-1:0] ch2_beat;
+  ch2_tolerance_t ch2_tol_x;
+  ch2_tolerance_t ch2_tol_y;
+  ch2_age_t [CH2_SETTING_COPIES-1:0] ch2_age;
   logic irq;
 
   oph_csr #(
@@ -303,7 +348,26 @@ module oph_formal_csr
     .o_irq                (irq),
     .o_class_en           (class_en),
     .o_thresh             (thresh),
-    .o_code               (code)
+    .o_code               (code),
+    .o_limit_map          (limit_map),
+    .o_limit_enable       (limit_enable),
+    .o_limit_period       (limit_period),
+    .o_limit_period_write (limit_period_write),
+    .o_limit_burst        (limit_burst),
+    .i_limit_level        (i_limit_level),
+    .i_count_limited      (i_count_limited),
+    .o_ch2_enable         (ch2_enable),
+    .o_ch2_beat           (ch2_beat),
+    .o_ch2_tol_x          (ch2_tol_x),
+    .o_ch2_tol_y          (ch2_tol_y),
+    .o_ch2_age            (ch2_age),
+    .i_ch2_entries        (i_ch2_entries),
+    .i_count_ch2_matched  (i_count_ch2_matched),
+    .i_count_ch2_missed   (i_count_ch2_missed),
+    .i_count_ch2_expired  (i_count_ch2_expired),
+    .i_count_ch2_discarded(i_count_ch2_discarded),
+    .i_count_ch2_dropped  (i_count_ch2_dropped),
+    .i_count_ch2_framing  (i_count_ch2_framing)
   );
 
   // Decision registers of either bank, from the register map
@@ -311,7 +375,17 @@ module oph_formal_csr
     address_t offset;
     offset = address & ~(CSR_ADDR_W'(1) << BANK_BIT);
     return (offset >= 12'h100 && offset < 12'h110) || (offset >= 12'h140 && offset < 12'h150) ||
-        (offset >= 12'h200 && offset < 12'h280);
+        (offset >= 12'h160 && offset < 12'h170) || (offset >= 12'h200 && offset < 12'h280);
+  endfunction
+
+  // Trigger limit registers: the enables, then a word per bucket in each array
+  function automatic logic is_limit(input address_t address);
+    return address == OFFSET_LIMIT_CTRL || (address >= OFFSET_LIMIT_PERIOD && address < 12'hA80);
+  endfunction
+
+  // Second channel registers
+  function automatic logic is_ch2(input address_t address);
+    return address >= OFFSET_CH2_CTRL && address <= OFFSET_CH2_STATUS;
   endfunction
 
   // The histogram window: settings, status and count, then the 64 bins of a page
@@ -336,7 +410,16 @@ module oph_formal_csr
       12'h700, 12'h704, 12'h708, 12'h70C, 12'h710, 12'h714, 12'h720, 12'h724, 12'h728, 12'h72C,
           12'h740, 12'h744, 12'h748, 12'h750, 12'h754, 12'h7C0, 12'h7C4, 12'h7C8:
       return 1'b1;
-      default: return (word >= 12'h080 && word < 12'h0A8) || is_decision(word) || is_hist(word);
+      default:
+      return (word >= 12'h080 && word < 12'h0E0) || is_decision(
+          word
+      ) || is_hist(
+          word
+      ) || is_limit(
+          word
+      ) || is_ch2(
+          word
+      );
     endcase
   endfunction
 
@@ -367,7 +450,15 @@ module oph_formal_csr
   endfunction
 
   function automatic logic owned_by_counters(input address_t address);
-    return address >= 12'h080 && address < 12'h0A8;
+    return address >= 12'h080 && address < 12'h0E0;
+  endfunction
+
+  function automatic logic owned_by_limit(input address_t address);
+    return is_limit(address);
+  endfunction
+
+  function automatic logic owned_by_ch2(input address_t address);
+    return is_ch2(address);
   endfunction
 
   // Expand byte strobes to a bit mask
@@ -443,7 +534,7 @@ module oph_formal_csr
   logic b_rise;
   logic load_both;
   logic swap_both;
-  logic [6:0] commands;
+  logic [7:0] commands;
 
   assign write_address = {write_word_r, 2'b00};
   assign read_address = {read_word_r, 2'b00};
@@ -461,7 +552,14 @@ module oph_formal_csr
   assign swap_both = (write_address == OFFSET_SWAP_CTRL) && write_bits[SWAP_CTRL_ARM] &&
       write_bits[SWAP_CTRL_CANCEL];
   assign commands = {
-    load_start, swap_seq_write, swap_arm, swap_cancel, |inject_start, inject_cancel, fence_write
+    load_start,
+    swap_seq_write,
+    swap_arm,
+    swap_cancel,
+    |inject_start,
+    inject_cancel,
+    fence_write,
+    |limit_period_write
   };
 
   // The block's commit, tied below to the rise of BVALID that follows it
@@ -496,13 +594,14 @@ module oph_formal_csr
   logic write_ready_r;
   logic held_r;
   logic hist_hold_r;
-  logic [6:0] commands_r;
+  logic [7:0] commands_r;
   bank_t active_bank_r;
   logic [NUM_BANKS-1:0] bank_busy_r;
   logic swap_may_come_r;
   class_en_t [NUM_BANKS-1:0] class_en_r;
   thresh_t [NUM_BANKS-1:0] thresh_r;
   code_set_t [NUM_BANKS-1:0] code_r;
+  limit_maps_t limit_map_r;
   logic [IGNORED_DELAY-1:0] load_both_line_r;
   logic [REFUSED_DELAY-1:0] swap_both_line_r;
   logic hist_answer_r;
@@ -521,6 +620,7 @@ module oph_formal_csr
     class_en_r <= class_en;
     thresh_r <= thresh;
     code_r <= code;
+    limit_map_r <= limit_map;
   end
 
   always_ff @(posedge i_clk) begin
@@ -585,7 +685,7 @@ module oph_formal_csr
         (active_bank_r == bank_t'(bank) && !swap_may_come_r);
     assign bank_kept[bank] = bank_open_r[bank] ||
         (class_en[bank] == class_en_r[bank] && thresh[bank] == thresh_r[bank] &&
-         code[bank] == code_r[bank]);
+         code[bank] == code_r[bank] && limit_map[bank] == limit_map_r[bank]);
   end
 
   // Writes of this cycle's commit, by register
@@ -608,6 +708,20 @@ module oph_formal_csr
   logic [COUNTERS-1:0][CSR_DATA_W-1:0] count_values;
 
   assign increments = {
+    STEP_W'(i_count_ch2_framing),
+    STEP_W'(i_count_ch2_dropped),
+    STEP_W'(i_count_ch2_discarded),
+    STEP_W'(i_count_ch2_expired),
+    STEP_W'(i_count_ch2_missed),
+    STEP_W'(i_count_ch2_matched),
+    STEP_W'(i_count_limited[7]),
+    STEP_W'(i_count_limited[6]),
+    STEP_W'(i_count_limited[5]),
+    STEP_W'(i_count_limited[4]),
+    STEP_W'(i_count_limited[3]),
+    STEP_W'(i_count_limited[2]),
+    STEP_W'(i_count_limited[1]),
+    STEP_W'(i_count_limited[0]),
     ones(i_scrub_count_ue),
     ones(i_scrub_count_ce),
     STEP_W'(i_count_corrected),
@@ -746,6 +860,8 @@ module oph_formal_csr
   logic ref_irq_r;
 
   assign irq_set = {
+    i_count_ch2_dropped || i_count_ch2_framing,
+    i_count_limited != '0,
     i_fence_refused,
     i_fence_auto_done,
     i_ce_valid != '0,
@@ -854,6 +970,80 @@ module oph_formal_csr
     end
   end
 
+  // Reference trigger limit, second channel and limit map registers, in their read layout
+  logic [NUM_BUCKETS-1:0] ref_limit_enable_r;
+  word_t [NUM_BUCKETS-1:0] ref_period_r;
+  word_t [NUM_BUCKETS-1:0] ref_burst_r;
+  logic [NUM_BUCKETS-1:0] ref_period_write_r;
+  word_t ref_ch2_ctrl_r;
+  word_t ref_tol_x_r;
+  word_t ref_tol_y_r;
+  word_t ref_age_r;
+  word_t [NUM_BANKS-1:0][NUM_REGIONS-1:0] ref_limit_map_r;
+  word_t limit_ctrl_merged;
+  word_t ch2_ctrl_merged;
+  word_t ch2_ctrl_next;
+
+  assign limit_ctrl_merged = ((word_t'(ref_limit_enable_r) & ~write_mask) | write_bits) &
+      LIMIT_CTRL_MASK;
+  assign ch2_ctrl_merged = ((ref_ch2_ctrl_r & ~write_mask) | write_bits) & CH2_CTRL_MASK;
+
+  // A BEAT of 7 is stored as 6
+  always_comb begin
+    ch2_ctrl_next = ch2_ctrl_merged;
+    if (ch2_ctrl_merged[CH2_BEAT+:3] > CH2_BEAT_LAST) begin
+      ch2_ctrl_next[CH2_BEAT+:3] = CH2_BEAT_LAST;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_limit_enable_r <= '0;
+      ref_period_r <= '0;
+      ref_burst_r <= '0;
+      ref_period_write_r <= '0;
+      ref_ch2_ctrl_r <= '0;
+      ref_tol_x_r <= '0;
+      ref_tol_y_r <= '0;
+      ref_age_r <= CH2_AGE_RESET_VALUE;
+      ref_limit_map_r <= {NUM_BANKS * NUM_REGIONS{LIMIT_MAP_RESET}};
+    end else begin
+      if (commit_to(OFFSET_LIMIT_CTRL)) begin
+        ref_limit_enable_r <= limit_ctrl_merged[NUM_BUCKETS-1:0];
+      end
+      for (int b = 0; b < NUM_BUCKETS; b++) begin
+        ref_period_write_r[b] <= commit_to(
+            OFFSET_LIMIT_PERIOD + address_t'(4 * b)
+        ) && write_strb_r != '0;
+        if (commit_to(OFFSET_LIMIT_PERIOD + address_t'(4 * b))) begin
+          ref_period_r[b] <= (ref_period_r[b] & ~write_mask) | write_bits;
+        end
+        if (commit_to(OFFSET_LIMIT_BURST + address_t'(4 * b))) begin
+          ref_burst_r[b] <= ((ref_burst_r[b] & ~write_mask) | write_bits) & LIMIT_BURST_MASK;
+        end
+      end
+      if (commit_to(OFFSET_CH2_CTRL)) begin
+        ref_ch2_ctrl_r <= ch2_ctrl_next;
+      end
+      if (commit_to(OFFSET_CH2_TOL_X)) begin
+        ref_tol_x_r <= ((ref_tol_x_r & ~write_mask) | write_bits) & CH2_TOL_MASK;
+      end
+      if (commit_to(OFFSET_CH2_TOL_Y)) begin
+        ref_tol_y_r <= ((ref_tol_y_r & ~write_mask) | write_bits) & CH2_TOL_MASK;
+      end
+      if (commit_to(OFFSET_CH2_AGE)) begin
+        ref_age_r <= ((ref_age_r & ~write_mask) | write_bits) & CH2_AGE_MASK;
+      end
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        for (int r = 0; r < NUM_REGIONS; r++) begin
+          if (commit_to(OFFSET_LIMIT_MAP + address_t'(b * 12'h400 + 4 * r))) begin
+            ref_limit_map_r[b][r] <= (ref_limit_map_r[b][r] & ~write_mask) | write_bits;
+          end
+        end
+      end
+    end
+  end
+
   // Reference injection request and its checks
   logic where_engine;
   bank_t where_bank;
@@ -941,7 +1131,7 @@ module oph_formal_csr
   logic read_known_r;
   logic read_mapped_r;
   word_t read_expected_r;
-  logic [4:0] read_owner_r;
+  logic [6:0] read_owner_r;
   logic read_group_r;
 
   always_comb begin
@@ -1024,9 +1214,29 @@ module oph_formal_csr
         ref_scrub_r.memory,
         ref_scrub_r.address
       );
+      OFFSET_LIMIT_MAP, OFFSET_LIMIT_MAP + 12'h4, OFFSET_LIMIT_MAP + 12'h8,
+          OFFSET_LIMIT_MAP + 12'hC:
+      read_expected = ref_limit_map_r[0][read_address[3:2]];
+      OFFSET_LIMIT_MAP + 12'h400, OFFSET_LIMIT_MAP + 12'h404, OFFSET_LIMIT_MAP + 12'h408,
+          OFFSET_LIMIT_MAP + 12'h40C:
+      read_expected = ref_limit_map_r[1][read_address[3:2]];
+      OFFSET_LIMIT_CTRL: read_expected = word_t'(ref_limit_enable_r);
+      OFFSET_CH2_CTRL: read_expected = word_t'(ref_ch2_ctrl_r);
+      OFFSET_CH2_TOL_X: read_expected = ref_tol_x_r;
+      OFFSET_CH2_TOL_Y: read_expected = ref_tol_y_r;
+      OFFSET_CH2_AGE: read_expected = ref_age_r;
+      OFFSET_CH2_STATUS: read_expected = word_t'(i_ch2_entries);
       default: begin
-        read_known = owned_by_counters(read_address);
-        read_expected = count_values[read_address[5:2]];
+        read_known = owned_by_counters(read_address) || owned_by_limit(read_address);
+        if (owned_by_counters(read_address)) begin
+          read_expected = count_values[read_address[6:2]];
+        end else if (read_address >= OFFSET_LIMIT_LEVEL) begin
+          read_expected = word_t'(i_limit_level[read_address[4:2]]);
+        end else if (read_address >= OFFSET_LIMIT_BURST) begin
+          read_expected = ref_burst_r[read_address[4:2]];
+        end else begin
+          read_expected = ref_period_r[read_address[4:2]];
+        end
       end
     endcase
   end
@@ -1038,6 +1248,8 @@ module oph_formal_csr
       read_group_r <= is_mapped(read_address) && !is_hist(read_address);
       read_expected_r <= read_expected;
       read_owner_r <= {
+        owned_by_ch2(read_address),
+        owned_by_limit(read_address),
         is_decision(read_address),
         owned_by_scrub(read_address),
         owned_by_logs(read_address),
@@ -1393,8 +1605,8 @@ module oph_formal_csr
 
     decision_read_p :
     assert property (@(posedge i_clk) !i_rst_n || !read_line_r[1] || !read_group_r ||
-                     read_owner_r[4] ||
-                     u_csr.read_decision == '0)
+                     (read_owner_r[4] ? (!read_known_r || u_csr.read_decision == read_expected_r) :
+                      u_csr.read_decision == '0))
     else
       $error(
           "oph_formal_csr: decision group read 0x%08h from 0x%03h",
@@ -1402,8 +1614,110 @@ module oph_formal_csr
           read_address
       );
 
+    // The limit maps follow their writes, byte by byte, from their reset value
+    limit_map_p :
+    assert property (@(posedge i_clk) !i_rst_n || limit_map == ref_limit_map_r)
+    else $error("oph_formal_csr: limit maps differ from their writes");
+
     held_c :
     cover property (@(posedge i_clk) i_rst_n && held_r && write_waiting && !write_held);
+
+    limit_map_held_c :
+    cover property (@(posedge i_clk) i_rst_n && commit && held_r &&
+                    (write_address & ~(address_t'(1) << BANK_BIT)) == OFFSET_LIMIT_MAP + 12'h4);
+  end
+
+  // Trigger limit and second channel registers
+  if (PROVE_LIMIT) begin : gen_limit
+    logic [NUM_BUCKETS-1:0][LIMIT_PERIOD_W-1:0] period_kept_r;
+
+    always_ff @(posedge i_clk) begin
+      period_kept_r <= limit_period;
+    end
+
+    // Settings show the written bytes from the cycle in which BVALID rises
+    limit_registers_p :
+    assert property (@(posedge i_clk) !i_rst_n ||
+                     (limit_enable == ref_limit_enable_r && limit_period == ref_period_r &&
+                      limit_period_write == ref_period_write_r))
+    else $error("oph_formal_csr: trigger limit settings differ from their writes");
+
+    burst_p :
+    assert property (@(posedge i_clk) !i_rst_n ||
+                     (limit_burst[0] == ref_burst_r[0][15:0] &&
+                      limit_burst[1] == ref_burst_r[1][15:0] &&
+                      limit_burst[2] == ref_burst_r[2][15:0] &&
+                      limit_burst[3] == ref_burst_r[3][15:0] &&
+                      limit_burst[4] == ref_burst_r[4][15:0] &&
+                      limit_burst[5] == ref_burst_r[5][15:0] &&
+                      limit_burst[6] == ref_burst_r[6][15:0] &&
+                      limit_burst[7] == ref_burst_r[7][15:0]))
+    else $error("oph_formal_csr: LIMIT_BURST differs from its writes");
+
+    ch2_registers_p :
+    assert property (@(posedge i_clk) !i_rst_n ||
+                     (ch2_enable == {CH2_SETTING_COPIES{ref_ch2_ctrl_r[0]}} &&
+                      ch2_beat == ref_ch2_ctrl_r[CH2_BEAT+:3] &&
+                      ch2_tol_x == ref_tol_x_r[23:0] && ch2_tol_y == ref_tol_y_r[23:0] &&
+                      ch2_age == {CH2_SETTING_COPIES{ref_age_r[15:0]}}))
+    else $error("oph_formal_csr: second channel settings differ from their writes");
+
+    // Strengthen the induction: reference registers hold their writable bits only
+    limit_range_p :
+    assert property (@(posedge i_clk) !i_rst_n ||
+                     ((ref_ch2_ctrl_r & ~CH2_CTRL_MASK) == '0 &&
+                      ref_ch2_ctrl_r[CH2_BEAT+:3] <= CH2_BEAT_LAST &&
+                      (ref_tol_x_r & ~CH2_TOL_MASK) == '0 && (ref_tol_y_r & ~CH2_TOL_MASK) == '0 &&
+                      (ref_age_r & ~CH2_AGE_MASK) == '0 &&
+                      (ref_burst_r[0] & ~LIMIT_BURST_MASK) == '0 &&
+                      (ref_burst_r[1] & ~LIMIT_BURST_MASK) == '0 &&
+                      (ref_burst_r[2] & ~LIMIT_BURST_MASK) == '0 &&
+                      (ref_burst_r[3] & ~LIMIT_BURST_MASK) == '0 &&
+                      (ref_burst_r[4] & ~LIMIT_BURST_MASK) == '0 &&
+                      (ref_burst_r[5] & ~LIMIT_BURST_MASK) == '0 &&
+                      (ref_burst_r[6] & ~LIMIT_BURST_MASK) == '0 &&
+                      (ref_burst_r[7] & ~LIMIT_BURST_MASK) == '0))
+    else $error("oph_formal_csr: reference register out of range");
+
+    limit_read_p :
+    assert property (@(posedge i_clk) !i_rst_n || !read_line_r[1] || !read_group_r ||
+                     (read_owner_r[5] ? (!read_known_r || u_csr.read_limit == read_expected_r) :
+                      u_csr.read_limit == '0))
+    else
+      $error(
+          "oph_formal_csr: limit group read 0x%08h from 0x%03h, expected 0x%08h",
+          u_csr.read_limit,
+          read_address,
+          read_expected_r
+      );
+
+    ch2_read_p :
+    assert property (@(posedge i_clk) !i_rst_n || !read_line_r[1] || !read_group_r ||
+                     (read_owner_r[6] ? (!read_known_r || u_csr.read_ch2 == read_expected_r) :
+                      u_csr.read_ch2 == '0))
+    else
+      $error(
+          "oph_formal_csr: second channel group read 0x%08h from 0x%03h, expected 0x%08h",
+          u_csr.read_ch2,
+          read_address,
+          read_expected_r
+      );
+
+    period_rewrite_c :
+    cover property (@(posedge i_clk) i_rst_n && limit_period_write[5] &&
+                    limit_period[5] == period_kept_r[5] && limit_period[5] != '0);
+
+    period_byte_c :
+    cover property (@(posedge i_clk) i_rst_n && limit_period_write[2] && write_strb_r == 4'b0100);
+
+    beat_clamp_c :
+    cover property (@(posedge i_clk) i_rst_n && commit_to(
+        OFFSET_CH2_CTRL
+    ) && write_strb_r[1] && write_data_r[CH2_BEAT+:3] == 3'd7);
+
+    level_read_c :
+    cover property (@(posedge i_clk) i_rst_n && read_line_r[1] && read_owner_r[5] &&
+                    read_expected_r[15] && read_address == OFFSET_LIMIT_LEVEL + 12'h1C);
   end
 
   // Counter table

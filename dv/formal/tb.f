@@ -25,6 +25,8 @@ rtl/oph_csr_bus.sv
 rtl/oph_csr_control.sv
 rtl/oph_csr_decision.sv
 rtl/oph_csr_scrub.sv
+rtl/oph_csr_limit.sv
+rtl/oph_csr_ch2.sv
 rtl/oph_csr.sv
 rtl/oph_crc32.sv
 rtl/oph_load_image.sv

@@ -56,16 +56,30 @@ static const struct oph_name_value oph_registers[] = {
     {"HIST_STATUS", OPH_HIST_STATUS},
     {"HIST_EVENTS", OPH_HIST_EVENTS},
     {"HIST_PAGE", OPH_HIST_PAGE},
+    {"LIMIT_CTRL", OPH_LIMIT_CTRL},
+    {"CH2_CTRL", OPH_CH2_CTRL},
+    {"CH2_TOL_X", OPH_CH2_TOL_X},
+    {"CH2_TOL_Y", OPH_CH2_TOL_Y},
+    {"CH2_AGE", OPH_CH2_AGE},
+    {"CH2_STATUS", OPH_CH2_STATUS},
 };
 
 /* Field masks in register position */
 static const struct oph_name_value oph_fields[] = {
+    {"VERSION.MAJOR", OPH_VERSION_MAJOR_MASK},
+    {"VERSION.MINOR", OPH_VERSION_MINOR_MASK},
+    {"GEOMETRY.LANES", OPH_GEOMETRY_LANES_MASK},
+    {"GEOMETRY.SLOTS", OPH_GEOMETRY_SLOTS_MASK},
+    {"GEOMETRY.DEPTH", OPH_GEOMETRY_DEPTH_MASK},
+    {"GEOMETRY.CLASSES", OPH_GEOMETRY_CLASSES_MASK},
+    {"GEOMETRY.REGIONS", OPH_GEOMETRY_REGIONS_MASK},
     {"CTRL.HOLD", OPH_CTRL_HOLD},
     {"STATUS.MODEL_VALID", OPH_STATUS_MODEL_VALID},
     {"STATUS.LOAD_BUSY", OPH_STATUS_LOAD_BUSY},
     {"STATUS.INGEST_CLOSED", OPH_STATUS_INGEST_CLOSED},
     {"STATUS.ACTIVE_BANK", OPH_STATUS_ACTIVE_BANK},
     {"STATUS.BANK_VALID", OPH_STATUS_BANK_VALID_MASK},
+    {"LOAD_ADDR_HI.ADDRESS", OPH_LOAD_ADDR_HI_ADDRESS_MASK},
     {"LOAD_CTRL.START", OPH_LOAD_CTRL_START},
     {"LOAD_CTRL.SHADOW", OPH_LOAD_CTRL_SHADOW},
     {"LOAD_STATUS.ERR_CODE", OPH_LOAD_STATUS_ERR_CODE_MASK},
@@ -110,6 +124,8 @@ static const struct oph_name_value oph_fields[] = {
     {"IRQ.SWAP_ERR", OPH_IRQ_SWAP_ERR},
     {"IRQ.FENCE", OPH_IRQ_FENCE},
     {"IRQ.FENCE_ERR", OPH_IRQ_FENCE_ERR},
+    {"IRQ.LIMIT", OPH_IRQ_LIMIT},
+    {"IRQ.CH2", OPH_IRQ_CH2},
     {"FENCE_CTRL.FENCE", OPH_FENCE_CTRL_FENCE_MASK},
     {"FENCE_CTRL.AUTO", OPH_FENCE_CTRL_AUTO},
     {"FENCE_STATUS.FENCED", OPH_FENCE_STATUS_FENCED_MASK},
@@ -133,8 +149,21 @@ static const struct oph_name_value oph_fields[] = {
     {"SWAP_STATUS.ARMED", OPH_SWAP_STATUS_ARMED},
     {"SWAP_STATUS.DONE", OPH_SWAP_STATUS_DONE},
     {"SWAP_STATUS.REFUSED", OPH_SWAP_STATUS_REFUSED},
-    {"THRESH.VALUE", OPH_THRESH_MASK},
+    {"CLASS_EN.ENABLE", OPH_CLASS_EN_ENABLE_MASK},
+    {"THRESH.VALUE", OPH_THRESH_VALUE_MASK},
     {"LATENCY.L", OPH_LATENCY_L_MASK},
+    {"LIMIT_MAP.BUCKET", OPH_LIMIT_MAP_BUCKET_MASK(0)},
+    {"LIMIT_MAP.NONE", OPH_LIMIT_MAP_NONE(0)},
+    {"LIMIT_CTRL.ENABLE", OPH_LIMIT_CTRL_ENABLE_MASK},
+    {"LIMIT_PERIOD.VALUE", OPH_LIMIT_PERIOD_VALUE_MASK},
+    {"LIMIT_BURST.VALUE", OPH_LIMIT_BURST_VALUE_MASK},
+    {"LIMIT_LEVEL.VALUE", OPH_LIMIT_LEVEL_VALUE_MASK},
+    {"CH2_CTRL.ENABLE", OPH_CH2_CTRL_ENABLE},
+    {"CH2_CTRL.BEAT", OPH_CH2_CTRL_BEAT_MASK},
+    {"CH2_TOL_X.VALUE", OPH_CH2_TOL_VALUE_MASK},
+    {"CH2_TOL_Y.VALUE", OPH_CH2_TOL_VALUE_MASK},
+    {"CH2_AGE.VALUE", OPH_CH2_AGE_VALUE_MASK},
+    {"CH2_STATUS.ENTRIES", OPH_CH2_STATUS_ENTRIES_MASK},
 };
 
 static long oph_lookup(const struct oph_name_value *table, size_t size, const char *name,
@@ -150,17 +179,22 @@ int oph_reg(const char *name) {
                          -1);
 }
 
-/* Indexed registers: counters, scrub positions and sweeps, class enables, codes and thresholds */
+/* Indexed registers: counters, scrub positions and sweeps, decision registers, histogram
+   settings and bins, and the registers of each bucket */
 int oph_reg_at(const char *name, int i, int j) {
   if (strcmp(name, "COUNTER") == 0) return (int)OPH_COUNT(i);
   if (strcmp(name, "SCRUB_POSITION") == 0) return (int)OPH_SCRUB_POSITION(i);
   if (strcmp(name, "SCRUB_SWEEPS") == 0) return (int)OPH_SCRUB_SWEEPS(i);
   if (strcmp(name, "CLASS_EN") == 0) return (int)OPH_CLASS_EN(i);
   if (strcmp(name, "CODE") == 0) return (int)OPH_CODE(i);
+  if (strcmp(name, "LIMIT_MAP") == 0) return (int)OPH_LIMIT_MAP(i);
   if (strcmp(name, "THRESH") == 0) return (int)OPH_THRESH(i, j);
   if (strcmp(name, "HIST_BASE") == 0) return (int)OPH_HIST_BASE(i);
   if (strcmp(name, "HIST_SHIFT") == 0) return (int)OPH_HIST_SHIFT(i);
   if (strcmp(name, "HIST_BIN") == 0) return (int)OPH_HIST_BIN(i);
+  if (strcmp(name, "LIMIT_PERIOD") == 0) return (int)OPH_LIMIT_PERIOD(i);
+  if (strcmp(name, "LIMIT_BURST") == 0) return (int)OPH_LIMIT_BURST(i);
+  if (strcmp(name, "LIMIT_LEVEL") == 0) return (int)OPH_LIMIT_LEVEL(i);
   return -1;
 }
 
@@ -168,6 +202,7 @@ int oph_reg_at(const char *name, int i, int j) {
 int oph_bank_reg_at(const char *name, int b, int i, int j) {
   if (strcmp(name, "CLASS_EN") == 0) return (int)OPH_CLASS_EN_BANK(b, i);
   if (strcmp(name, "CODE") == 0) return (int)OPH_CODE_BANK(b, i);
+  if (strcmp(name, "LIMIT_MAP") == 0) return (int)OPH_LIMIT_MAP_BANK(b, i);
   if (strcmp(name, "THRESH") == 0) return (int)OPH_THRESH_BANK(b, i, j);
   return -1;
 }
