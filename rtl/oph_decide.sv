@@ -10,6 +10,7 @@ module oph_decide
   input  logic          [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] i_class_en,
   input  score_t        [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] i_thresh,
   input  code_t         [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] i_code,
+  input  limit_maps_t                                                     i_limit_map,
   output logic                                                            o_decision_valid,
   output decision_t                                                       o_decision,
   output logic          [NUM_CLASSES-1:0]                                 o_class_en,
@@ -24,9 +25,10 @@ module oph_decide
   // One configuration per bank and region. The bank and region arrive with the event, so
   // stage 1 compares the scores with the thresholds of every configuration instead of
   // selecting one through a wide decode, and registers the decode as one-hot copies. Stage 2
-  // then selects the enable, pass bit and code of CLASSES_PER_COPY classes under each copy.
+  // then selects the enable, pass bit, code and bucket of CLASSES_PER_COPY classes under each
+  // copy, ten loads per class.
   localparam int NUM_CONFIGS = NUM_BANKS * NUM_REGIONS;
-  localparam int CONFIG_COPIES = 2;
+  localparam int CONFIG_COPIES = 4;
   localparam int CLASSES_PER_COPY = NUM_CLASSES / CONFIG_COPIES;
 
   // Class candidate in the argmax tree
@@ -41,6 +43,7 @@ module oph_decide
 
   // Event fields carried beside the tree
   typedef struct packed {
+    logic    matched;
     logic    corrected;
     logic    uncorrectable;
     bank_t   bank;
@@ -73,6 +76,9 @@ module oph_decide
   localparam int STAGE4_COPIES = (DECISION_GROUPS + GROUPS_PER_COPY - 1) / GROUPS_PER_COPY;
   localparam int PART_W = GROUPS_PER_COPY * GROUP_W;
 
+  // Bucket field of a class
+  localparam int TARGET_W = $bits(limit_target_t);
+
   // Stage 1, threshold compares of every configuration
   logic [NUM_CONFIGS-1:0] config_hit;
   logic s1_valid_r;
@@ -81,16 +87,19 @@ module oph_decide
   logic [NUM_CONFIGS-1:0][NUM_CLASSES-1:0] s1_enable_r;
   logic [NUM_CONFIGS-1:0][NUM_CLASSES-1:0] s1_pass_r;
   code_t [NUM_CONFIGS-1:0][NUM_CLASSES-1:0] s1_code_r;
+  limit_target_t [NUM_CONFIGS-1:0][NUM_CLASSES-1:0] s1_target_r;
 
   // Stage 2, configuration of the event's bank and region
   logic [NUM_CLASSES-1:0] enable_select;
   logic [NUM_CLASSES-1:0] pass_select;
   code_t [NUM_CLASSES-1:0] code_select;
+  limit_target_t [NUM_CLASSES-1:0] target_select;
   logic s2_valid_r;
   payload_t s2_payload_r;
   candidate_t [NUM_CLASSES-1:0] s2_candidate_r;
   logic [NUM_CLASSES-1:0] s2_pass_r;
   code_t [NUM_CLASSES-1:0] s2_code_r;
+  limit_target_t [NUM_CLASSES-1:0] s2_target_r;
 
   // Stages 3 to 5, argmax levels and the side that won at each level
   logic [HALF_CLASSES-1:0] s3_upper;
@@ -99,6 +108,7 @@ module oph_decide
   logic [NUM_CLASSES-1:0] s3_class_en_r;
   logic [NUM_CLASSES-1:0] s3_pass_r;
   code_t [NUM_CLASSES-1:0] s3_code_r;
+  limit_target_t [NUM_CLASSES-1:0] s3_target_r;
   candidate_t [HALF_CLASSES-1:0] s3_candidate_r;
   logic [HALF_CLASSES-1:0] s3_level1_r;
   logic [QUARTER_CLASSES-1:0] s4_upper;
@@ -108,6 +118,7 @@ module oph_decide
   logic [NUM_CLASSES-1:0] s4_class_en_r;
   logic [NUM_CLASSES-1:0] s4_pass_r;
   code_t [NUM_CLASSES-1:0] s4_code_r;
+  limit_target_t [NUM_CLASSES-1:0] s4_target_r;
   candidate_t [QUARTER_CLASSES-1:0] s4_candidate_r;
   logic [HALF_CLASSES-1:0] s4_level1_r;
   logic [QUARTER_CLASSES-1:0] s4_level2_r;
@@ -117,6 +128,7 @@ module oph_decide
   logic [NUM_CLASSES-1:0] s5_class_en_r;
   logic [NUM_CLASSES-1:0] s5_pass_r;
   code_t [NUM_CLASSES-1:0] s5_code_r;
+  limit_target_t [NUM_CLASSES-1:0] s5_target_r;
   candidate_t s5_winner_r;
   logic [HALF_CLASSES-1:0] s5_level1_r;
   logic [QUARTER_CLASSES-1:0] s5_level2_r;
@@ -177,6 +189,7 @@ module oph_decide
   // Stages 1 to 5 load in every cycle and are read only under their valid bits. Only the
   // decision register holds, so that the trigger port keeps the last decision.
   always_ff @(posedge i_clk) begin
+    s1_payload_r.matched <= i_event.meta.matched;
     s1_payload_r.corrected <= i_event.corrected;
     s1_payload_r.uncorrectable <= i_event.uncorrectable;
     s1_payload_r.bank <= i_event.meta.bank;
@@ -189,6 +202,7 @@ module oph_decide
       for (int r = 0; r < NUM_REGIONS; r++) begin
         s1_enable_r[b*NUM_REGIONS+r] <= i_class_en[b][r];
         s1_code_r[b*NUM_REGIONS+r]   <= i_code[b][r];
+        s1_target_r[b*NUM_REGIONS+r] <= i_limit_map[b][r];
         for (int c = 0; c < NUM_CLASSES; c++) begin
           s1_pass_r[b*NUM_REGIONS+r][c] <= $signed(i_event.scores[c]) >= $signed(i_thresh[b][r][c]);
         end
@@ -202,22 +216,28 @@ module oph_decide
       enable_select[c] = 1'b0;
       pass_select[c]   = 1'b0;
       code_select[c]   = '0;
+      target_select[c] = '0;
       for (int k = 0; k < NUM_CONFIGS; k++) begin
         enable_select[c] |= s1_config_r[c/CLASSES_PER_COPY][k] && s1_enable_r[k][c];
         pass_select[c] |= s1_config_r[c/CLASSES_PER_COPY][k] && s1_pass_r[k][c];
         code_select[c] |= {CODE_W{s1_config_r[c/CLASSES_PER_COPY][k]}} & s1_code_r[k][c];
+        target_select[c] |= {TARGET_W{s1_config_r[c/CLASSES_PER_COPY][k]}} & s1_target_r[k][c];
       end
     end
   end
 
   // Form a candidate per class
+  // A class that is not enabled names no bucket, so that a decision without an enabled class,
+  // whose winner index points at such a class, names none without a select of its own.
   always_ff @(posedge i_clk) begin
     s2_payload_r <= s1_payload_r;
     s2_pass_r <= pass_select;
     s2_code_r <= code_select;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       s2_candidate_r[c].enable <= enable_select[c];
-      s2_candidate_r[c].score  <= s1_payload_r.scores[c];
+      s2_candidate_r[c].score <= s1_payload_r.scores[c];
+      s2_target_r[c].none <= target_select[c].none || !enable_select[c];
+      s2_target_r[c].bucket <= target_select[c].bucket;
     end
   end
 
@@ -232,6 +252,7 @@ module oph_decide
     s3_payload_r <= s2_payload_r;
     s3_pass_r <= s2_pass_r;
     s3_code_r <= s2_code_r;
+    s3_target_r <= s2_target_r;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       s3_class_en_r[c] <= s2_candidate_r[c].enable;
     end
@@ -252,6 +273,7 @@ module oph_decide
     s4_class_en_r <= s3_class_en_r;
     s4_pass_r     <= s3_pass_r;
     s4_code_r     <= s3_code_r;
+    s4_target_r   <= s3_target_r;
     s4_level1_r   <= s3_level1_r;
     for (int i = 0; i < QUARTER_CLASSES; i++) begin
       s4_candidate_r[i] <= pick(s3_candidate_r[2*i], s3_candidate_r[2*i+1], s4_upper[i]);
@@ -266,6 +288,7 @@ module oph_decide
     s5_class_en_r <= s4_class_en_r;
     s5_pass_r     <= s4_pass_r;
     s5_code_r     <= s4_code_r;
+    s5_target_r   <= s4_target_r;
     s5_winner_r   <= pick(s4_candidate_r[0], s4_candidate_r[1], s5_upper);
     s5_level1_r   <= s4_level1_r;
     s5_level2_r   <= s4_level2_r;
@@ -279,8 +302,11 @@ module oph_decide
 
   assign winner_pass = s5_pass_r[winner_index];
 
-  // Form the decision, class 0 and score 0 when no class is enabled
+  // Form the decision, class 0, score 0 and no bucket when no class is enabled
   always_comb begin
+    decision_nxt.target = s5_target_r[winner_index];
+    decision_nxt.limited = 1'b0;
+    decision_nxt.matched = s5_payload_r.matched;
     decision_nxt.corrected = s5_payload_r.corrected;
     decision_nxt.uncorrectable = s5_payload_r.uncorrectable;
     decision_nxt.bank = s5_payload_r.bank;
@@ -372,11 +398,14 @@ module oph_decide
   assert property (s4_load_r == {STAGE4_COPIES{s4_valid_r}})
   else $error("oph_decide: decision load copies differ from the stage 4 valid bit");
 
-  for (genvar c = 0; c < STAGE4_COPIES; c++) begin : gen_part_check
-    part_load_a :
-    assert property (gen_decision_part[c].u_decision.load_r[0] == s5_valid_r)
-    else $error("oph_decide: decision part %0d loads apart from the stage 5 valid bit", c);
-  end
+  // No bucket without an enabled class, and no decision leaves decide limited
+  target_none_a :
+  assert property (o_decision_valid && o_class_en == '0 |-> o_decision.target.none)
+  else $error("oph_decide: bucket named for a decision without an enabled class");
+
+  not_limited_a :
+  assert property (o_decision_valid |-> !o_decision.limited)
+  else $error("oph_decide: decision limited before the limiter");
 
   // The trigger port holds between decisions
   decision_held_a :

@@ -53,6 +53,11 @@ module oph_slice_reg #(
   assert property (load_r == {SLICES{load_r[0]}})
   else $error("oph_slice_reg: load enable copies differ");
 
+  // The copies follow the early load by one cycle
+  load_follows_a :
+  assert property (i_rst_n |=> load_r[0] === $past(i_load_early))
+  else $error("oph_slice_reg: load enable apart from the early load a cycle before");
+
   // Load and hold
   data_loaded_a :
   assert property (i_rst_n && load_r[0] |=> o_data === $past(i_data))
