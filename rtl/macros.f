@@ -1,3 +1,4 @@
 rtl/macros/fakeram7_256x32.sv
 rtl/macros/fakeram7_2048x39.sv
 rtl/macros/fakeregfile_128x64.sv
+rtl/macros/fakeregfile_32x46.sv

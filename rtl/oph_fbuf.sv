@@ -11,6 +11,9 @@ module oph_fbuf
   input  logic           [           BEAT_W-1:0]            i_stage_beat,
   input  logic           [      AXIS_DATA_W-1:0]            i_stage_data,
   input  logic           [FEATURES_PER_BEAT-1:0]            i_stage_invalid,
+  input  logic                                              i_ch2_we,
+  input  logic           [           BEAT_W-1:0]            i_ch2_beat,
+  input  ch2_features_t                                     i_ch2_features,
   input  logic           [            DEPTH-1:0]            i_copy_load,
   input  feature_index_t [        NUM_LANES-1:0][DEPTH-1:0] i_index,
   output feature_t       [        NUM_LANES-1:0][DEPTH-1:0] o_feature
@@ -35,6 +38,7 @@ module oph_fbuf
   localparam int GROUP_BITS = GROUP_SIZE * ENTRY_W;
   localparam int ENABLES_PER_GROUP = (GROUP_BITS + ENABLE_BITS - 1) / ENABLE_BITS;
   localparam int GROUPS_PER_BRANCH = MAX_LOADS / ENABLES_PER_GROUP;
+  localparam int SLICES_PER_GROUP = ENABLES_PER_GROUP;
   localparam int NUM_BRANCHES = (NUM_GROUPS + GROUPS_PER_BRANCH - 1) / GROUPS_PER_BRANCH;
 
   // Select copies. A copy of the entry one-hot steers SELECT_BITS bits of every group, and the
@@ -56,7 +60,10 @@ module oph_fbuf
   logic [AXIS_DATA_W-1:0] stage_data_r;
   logic [FEATURES_PER_BEAT-1:0] stage_invalid_r;
   feature_t [GROUP_SIZE-1:0] stage_word;
+  feature_t [CH2_BEATS-1:0][GROUP_SIZE-1:0] ch2_word;
   feature_t [NUM_GROUPS-1:0][GROUP_SIZE-1:0] staging;
+  logic [NUM_GROUPS-1:0] stage_write;
+  logic [NUM_GROUPS-1:0][CH2_BEATS-1:0] ch2_write;
 
   // Copy loads, one cycle behind the port
   logic [DEPTH-1:0] copy_load_r;
@@ -71,13 +78,61 @@ module oph_fbuf
     assign stage_word[j] = {stage_invalid_r[j], stage_data_r[j*FEATURE_W+:FEATURE_W]};
   end
 
+  // Split the second channel's features into its two beats
+  // The port holds them from the write through the next cycle, in which the groups load, so
+  // they are not registered here.
+  for (genvar k = 0; k < CH2_BEATS; k++) begin : gen_ch2_beat
+    for (genvar j = 0; j < GROUP_SIZE; j++) begin : gen_entry
+      localparam int FEATURE = k * GROUP_SIZE + j;
+
+      assign ch2_word[k][j] = {
+        i_ch2_features.invalid[FEATURE], i_ch2_features.data[FEATURE*FEATURE_W+:FEATURE_W]
+      };
+    end
+  end
+
   // Write one beat into its group of the staging buffer
   // The beat is decoded from the port a cycle ahead, and each group registers its own write
-  // enable in copies, so that no decoded net drives the whole group.
+  // enable in copies, so that no decoded net drives the whole group. The second channel
+  // writes its two beats into groups BEAT and BEAT + 1 in one cycle, and each group steers
+  // its data from the stream or from either beat of the second channel under slice copies
+  // of the choice.
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : gen_stage
-    logic stage_write;
+    logic [SLICES_PER_GROUP-1:0][CH2_BEATS-1:0] ch2_pick_r;
+    logic [GROUP_BITS-1:0] stage_bits;
+    logic [CH2_BEATS-1:0][GROUP_BITS-1:0] ch2_bits;
+    logic [GROUP_BITS-1:0] group_word;
 
-    assign stage_write = i_stage_we && (i_stage_beat == BEAT_W'(g));
+    assign stage_bits = stage_word;
+    assign ch2_bits = ch2_word;
+
+    assign stage_write[g] = i_stage_we && (i_stage_beat == BEAT_W'(g));
+
+    for (genvar k = 0; k < CH2_BEATS; k++) begin : gen_ch2_write
+      if (g >= k && g - k <= CH2_LAST_BEAT_INDEX) begin : gen_reach
+        assign ch2_write[g][k] = i_ch2_we && (i_ch2_beat == BEAT_W'(g - k));
+      end else begin : gen_reach
+        assign ch2_write[g][k] = 1'b0;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      ch2_pick_r <= {SLICES_PER_GROUP{ch2_write[g]}};
+    end
+
+    for (genvar s = 0; s < SLICES_PER_GROUP; s++) begin : gen_slice
+      localparam int LSB = s * ENABLE_BITS;
+      localparam int SLICE_W = (GROUP_BITS - LSB < ENABLE_BITS) ? GROUP_BITS - LSB : ENABLE_BITS;
+
+      always_comb begin
+        group_word[LSB+:SLICE_W] = stage_bits[LSB+:SLICE_W];
+        for (int k = 0; k < CH2_BEATS; k++) begin
+          if (ch2_pick_r[s][k]) begin
+            group_word[LSB+:SLICE_W] = ch2_bits[k][LSB+:SLICE_W];
+          end
+        end
+      end
+    end
 
     oph_slice_reg #(
       .WIDTH(GROUP_BITS),
@@ -85,8 +140,8 @@ module oph_fbuf
     ) u_stage (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_load_early(stage_write),
-      .i_data      (stage_word),
+      .i_load_early(stage_write[g] || (ch2_write[g] != '0)),
+      .i_data      (group_word),
       .o_data      (staging[g])
     );
   end
@@ -210,11 +265,46 @@ module oph_fbuf
 
   // Checks
 `ifndef SYNTHESIS
+  logic [NUM_GROUPS-1:0] ch2_groups;
   logic [NUM_GROUPS-1:0] stage_loading;
+  logic ch2_loading;
+  logic ch2_adjacent;
 
-  for (genvar g = 0; g < NUM_GROUPS; g++) begin : gen_stage_check
-    assign stage_loading[g] = gen_stage[g].u_stage.load_r[0];
+  // Follow the loads of the staging groups, a cycle after their writes
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      ch2_groups[g] = (ch2_write[g] != '0);
+    end
   end
+
+  assign ch2_adjacent = ($countones(ch2_groups) == 2) && ((ch2_groups & stage_write) == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_loading <= '0;
+      ch2_loading   <= 1'b0;
+    end else begin
+      stage_loading <= stage_write | ch2_groups;
+      ch2_loading   <= i_ch2_we;
+    end
+  end
+
+  // The second channel writes two adjacent groups, never one that the stream writes then
+  ch2_groups_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ch2_we |-> i_ch2_beat <= BEAT_W'(CH2_LAST_BEAT_INDEX) && ch2_adjacent)
+  else $error("oph_fbuf: second channel write at beat %0d meets the stream", i_ch2_beat);
+
+  // Its features hold through the load
+  ch2_held_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ch2_we |=> $stable(i_ch2_features))
+  else $error("oph_fbuf: second channel features changed before the staging load");
+
+  // The second channel's write never meets a level 0 copy of the engine's last event
+  ch2_copy_apart_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && i_copy_load[0] |-> !ch2_loading ##1 !ch2_loading ##1 !ch2_loading)
+  else $error("oph_fbuf: second channel staging write meets a level 0 copy");
 
   for (genvar k = 0; k < DEPTH; k++) begin : gen_copy_check
     // Every copy holds its event for 16 cycles

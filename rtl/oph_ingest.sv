@@ -26,6 +26,12 @@ module oph_ingest
   input  seq_t                                                   i_swap_seq_data,
   input  logic                                                   i_swap_arm,
   input  logic                                                   i_swap_cancel,
+  input  logic                                                   i_ch2_enable,
+  input  logic          [           BEAT_W-1:0]                  i_ch2_beat,
+  input  logic                                                   i_pair_matched,
+  output logic                                                   o_pair_start,
+  output logic                                                   o_pair_engine,
+  output coord_t                                                 o_pair_coord,
   output logic                                                   o_closed,
   output logic          [      NUM_ENGINES-1:0]                  o_stage_we,
   output logic          [           BEAT_W-1:0]                  o_stage_beat,
@@ -82,6 +88,12 @@ module oph_ingest
   logic [GAP_W-1:0] since_last_nxt;
   region_t region_r;
   coord_t coord_r;
+
+  // Second channel setting of the event, taken at its first beat
+  logic [BEATS_PER_EVENT-1:0] ch2_first_mask;
+  logic [BEATS_PER_EVENT-1:0] ch2_mask_r;
+  logic ch2_event_r;
+  logic stage_masked;
 
   // Engine choice and acceptance state
   logic target_r;
@@ -177,6 +189,7 @@ module oph_ingest
   logic count_overrun_r;
   logic count_rejected_r;
   logic count_framing_r;
+  logic pair_start_r;
 
   // Stage counts that this unit implements
   if (INGEST_STAGES != 1) begin : gen_stage_check
@@ -243,6 +256,11 @@ module oph_ingest
   // checking an arm no SWAP_SEQ write is taken, so the registered compare is exact.
   assign swap_may_come = (armed_r || arm_r) && seq_match_r;
 
+  // Mark the two beats whose features the second channel replaces
+  // The first beat checks the register itself, later beats the mask taken with it.
+  assign ch2_first_mask = i_ch2_enable ? (BEATS_PER_EVENT'(2'b11) << i_ch2_beat) : '0;
+  assign stage_masked = first_beat ? ch2_first_mask[0] : ch2_mask_r[beat_index_r];
+
   // Frame events and decide outcomes
   always_comb begin
     active_nxt = active_r;
@@ -263,7 +281,7 @@ module oph_ingest
         discard_nxt = !i_feat_tlast;
       end else begin
         discard_nxt = 1'b0;
-        stage_write = 1'b1;
+        stage_write = !stage_masked;
         stage_beat  = '0;
         // A one-beat event ends here
         if (i_feat_tlast) begin
@@ -280,7 +298,7 @@ module oph_ingest
       // Closed in any cycle up to the deciding beat rejects the event
       reject_nxt = reject_r || closed_now;
       if (beat) begin
-        stage_write = 1'b1;
+        stage_write = !stage_masked;
         if (beat_index_r == LAST_BEAT) begin
           rejected = reject_nxt || !bank_ready;
           framing = !rejected && !i_feat_tlast;
@@ -352,6 +370,9 @@ module oph_ingest
       event_engine_r <= 1'b0;
       seq_r <= '0;
       closed_r <= 1'b0;
+      pair_start_r <= 1'b0;
+      ch2_event_r <= 1'b0;
+      ch2_mask_r <= '0;
       stage_we_r <= '0;
       start_r <= '0;
       meta_valid_r <= 1'b0;
@@ -369,6 +390,7 @@ module oph_ingest
       since_last_r <= since_last_nxt;
       seq_r <= seq_nxt;
       closed_r <= i_load_request;
+      pair_start_r <= first_beat && !overrun && i_ch2_enable;
       stage_we_r <= stage_write ? (NUM_ENGINES'(1) << engine_now) : '0;
       start_r <= accept ? {START_COPIES{NUM_ENGINES'(1) << event_engine_r}} : '0;
       meta_valid_r <= accept;
@@ -381,6 +403,8 @@ module oph_ingest
       end
       if (first_beat && !overrun) begin
         event_engine_r <= first_engine;
+        ch2_event_r <= i_ch2_enable;
+        ch2_mask_r <= ch2_first_mask;
       end
       // Only acceptances move the alternation, to the engine that did not take the event
       if (accept) begin
@@ -545,6 +569,7 @@ module oph_ingest
   // and o_meta_valid, in the cycle after the acceptance, and leaving out the
   // enable keeps the stream input off these flops.
   always_ff @(posedge i_clk) begin
+    meta_r.matched <= ch2_event_r && i_pair_matched;
     meta_r.engine <= event_engine_r;
     meta_r.bank <= event_bank;
     meta_r.region <= region_r;
@@ -559,6 +584,9 @@ module oph_ingest
   assign o_stage_data = stage_data_r;
   assign o_stage_invalid = stage_invalid_r;
   assign o_start = start_r;
+  assign o_pair_start = pair_start_r;
+  assign o_pair_engine = event_engine_r;
+  assign o_pair_coord = coord_r;
   assign o_start_region = meta_r.region;
   assign o_start_seq = meta_r.seq;
   assign o_start_bank = meta_r.bank;
@@ -590,9 +618,15 @@ module oph_ingest
   logic [3:0] outcomes;
   logic [NUM_ENGINES-1:0] start;
   logic last_accepted_r;
+  logic last_masked_r;
+  logic first_engine_r;
+  coord_t first_coord_r;
 
   always_ff @(posedge i_clk) begin
-    after_reset_r <= i_rst_n;
+    after_reset_r  <= i_rst_n;
+    last_masked_r  <= ch2_mask_r[LAST_BEAT];
+    first_engine_r <= first_engine;
+    first_coord_r  <= i_feat_tuser[USER_COORD_LSB+:COORD_W];
   end
 
   assign outcomes = {o_count_accepted, o_count_overrun, o_count_rejected, o_count_framing};
@@ -647,10 +681,35 @@ module oph_ingest
   assert property (after_reset_r && $changed(target_r) |-> |start)
   else $error("oph_ingest: alternation moved without a start");
 
-  // The eighth beat's staging write goes with its start
+  // The eighth beat's staging write goes with its start, unless the second channel has it
   start_stage_a :
-  assert property (|start |-> o_stage_we == start && o_stage_beat == LAST_BEAT)
+  assert property (|start |-> o_stage_beat == LAST_BEAT
+                   && o_stage_we == (last_masked_r ? '0 : start))
   else $error("oph_ingest: start without the eighth staging write");
+
+  // The second channel's beats of an event are never written from the stream
+  ch2_masked_a :
+  assert property (stage_write |-> !stage_masked)
+  else $error("oph_ingest: beat %0d written over the second channel's features", stage_beat);
+
+  ch2_mask_a :
+  assert property (first_beat && !overrun |=> $countones(ch2_mask_r) == (ch2_event_r ? 2 : 0))
+  else $error("oph_ingest: second channel mask %b", ch2_mask_r);
+
+  // A match starts in the cycle after every first beat that is no overrun while ENABLE is 1
+  pair_start_a :
+  assert property (i_rst_n |=> o_pair_start == $past(first_beat && !overrun && i_ch2_enable))
+  else $error("oph_ingest: match start does not follow the first beat");
+
+  pair_event_a :
+  assert property (o_pair_start |-> o_pair_engine == first_engine_r
+                   && o_pair_coord == first_coord_r)
+  else $error("oph_ingest: match start with another engine or coordinate");
+
+  // MATCHED goes only with an event whose match ran
+  matched_a :
+  assert property (o_meta_valid && o_meta.matched |-> $past(ch2_event_r))
+  else $error("oph_ingest: MATCHED set on an event without a match");
 
   stage_onehot_a :
   assert property ($onehot0(o_stage_we))

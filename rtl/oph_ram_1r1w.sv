@@ -16,21 +16,24 @@ module oph_ram_1r1w #(
 
   typedef enum int {
     MAP_FLOPS,
+    MAP_32X46,
     MAP_128X64,
     MAP_NONE
   } mapping_e;
 
   // Macro choice
-  // Register files are placed side by side for width and never stacked for depth.
+  // Register files are placed side by side for width and never stacked for depth. The
+  // shallow register file serves arrays of up to 32 words.
   localparam int MAX_COLUMNS = 4;
   localparam int BITS = WORDS * WIDTH;
   localparam mapping_e MAPPING =
       (BITS <= FLOP_LIMIT_BITS) ? MAP_FLOPS :
+      (WORDS <= 32 && WIDTH <= MAX_COLUMNS * 46) ? MAP_32X46 :
       (WORDS <= 128 && WIDTH <= MAX_COLUMNS * 64) ? MAP_128X64 : MAP_NONE;
 
   // Tile geometry
-  localparam int TILE_WORDS = (MAPPING == MAP_128X64) ? 128 : WORDS;
-  localparam int TILE_WIDTH = (MAPPING == MAP_128X64) ? 64 : WIDTH;
+  localparam int TILE_WORDS = (MAPPING == MAP_32X46) ? 32 : (MAPPING == MAP_128X64) ? 128 : WORDS;
+  localparam int TILE_WIDTH = (MAPPING == MAP_32X46) ? 46 : (MAPPING == MAP_128X64) ? 64 : WIDTH;
   localparam int TILE_ADDR_W = $clog2(TILE_WORDS);
   localparam int COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
 
@@ -58,7 +61,19 @@ module oph_ram_1r1w #(
 
   // Tiles
   for (genvar c = 0; c < COLUMNS; c++) begin : gen_column
-    if (MAPPING == MAP_128X64) begin : gen_tile
+    if (MAPPING == MAP_32X46) begin : gen_tile
+      fakeregfile_32x46 u_array (
+        .rclk     (i_clk),
+        .wclk     (i_clk),
+        .ren_in   (i_read_enable),
+        .wen_in   (i_write_enable),
+        .raddr_in (tile_read_address),
+        .waddr_in (tile_write_address),
+        .wdata_in (tile_write_data[c*TILE_WIDTH+:TILE_WIDTH]),
+        .wmask_in ({TILE_WIDTH{1'b1}}),
+        .rdata_out(tile_read_data[c*TILE_WIDTH+:TILE_WIDTH])
+      );
+    end else if (MAPPING == MAP_128X64) begin : gen_tile
       fakeregfile_128x64 u_array (
         .rclk     (i_clk),
         .wclk     (i_clk),

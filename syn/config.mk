@@ -9,15 +9,17 @@ export PLATFORM = asap7
 export SYNTH_NETLIST_FILES ?= $(dir $(DESIGN_CONFIG))../build/pnr/synth/oph_top.v
 export SDC_FILE = $(dir $(DESIGN_CONFIG))oph_top.sdc
 
-# Model RAM and record FIFO macros
+# Model RAM, record FIFO and second-channel record macros
 export ADDITIONAL_LEFS = \
 	$(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
 	$(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
-	$(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+	$(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
+	$(PLATFORM_DIR)/lef/fakeregfile_32x46.lef
 export ADDITIONAL_LIBS = \
 	$(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
 	$(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
-	$(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+	$(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
+	$(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib
 
 # The macros have no GDS of their own, only their LEF views.
 export GDS_ALLOW_EMPTY = fake.*

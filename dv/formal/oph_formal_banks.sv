@@ -126,6 +126,13 @@ module oph_formal_banks
   bank_t retire_bank;
   logic retire_engine;
 
+  // The second channel stays off, so its match outputs are not checked here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic pair_start;
+  logic pair_engine;
+  coord_t pair_coord;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   oph_ingest u_ingest (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
@@ -150,6 +157,12 @@ module oph_formal_banks
     .i_swap_seq_data (i_swap_seq_data),
     .i_swap_arm      (i_swap_arm),
     .i_swap_cancel   (i_swap_cancel),
+    .i_ch2_enable    (1'b0),
+    .i_ch2_beat      ('0),
+    .i_pair_matched  (1'b0),
+    .o_pair_start    (pair_start),
+    .o_pair_engine   (pair_engine),
+    .o_pair_coord    (pair_coord),
     .o_closed        (closed),
     .o_stage_we      (stage_we),
     .o_stage_beat    (stage_beat),
