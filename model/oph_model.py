@@ -109,6 +109,8 @@ DECISION_DTYPE = np.dtype([
     ("bank", "u1"),
     ("scores", "<i4", (NUM_CLASSES,)),
     ("corrected", "u1"),
+    ("limited", "u1"),
+    ("matched", "u1"),
 ])
 
 # One walk report: kind 0 for a UE report, 1 for a CE report
@@ -837,6 +839,7 @@ def _decision_line(d):
               f"{int(d['code']):x}", f"{int(d['pass']):x}", f"{_error_flags(d):x}",
               f"{int(d['bank']):x}"]
     fields += [f"{int(s) & SCORE_MASK:07x}" for s in d["scores"]]
+    fields += [f"{int(bool(d['limited'])):x}", f"{int(bool(d['matched'])):x}"]
     return " ".join(fields)
 
 
@@ -853,13 +856,14 @@ def read_expected(path):
             fields = line.split()
             if not fields:
                 continue
-            if len(fields) != 17:
-                raise ValueError(f"{path}:{number}: expected 17 fields, got {len(fields)}")
-            values = [int(v, 16) for v in fields]
+            # Lines of version 1.4 and earlier end after the scores
+            if len(fields) not in (17, 19):
+                raise ValueError(f"{path}:{number}: expected 19 fields, got {len(fields)}")
+            values = [int(v, 16) for v in fields] + [0, 0]
             rows.append((values[0], values[1], values[2], values[3],
                          _signed(values[4], SCORE_W), values[5], values[6], values[7] & 1,
-                         values[8], [_signed(v, SCORE_W) for v in values[9:]],
-                         values[7] >> 1 & 1))
+                         values[8], [_signed(v, SCORE_W) for v in values[9:17]],
+                         values[7] >> 1 & 1, values[17], values[18]))
     return np.array(rows, dtype=DECISION_DTYPE)
 
 
@@ -868,12 +872,14 @@ def record_beats(decision):
     beat0 = ((int(decision["seq"]) & SEQ_MASK)
              | (int(decision["coord"]) & COORD_MASK) << 32
              | (int(decision["region"]) & 0x3) << 80
+             | (int(bool(decision["matched"]))) << 83
              | (int(decision["class"]) & 0x7) << 84
              | (int(decision["bank"]) & 0x1) << 87
              | (int(decision["code"]) & 0xF) << 88
              | (int(bool(decision["pass"]))) << 92
              | (int(bool(decision["parity_err"]))) << 93
              | (int(bool(decision["corrected"]))) << 94
+             | (int(bool(decision["limited"]))) << 95
              | (int(decision["score"]) & 0xFFFFFFFF) << 96)
     words = [int(s) & 0xFFFFFFFF for s in decision["scores"]]
     beat1 = sum(w << (32 * i) for i, w in enumerate(words[:4]))
@@ -1480,7 +1486,7 @@ OUTCOME_NAMES = ("accepted", "overrun", "rejected", "framing")
 BEATS_PER_EVENT = 8
 EVENT_SLOT_CYCLES = 8
 HALF_RATE_GAP = 9
-LATENCY = 73
+LATENCY = 74
 UE_REPORT_DELAY = 46
 
 # Load error codes that a readback can give

@@ -174,31 +174,44 @@ module oph_tb_scoreboard
 
   // Expected decisions from gen.py
   task automatic load_expected(input string directory, input int variants, input int events);
-    int file;
-    int count;
     string path;
     num_events = events;
     num_variants = variants;
     expected = new[variants * events];
     for (int v = 0; v < variants; v++) begin
       path = $sformatf("%s/expect_%0d.txt", directory, v);
-      file = $fopen(path, "r");
-      if (file == 0) $fatal(1, "scoreboard: cannot open %s", path);
-      for (int i = 0; i < events; i++) begin
-        expected_t entry;
-        count = $fscanf(file, "%d %d %d %d %d", entry.class_index, entry.score, entry.code,
-                        entry.pass, entry.bank);
-        for (int c = 0; c < NUM_CLASSES; c++) begin
-          count += $fscanf(file, "%d", entry.scores[c]);
-        end
-        if (count != 5 + NUM_CLASSES) $fatal(1, "scoreboard: %s line %0d is short", path, i + 1);
-        expected[v*events+i] = entry;
-      end
-      $fclose(file);
+      load_expected_file(path, v);
     end
     $display("scoreboard: %0d expected decisions of %0d variants from %s", events, variants,
              directory);
     load_model_flags(directory);
+  endtask
+
+  // One variant's lines: class, score, code, pass, bank, the eight scores, then LIMITED and
+  // MATCHED, which lines without them take as 0
+  task automatic load_expected_file(input string path, input int variant);
+    int file;
+    int count;
+    string line;
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "scoreboard: cannot open %s", path);
+    for (int i = 0; i < num_events; i++) begin
+      expected_t entry;
+      line = "";
+      if ($fgets(line, file) == 0) $fatal(1, "scoreboard: %s ends at line %0d", path, i + 1);
+      entry.limited = 0;
+      entry.matched = 0;
+      count = $sscanf(line, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d", entry.class_index,
+                      entry.score, entry.code, entry.pass, entry.bank, entry.scores[0],
+                      entry.scores[1], entry.scores[2], entry.scores[3], entry.scores[4],
+                      entry.scores[5], entry.scores[6], entry.scores[7], entry.limited,
+                      entry.matched);
+      if (count != 5 + NUM_CLASSES && count != 7 + NUM_CLASSES) begin
+        $fatal(1, "scoreboard: %s line %0d has %0d fields", path, i + 1, count);
+      end
+      expected[variant*num_events+i] = entry;
+    end
+    $fclose(file);
   endtask
 
   // Per event of each variant: sequence number, engine, UE, CE and the report counts
@@ -521,7 +534,8 @@ module oph_tb_scoreboard
   // Compare one trigger with the reference model
   function automatic bit decision_matches(input trigger_t trig, input expected_t want);
     return trig.class_index === class_t'(want.class_index) && trig.score === score_t'(want.score)
-        && trig.code === code_t'(want.code) && trig.pass === want.pass[0];
+        && trig.code === code_t'(want.code) && trig.pass === want.pass[0]
+        && trig.limited === want.limited[0];
   endfunction
 
   task automatic check_trigger(input int tag, input trigger_t trig, input int latency);
@@ -579,11 +593,13 @@ module oph_tb_scoreboard
         || trig.score !== score_t'(want.score)
         || trig.code !== code_t'(want.code)
         || trig.pass !== want.pass[0]
-        || trig.parity_error !== parity) begin
+        || trig.parity_error !== parity
+        || trig.limited !== want.limited[0]) begin
       fail($sformatf(
-           "event %0d (variant %0d) trigger seq %0d coord %0h region %0d class %0d score %0d code %0d pass %0d parity %0d, expected seq %0d coord %0h region %0d class %0d score %0d code %0d pass %0d parity %0d",
+           "event %0d (variant %0d) trigger at cycle %0d seq %0d coord %0h region %0d class %0d score %0d code %0d pass %0d parity %0d limited %0d, expected seq %0d coord %0h region %0d class %0d score %0d code %0d pass %0d parity %0d limited %0d",
            accepted.index,
            accepted.variant,
+           trigger_cycle,
            trig.seq,
            trig.coord,
            trig.region,
@@ -594,6 +610,7 @@ module oph_tb_scoreboard
            trig.code,
            trig.pass,
            trig.parity_error,
+           trig.limited,
            seq_t'(seq_next),
            accepted.coord,
            accepted.region,
@@ -601,7 +618,8 @@ module oph_tb_scoreboard
            want.score,
            want.code,
            want.pass,
-           parity
+           parity,
+           want.limited
            ));
     end
     if (trig.parity_error === 1'b1) total_parity++;
@@ -618,6 +636,8 @@ module oph_tb_scoreboard
     logged.trigger.code = code_t'(want.code);
     logged.trigger.pass = want.pass[0];
     logged.trigger.parity_error = parity;
+    logged.trigger.limited = want.limited[0];
+    logged.matched = want.matched[0];
     logged.scores = want.scores;
     logged.bank = want.bank;
     logged.index = accepted.index;
@@ -649,12 +669,14 @@ module oph_tb_scoreboard
     expected_beat[0][31:0] = want.trigger.seq;
     expected_beat[0][79:32] = want.trigger.coord;
     expected_beat[0][81:80] = want.trigger.region;
+    expected_beat[0][83] = want.matched;
     expected_beat[0][86:84] = want.trigger.class_index;
     expected_beat[0][87] = want.bank[0];
     expected_beat[0][91:88] = want.trigger.code;
     expected_beat[0][92] = want.trigger.pass;
     expected_beat[0][93] = want.trigger.parity_error;
     expected_beat[0][94] = want.corrected_maybe ? record_beat[0][94] : want.corrected;
+    expected_beat[0][95] = want.trigger.limited;
     record_corrected[longint'(seq)] = record_beat[0][94];
     record_uncorrectable[longint'(seq)] = record_beat[0][93];
     expected_beat[0][127:96] = 32'(signed'(want.trigger.score));
@@ -667,10 +689,11 @@ module oph_tb_scoreboard
     for (int b = 0; b < RECORD_BEATS; b++) begin
       if (record_beat[b] !== expected_beat[b]) begin
         fail($sformatf(
-             "record of event %0d (bank %0d) seq %0d beat %0d is %h, expected %h (corrected %0d%s)",
+             "record of event %0d (bank %0d) seq %0d ending in cycle %0d: beat %0d is %h, expected %h (corrected %0d%s)",
              want.index,
              want.bank,
              seq,
+             i_cycle,
              b,
              record_beat[b],
              expected_beat[b],

@@ -41,6 +41,8 @@ package oph_tb_top_pkg;
     int pass;
     int bank;
     longint scores[NUM_CLASSES];
+    int limited;
+    int matched;
   } expected_t;
 
   // Trigger port sample
@@ -53,6 +55,7 @@ package oph_tb_top_pkg;
     code_t code;
     logic pass;
     logic parity_error;
+    logic limited;
   } trigger_t;
 
   // Decision logged for the record check
@@ -63,6 +66,7 @@ package oph_tb_top_pkg;
     int index;
     bit corrected;
     bit corrected_maybe;
+    bit matched;
   } logged_t;
 
   // Event flags of the generator's manifest

@@ -447,8 +447,9 @@ def test_expect_and_expected_file(tmp_path):
     # Check one line against its fields
     line = path.read_text().splitlines()[0].split()
     first = decisions[0]
-    assert len(line) == 17
+    assert len(line) == 19
     assert line[8] == "0"
+    assert line[17:] == ["0", "0"]
     assert int(line[0], 16) == first["seq"]
     assert int(line[1], 16) == first["coord"] and len(line[1]) == 12
     assert int(line[4], 16) == int(first["score"]) & 0x1FFFFFF and len(line[4]) == 7
@@ -708,7 +709,7 @@ def test_ingest_full_rate_alternates_from_engine_0():
     assert outcomes(result) == [model.OUTCOME_ACCEPTED] * 10
     assert engines(result) == [0, 1] * 5
     assert [e["seq"] for e in result["events"]] == list(range(10))
-    assert [e["trigger"] for e in result["events"]] == [f + 7 + 73 for f in range(0, 80, 8)]
+    assert [e["trigger"] for e in result["events"]] == [f + 7 + 74 for f in range(0, 80, 8)]
 
 
 def test_ingest_release_1_outcomes():
