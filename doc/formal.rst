@@ -8,7 +8,9 @@ every event keeps its model bank from acceptance to trigger, that the loader
 writes or reads back a bank only while no event of that bank is in flight,
 that a swap happens exactly at the event numbered ``SWAP_SEQ``, that the
 scrubber never takes a model memory from the walk or touches a bank under load,
-that a lane writes back only the corrected words of its own sweep reads, and
+that a lane writes back only the corrected words of its own sweep reads, that
+the trigger limits follow the token buckets of the specification, that the
+second channel's two beats of an event never come from the main stream, and
 that each handshake makes progress within a fixed number of cycles. Every
 proved property
 is written twice. The proof reads a one-expression form, with helper registers
@@ -19,7 +21,8 @@ assumptions.
 Each unit is proved at its shipped size, because its sizes come from
 ``oph_pkg``. ``oph_load`` and ``oph_csr`` take the reduced lane count (2),
 which changes only the loader's image geometry and the lane count that
-``oph_csr`` reports. ``oph_fifo`` has its own parameters and is proved at
+``oph_csr`` reports. ``oph_pair`` is proved with 4 record entries instead of
+32. ``oph_fifo`` has its own parameters and is proved at
 depths 3 and 4, and at depth 3 with 34-bit entries, which reads its head
 through copies of the read pointer as the write-back queues do. The scrubber is proved at its shipped size and, in two more
 tasks, with a sweep of 24 positions and other result and busy latencies. The
@@ -105,9 +108,9 @@ third of its limit, and the whole step took 205 s with its simulation runs.
 
 The register block's proof was one bench of all its register modules, which
 took 652 s of its 900 s limit on a loaded machine. It is now one wrapper whose
-twelve tasks each turn on one property group (bus, control with the fences,
-decision registers, counters, logs, scrub), prove and cover, so that each task
-holds the state of its own group only.
+fourteen tasks each turn on one property group (bus, control with the fences,
+decision registers, counters, logs, scrub, limits), prove and cover, so that
+each task holds the state of its own group only.
 
 You can run one unit's proof with ``make formal-<unit>`` (for example ``make
 formal-merge``) and one simulation run with ``make test TEST=formal_merge``.
@@ -270,6 +273,87 @@ waits at most 7 cycles, and that every read gets one response within 16
 cycles. The proof is by k-induction at length 10, and its base case stays
 inside the clear after reset, so it rests on the induction step.
 
+Trigger limits and the second channel
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``oph_formal_decide`` drives ``i_limit_map`` freely, like the other decision
+registers, and carries the map of the event's bank and region, taken in the
+cycle the event enters, beside the enables. ``target_p`` proves that the
+decision names the map entry of the winning class. When no class is enabled,
+the unit promises only that ``NONE`` is set, because such a decision never
+passes and the limiter never reads its bucket, so the ``BUCKET`` field is left
+unchecked there. ``matched_p`` proves that the decision carries the event's
+``matched`` bit.
+
+``oph_formal_ingest`` takes ``i_ch2_enable``, ``i_ch2_beat`` and
+``i_pair_matched`` as free inputs and keeps the event's enable and ``BEAT`` as
+taken at its first beat. ``pair_start_p`` proves that ``o_pair_start`` is high
+exactly in the cycle after a first beat that is not an overrun while the
+enable is 1, with the engine that the reference gives for the event and the
+coordinate of that beat. ``ch2_mask_p`` proves that no staging write of an
+event with the channel enabled carries beat ``BEAT`` or ``BEAT`` + 1, and
+``stage_beat_p`` that every staging write carries the place of its own beat.
+``stage_ref_p`` expects no write for those two beats and a write for
+every other beat, so a mask that takes a later ``CH2_CTRL`` value fails it.
+``matched_p`` proves that the metadata's ``matched`` bit is ``i_pair_matched``
+of the acceptance cycle when the event's match ran, and 0 otherwise. The proof
+lets ``BEAT`` be 7, which masks beat 7 alone. The simulation run keeps
+``BEAT`` at 0 to 6, as the register stores it, because the unit's own
+assertion expects two masked beats.
+
+The merge proof follows the ``matched`` bit beside the engine, bank and region
+of each event (``bank_p``, ``queue_tag_p``), so a merged event leaves with the
+bit it was pushed with.
+
+Token buckets
+~~~~~~~~~~~~~
+
+``oph_formal_limit`` holds ``oph_limit`` at its shipped size (eight buckets,
+32-bit periods, 16-bit bursts). A reference written from the specification's
+bucket rules (section Trigger limits) keeps, per bucket, the enable, period
+and burst in effect, the level, and the cycles to the next token. The
+decision, the class enables, the bucket enables, the periods and the bursts
+are free. The proof shows that every decision leaves exactly one trigger
+``LIMIT_STAGES`` later, that each level follows the reference and never passes
+the burst in effect, that a trigger is limited exactly when it passed and its
+enabled bucket was empty, with pass and code 0, that every other field is
+unchanged, and that the limited count pulses for that bucket. A strengthening
+assertion ties the unit's period counters and flags to the reference. The
+proof is by k-induction at length 4 and takes about 30 s. The cover task
+reaches a limited trigger and a take in a cycle that also adds a token, both
+at step 4.
+
+Second channel
+~~~~~~~~~~~~~~
+
+``oph_formal_pair`` holds ``oph_pair`` with 4 record entries instead of 32,
+and its RAM wrappers are cut, so every read returns a free word. The ch2
+stream, the settings, the match starts, coordinates and outcomes are free
+within the ingest's rules. The proof shows that every record ends exactly
+once, that a reserved record ends only with its event's outcome, that at most
+one record is reserved, that a match selects only a record that was a
+candidate in its compare cycle, and that the record counters add up to the
+records seen. Strengthening assertions tie the unit's entry, framing and
+match pipeline state to the wrapper. The proof is by k-induction at length 8
+and takes about 30 s. The ``.sby`` file has no cover task.
+
+Register block limit tasks
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tasks ``prove_limit`` and ``cover_limit`` of the register block's proof
+turn on the property group of the trigger limit and second channel
+registers. They prove that ``LIMIT_CTRL``, ``LIMIT_PERIOD``
+with its write pulse, ``LIMIT_BURST`` and the ``CH2_CTRL``, ``CH2_TOL_X``,
+``CH2_TOL_Y`` and ``CH2_AGE`` settings show the written bytes from the cycle in
+which ``BVALID`` rises, with a ``BEAT`` of 7 stored as 6, and that every read of
+these registers returns the written value, or the unit's input for
+``LIMIT_LEVEL`` and ``CH2_STATUS``. The
+decision task proves that ``LIMIT_MAP`` follows its writes from its reset value
+under the rules of the other decision registers (``limit_map_p``).
+``prove_limit`` closes at length 6 in about 20 s. ``cover_limit`` reaches a
+``BEAT`` write of 7 at step 4, a byte write of a period and a ``LIMIT_LEVEL``
+read at step 5, and a rewrite of the same period at step 7.
+
 Environment
 -----------
 
@@ -301,10 +385,19 @@ of the unit interfaces document.
      - A ``SWAP_SEQ`` write never pulses in the cycle of an arm or a cancel.
        The stream, the flags, the bank validity, the load signals and the
        other swap requests are free, and an arm and a cancel can pulse
-       together.
+       together. The second channel's enable, ``BEAT`` (0 to 7) and
+       ``i_pair_matched`` are free.
    * - ``oph_decide``
-     - None. The decision registers of both banks are free and can change in
-       any cycle.
+     - None. The decision registers of both banks, the limit maps included,
+       are free and can change in any cycle.
+   * - ``oph_limit``
+     - A period changes only in a cycle of its write pulse. Everything else is
+       free.
+   * - ``oph_pair``
+     - A match starts only once the last match has its outcome and 8 cycles
+       after the last start, and not in the first cycle out of reset. An
+       acceptance comes 7 or more cycles after its start and never with a
+       start, and the outcomes come one at a time. ``BEAT`` is at most 6.
    * - ``oph_rec``
      - Decisions are at least 8 cycles apart. The sink is free.
    * - ``oph_csr``
@@ -349,7 +442,14 @@ proof's rules for sweep reads and injections are the scrubber's
 ``read_walk_p``, ``read_inject_p``, ``read_bank_p`` and ``inject_target_p``,
 and a load meets neither the walk nor the scrubber because it owns a bank with
 ``BANK_VALID`` at 0 that the scrubber has released (``owner_p`` of
-``oph_formal_banks`` and ``release_p`` of ``oph_load``). The merge's
+``oph_formal_banks`` and ``release_p`` of ``oph_load``). The limiter's period
+rule is ``limit_registers_p`` of ``oph_csr``, which pulses the write of a
+period in the cycle its new value appears. The pair unit's rule on ``BEAT`` is
+``ch2_registers_p`` and ``limit_range_p`` of ``oph_csr``. Its rules on starts
+and outcomes come from the ingest's framing: a match starts only after a first
+beat that is not an overrun (``pair_start_p``), so at least 8 cycles after the
+last one, and every event gets its outcome by the cycle after its last beat
+(``outcome_by_last_p``). The merge's
 assumptions on the timing and bank of engine results are checked in simulation
 by the assertions of
 ``oph_top`` and by the merge's own assertion that a result carries the bank of
@@ -368,6 +468,10 @@ write-back proof that takes the strengthening assertions on the queues and
 sweep pipelines. Without those on the pipelines the induction fails at 4,
 because the window can begin with a read in a lane's pipeline that the wrapper
 does not follow.
+
+The decide proof's base case of length 8 ends one step before the first
+decision can leave, at step 8, so its decision properties rest on the
+induction step.
 
 ``oph_formal_banks`` needs an induction length of 10. The spacing of starts
 then follows from the ingest's beat counting inside the window, which holds a
@@ -427,7 +531,8 @@ earlier beats it does not see.
      - proved
    * - ``oph_merge``
      - ``bank_p``, ``result_bank_p``
-     - A merged event carries the engine, bank and region of its push.
+     - A merged event carries the engine, bank, region and ``matched`` bit of
+       its push.
      - 3
      - proved
    * - ``oph_merge``
@@ -511,6 +616,26 @@ earlier beats it does not see.
        refused request changes nothing but the refusal.
      - 4
      - proved
+   * - ``oph_ingest``
+     - ``pair_start_p``
+     - ``o_pair_start`` is high exactly in the cycle after a first beat that is
+       not an overrun while ``i_ch2_enable`` is 1, with the event's engine and
+       the coordinate of that beat.
+     - 4
+     - proved
+   * - ``oph_ingest``
+     - ``ch2_mask_p``, ``stage_beat_p``, ``stage_ref_p``
+     - While the channel is enabled for an event, no staging write of that
+       event carries beat ``BEAT`` or ``BEAT`` + 1, both taken at its first
+       beat. Every other beat is written with its own beat index.
+     - 4
+     - proved
+   * - ``oph_ingest``
+     - ``matched_p``
+     - The metadata's ``matched`` bit is ``i_pair_matched`` of the acceptance
+       cycle when the event's match ran, and 0 otherwise.
+     - 4
+     - proved
    * - ``oph_decide``
      - ``latency_p``
      - Every merged event gives exactly one decision at the trigger,
@@ -539,6 +664,18 @@ earlier beats it does not see.
    * - ``oph_decide``
      - ``idle_p``
      - ``o_idle`` is 1 exactly when no event is in the unit.
+     - 8
+     - proved
+   * - ``oph_decide``
+     - ``target_p``
+     - The decision names the ``LIMIT_MAP`` entry of its winning class in the
+       event's own bank and region, taken in the cycle the event entered, and
+       sets ``NONE`` when no class is enabled.
+     - 8
+     - proved
+   * - ``oph_decide``
+     - ``matched_p``
+     - The decision carries its event's ``matched`` bit.
      - 8
      - proved
    * - ``oph_rec``
@@ -811,6 +948,57 @@ earlier beats it does not see.
        injection writes the bank.
      - 4
      - proved
+   * - ``oph_limit``
+     - ``trigger_once_p``, ``fields_p``
+     - Every decision leaves exactly one trigger ``LIMIT_STAGES`` (1) cycle
+       later, nothing else leaves, and every field but pass, code and
+       ``LIMITED`` is unchanged.
+     - 4
+     - proved
+   * - ``oph_limit``
+     - ``level_p``, ``level_burst_p``
+     - Each bucket's level follows the specification's token bucket and never
+       passes the burst in effect.
+     - 4
+     - proved
+   * - ``oph_limit``
+     - ``limited_p``, ``verdict_p``, ``count_p``
+     - A trigger is limited exactly when it passed and its enabled bucket was
+       empty in its read cycle, leaves with pass and code 0, and pulses the
+       limited count of that bucket.
+     - 4
+     - proved
+   * - ``oph_pair``
+     - ``once_p``, ``counters_add_p``
+     - Every record ends exactly once, and the counters add up to the records
+       seen.
+     - 8
+     - proved, 4 entries
+   * - ``oph_pair``
+     - ``reserved_kept_p``, ``reserved_one_p``
+     - A reserved record ends only with its event's outcome, and at most one
+       record is reserved.
+     - 8
+     - proved, 4 entries
+   * - ``oph_pair``
+     - ``match_matchable_p``
+     - A match selects only a record that held a complete, unreserved entry
+       inside the event's window in the compare cycle.
+     - 8
+     - proved, 4 entries
+   * - ``oph_csr``
+     - ``limit_registers_p``, ``burst_p``, ``ch2_registers_p``
+     - The limit and second channel settings show their written bytes from the
+       cycle ``BVALID`` rises, and a period changes only with its write pulse.
+     - 6
+     - proved
+   * - ``oph_csr``
+     - ``limit_read_p``, ``ch2_read_p``, ``limit_map_p``
+     - Reads of these registers return their written values, or the level and
+       entry count inputs, and ``LIMIT_MAP`` follows its writes from its reset
+       value.
+     - 6
+     - proved
 
 The bank ownership proof covers every order of loads, swaps, arms, cancels and
 events that the assumptions allow, among them a background load of the old
@@ -819,8 +1007,8 @@ bank that starts right after a swap.
 Cover statements
 ----------------
 
-Each ``.sby`` file has a ``cover`` task that must reach every cover statement
-of its wrapper, within a bounded depth. Reaching them shows that the
+Each ``.sby`` file but that of ``oph_formal_pair`` has a ``cover`` task that
+must reach every cover statement of its wrapper, within a bounded depth. Reaching them shows that the
 assumptions leave the checked events possible. The merge cover task searches
 to depth 90 because ``ENGINE_STAGES`` is 65. It reaches the second merged
 event and an unfence between two events at step 76, and a fence between two
@@ -842,10 +1030,29 @@ write-back with a full queue behind it, a CE that finds the node queue and one
 that finds the leaf queue full, and a flush that drops a full node queue and a
 leaf entry.
 
+The decide cover task reaches, at step 8, a matched decision whose bucket
+differs from its class number and a decision with no enabled class whose
+class 0 maps to a bucket. The ingest cover task reaches a match start on
+engine 1 with ``BEAT`` 0 at step 5, a masked beat after a ``CH2_CTRL`` change
+within its event at step 4, and at step 11 an accepted event whose eighth beat
+was masked and a matched accepted event.
+
 Limits
 ------
 
 These points are not covered by the proofs:
+
+* The pair proof holds 4 record entries, not 32, and cuts the record RAMs, so
+  it proves the entry bookkeeping and the selection, not the features that
+  reach staging or ``o_matched``. It has no cover task.
+* The decide proof leaves the ``BUCKET`` field unchecked for a decision with no
+  enabled class, which never passes and so is never limited.
+* ``fence_first_p`` and ``pointer_p`` look at the staging write of beat 0, which
+  an event with ``BEAT`` 0 and the channel enabled does not have. For such an
+  event the engine is checked by ``stage_ref_p`` on its other writes and by
+  ``pair_start_p``, both against the reference's engine choice.
+* No proof follows the ``matched`` bit through ``oph_top`` from the ingest's
+  metadata to the merge's queue. The top-level tests check it in the records.
 
 * A counter needs 2^32 increments to reach all ones, so no cover statement
   reaches the limit. The induction proves the limit from any state, the cover

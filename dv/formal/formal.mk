@@ -4,6 +4,8 @@ FORMAL_SRC := dv/formal
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_UNITS := fifo merge ingest decide rec csr load inflight banks
 FORMAL_UNITS += scrub writeback hist
+FORMAL_UNITS += limit
+FORMAL_UNITS += pair
 FORMAL_TESTS := $(addprefix formal_,$(FORMAL_UNITS))
 
 .PHONY: formal formal-proofs formal-simulation $(addprefix formal-,$(FORMAL_UNITS))

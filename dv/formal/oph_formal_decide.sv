@@ -9,7 +9,8 @@ module oph_formal_decide
   input merged_event_t                                                   i_event,
   input logic          [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] i_class_en,
   input score_t        [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] i_thresh,
-  input code_t         [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] i_code
+  input code_t         [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] i_code,
+  input limit_maps_t                                                     i_limit_map
 );
 
   logic decision_valid;
@@ -25,6 +26,7 @@ module oph_formal_decide
     .i_class_en      (i_class_en),
     .i_thresh        (i_thresh),
     .i_code          (i_code),
+    .i_limit_map     (i_limit_map),
     .o_decision_valid(decision_valid),
     .o_decision      (decision),
     .o_class_en      (class_en_out),
@@ -37,6 +39,7 @@ module oph_formal_decide
   logic [DECIDE_STAGES-1:0][1:0] error_line_r;
   scores_t [DECIDE_STAGES-1:0] scores_line_r;
   logic [DECIDE_STAGES-1:0][NUM_CLASSES-1:0] class_en_line_r;
+  limit_target_t [DECIDE_STAGES-1:0][NUM_CLASSES-1:0] map_line_r;
   event_meta_t meta_due;
 
   always_ff @(posedge i_clk) begin
@@ -52,11 +55,13 @@ module oph_formal_decide
     error_line_r[0] <= {i_event.corrected, i_event.uncorrectable};
     scores_line_r[0] <= i_event.scores;
     class_en_line_r[0] <= i_class_en[i_event.meta.bank][i_event.meta.region];
+    map_line_r[0] <= i_limit_map[i_event.meta.bank][i_event.meta.region];
     for (int stage = 1; stage < DECIDE_STAGES; stage++) begin
       meta_line_r[stage]   <= meta_line_r[stage-1];
       error_line_r[stage] <= error_line_r[stage-1];
       scores_line_r[stage] <= scores_line_r[stage-1];
       class_en_line_r[stage] <= class_en_line_r[stage-1];
+      map_line_r[stage] <= map_line_r[stage-1];
     end
   end
 
@@ -117,6 +122,33 @@ module oph_formal_decide
 
   assign verdict_due = verdict_line_r[DECIDE_STAGES-1];
 
+  // Name the bucket of the winning class, or none when no class is enabled
+  function automatic limit_target_t expected_target(
+      input logic [NUM_CLASSES-1:0] class_en, input limit_target_t [NUM_CLASSES-1:0] map,
+      input class_t class_index);
+    limit_target_t target;
+    target = map[class_index];
+    if (class_en == '0) begin
+      target.none = 1'b1;
+    end
+    return target;
+  endfunction
+
+  limit_target_t target_now;
+  limit_target_t target_due;
+  logic no_class_now;
+
+  assign no_class_now = i_class_en[i_event.meta.bank][i_event.meta.region] == '0;
+
+  assign target_now = expected_target(
+      i_class_en[i_event.meta.bank][i_event.meta.region],
+      i_limit_map[i_event.meta.bank][i_event.meta.region],
+      verdict_now.class_index
+  );
+  assign target_due = expected_target(
+      class_en_line_r[DECIDE_STAGES-1], map_line_r[DECIDE_STAGES-1], verdict_due.class_index
+  );
+
   // Keep the last decision to check that the trigger port holds between decisions
   decision_t decision_past_r;
   logic running_r;
@@ -161,6 +193,19 @@ module oph_formal_decide
                     decision.score == verdict_due.score &&
                     decision.class_index == verdict_due.class_index));
 
+  // The bucket is the map entry of the winning class in the event's own bank and region,
+  // taken in the cycle the event entered. Without an enabled class only NONE is promised.
+  target_p :
+  assert property (@(posedge i_clk) !i_rst_n || !decision_valid ||
+                   (decision.target.none == target_due.none &&
+                    (class_en_line_r[DECIDE_STAGES-1] == '0 ||
+                     decision.target.bucket == target_due.bucket)));
+
+  // The matched bit is the event's own
+  matched_p :
+  assert property (@(posedge i_clk) !i_rst_n || !decision_valid ||
+                   decision.matched == meta_due.matched);
+
   // The class enables beside the decision are those its verdict used
   class_en_p :
   assert property (@(posedge i_clk) !i_rst_n || !decision_valid ||
@@ -177,6 +222,14 @@ module oph_formal_decide
   // Reachability of the checked events
   decision_c :
   cover property (@(posedge i_clk) i_rst_n && decision_valid && valid_line_r[0]);
+
+  target_c :
+  cover property (@(posedge i_clk) i_rst_n && decision_valid && !decision.target.none &&
+                  decision.target.bucket != BUCKET_W'(decision.class_index) && decision.matched);
+
+  no_class_c :
+  cover property (@(posedge i_clk) i_rst_n && decision_valid && class_en_out == '0 &&
+                  !map_line_r[DECIDE_STAGES-1][0].none);
 `else
   default clocking @(posedge i_clk);
   endclocking
@@ -221,6 +274,29 @@ module oph_formal_decide
         decision.code,
         verdict_due
     );
+
+  // The bucket is the map entry of the winning class in the event's own bank and region,
+  // taken in the cycle the event entered. Without an enabled class only NONE is promised.
+  target_p :
+  assert property (i_rst_n && i_event_valid |-> ##DECIDE_STAGES decision.target.none == $past(
+      target_now.none, DECIDE_STAGES
+  ) && ($past(
+      no_class_now, DECIDE_STAGES
+  ) || decision.target.bucket == $past(
+      target_now.bucket, DECIDE_STAGES
+  )))
+  else
+    $error(
+        "oph_formal_decide: bucket %0d none %0d, expected %0d none %0d", decision.target.bucket,
+        decision.target.none, target_due.bucket, target_due.none
+    );
+
+  // The matched bit is the event's own
+  matched_p :
+  assert property (i_rst_n && i_event_valid |-> ##DECIDE_STAGES decision.matched == $past(
+      i_event.meta.matched, DECIDE_STAGES
+  ))
+  else $error("oph_formal_decide: matched bit differs from its event");
 
   idle_p :
   assert property (idle == (valid_line_r == '0))

@@ -25,6 +25,9 @@ module oph_formal_ingest
   input  seq_t                            i_swap_seq_data,
   input  logic                            i_swap_arm,
   input  logic                            i_swap_cancel,
+  input  logic                            i_ch2_enable,
+  input  logic          [     BEAT_W-1:0] i_ch2_beat,
+  input  logic                            i_pair_matched,
   output logic                            o_feat_tready,
   output seq_t                            o_next_seq,
   output engine_mask_t                    o_fenced
@@ -69,6 +72,9 @@ module oph_formal_ingest
   logic fence_refused;
   logic fence_auto_done;
   logic fence_auto_engine;
+  logic pair_start;
+  logic pair_engine;
+  coord_t pair_coord;
 
   oph_ingest u_ingest (
     .i_clk              (i_clk),
@@ -94,6 +100,12 @@ module oph_formal_ingest
     .i_swap_seq_data    (i_swap_seq_data),
     .i_swap_arm         (i_swap_arm),
     .i_swap_cancel      (i_swap_cancel),
+    .i_ch2_enable       (i_ch2_enable),
+    .i_ch2_beat         (i_ch2_beat),
+    .i_pair_matched     (i_pair_matched),
+    .o_pair_start       (pair_start),
+    .o_pair_engine      (pair_engine),
+    .o_pair_coord       (pair_coord),
     .o_closed           (closed),
     .o_stage_we         (stage_we),
     .o_stage_beat       (stage_beat),
@@ -325,6 +337,33 @@ module oph_formal_ingest
   assign deciding = beat && !packet_overrun && (beat_place < PACKET_FULL) &&
       (i_feat_tlast || beat_place == PACKET_LAST);
 
+  // Second channel setting of the event, taken at its first beat, and the two beats it takes
+  logic ref_ch2_event_r;
+  logic [BEAT_W-1:0] ref_ch2_beat_r;
+  logic ref_ch2_now;
+  logic [BEAT_W-1:0] ref_ch2_beat_now;
+  logic ref_masked;
+  logic [BEATS_PER_EVENT-1:0] ref_ch2_mask;
+
+  assign ref_ch2_now = first_beat ? i_ch2_enable : ref_ch2_event_r;
+  assign ref_ch2_beat_now = first_beat ? i_ch2_beat : ref_ch2_beat_r;
+  assign ref_masked = ref_ch2_now && (beat_place == PACKET_W'(ref_ch2_beat_now) ||
+                                      beat_place == PACKET_W'(ref_ch2_beat_now) + 1'b1);
+
+  // Beat mask of the event as the unit keeps it, for the strengthening assertions
+  assign ref_ch2_mask = ref_ch2_event_r ?
+      BEATS_PER_EVENT'(BEATS_PER_EVENT'(2'b11) << ref_ch2_beat_r) : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_ch2_event_r <= 1'b0;
+      ref_ch2_beat_r  <= '0;
+    end else if (first_beat && !ref_overrun) begin
+      ref_ch2_event_r <= i_ch2_enable;
+      ref_ch2_beat_r  <= i_ch2_beat;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       since_first_r <= SINCE_FULL;
@@ -366,6 +405,7 @@ module oph_formal_ingest
   logic quiet_armed;
   bank_t quiet_active;
   logic ref_may_come;
+  logic ref_beat_write;
   logic ref_stage_write;
 
   // An arm looks at BANK_UE of the engines in service only
@@ -392,7 +432,8 @@ module oph_formal_ingest
   assign ref_framing = deciding && !ref_rejected && !ref_accept;
   assign ref_swap = ref_accept && ref_swap_due;
   assign ref_refused = (request_arm_r && !ref_arm_taken) || (request_write_r && ref_armed_r);
-  assign ref_stage_write = beat && !packet_overrun && (beat_place < PACKET_FULL);
+  assign ref_beat_write = beat && !packet_overrun && (beat_place < PACKET_FULL);
+  assign ref_stage_write = ref_beat_write && !ref_masked;
 
   // A swap that the next accepted event can take holds decision register writes: armed or
   // an arm under check, with SWAP_SEQ as the register block reads it equal to NEXT_SEQ
@@ -440,6 +481,13 @@ module oph_formal_ingest
   logic ref_stage_write_r;
   logic ref_stage_engine_r;
   seq_t ref_last_seq_r;
+  logic ref_pair_start_r;
+  logic ref_pair_engine_r;
+  coord_t ref_pair_coord_r;
+  logic ref_matched_r;
+  logic stage_ch2_r;
+  logic [BEAT_W-1:0] stage_ch2_beat_r;
+  logic [PACKET_W-1:0] stage_place_r;
   engine_mask_t fenced_before_r;
   logic [NUM_ENGINES-1:0] last_engine_before_r;
 
@@ -455,6 +503,8 @@ module oph_formal_ingest
       ref_auto_engine_r <= 1'b0;
       ref_stage_write_r <= 1'b0;
       ref_last_seq_r <= '0;
+      ref_pair_start_r <= 1'b0;
+      stage_ch2_r <= 1'b0;
       fenced_before_r <= '0;
       last_engine_before_r <= NUM_ENGINES'(2);
     end else begin
@@ -469,6 +519,8 @@ module oph_formal_ingest
         ref_auto_engine_r <= ref_grant1;
       end
       ref_stage_write_r <= ref_stage_write;
+      ref_pair_start_r <= first_beat && !ref_overrun && i_ch2_enable;
+      stage_ch2_r <= ref_ch2_now;
       if (ref_swap) begin
         ref_last_seq_r <= ref_swap_seq_r;
       end
@@ -484,6 +536,11 @@ module oph_formal_ingest
     quiet_active_r <= quiet_active;
     quiet_swap_seq_r <= ref_swap_seq_r;
     ref_stage_engine_r <= ref_engine_now;
+    ref_pair_engine_r <= ref_first_engine;
+    ref_pair_coord_r <= i_feat_tuser[USER_COORD_LSB+:COORD_W];
+    ref_matched_r <= ref_ch2_now && i_pair_matched;
+    stage_ch2_beat_r <= ref_ch2_beat_now;
+    stage_place_r <= beat_place;
   end
 
   // Starts: last engine, spacing per block and per engine, and sequence numbers
@@ -652,6 +709,31 @@ module oph_formal_ingest
   assert property (@(posedge i_clk) !i_rst_n || !first_write || fenced_before_r != '0 ||
                    stage_we == ~last_engine_before_r);
 
+  // Every staging write carries the place of its beat in the event
+  stage_beat_p :
+  assert property (@(posedge i_clk) !i_rst_n || stage_we == '0 ||
+                   PACKET_W'(stage_beat) == stage_place_r);
+
+  // While the second channel is enabled for an event, its beats BEAT and BEAT + 1 are never
+  // written from the stream, with both taken at the first beat
+  ch2_mask_p :
+  assert property (@(posedge i_clk) !i_rst_n || stage_we == '0 || !stage_ch2_r ||
+                   (PACKET_W'(stage_beat) != PACKET_W'(stage_ch2_beat_r) &&
+                    PACKET_W'(stage_beat) != PACKET_W'(stage_ch2_beat_r) + 1'b1));
+
+  // A match starts exactly in the cycle after a first beat that is not an overrun while the
+  // second channel is enabled, with the event's engine and coordinate
+  pair_start_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   (pair_start == ref_pair_start_r &&
+                    (!pair_start ||
+                     (pair_engine == ref_pair_engine_r && pair_coord == ref_pair_coord_r))));
+
+  // An accepted event is matched when its match ran and the pair unit reports a record in
+  // the acceptance cycle
+  matched_p :
+  assert property (@(posedge i_clk) !i_rst_n || !meta_valid || meta.matched == ref_matched_r);
+
   // The starts of one engine are 16 cycles apart, and its staging rests for 8 cycles after
   // each start
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : gen_engine_check
@@ -733,6 +815,11 @@ module oph_formal_ingest
                     (!in_packet_r || packet_overrun_r || packet_beats_r == PACKET_FULL ||
                      packet_since >= packet_least)));
 
+  ch2_match_p :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   (u_ingest.ch2_event_r == ref_ch2_event_r &&
+                    u_ingest.ch2_mask_r == ref_ch2_mask));
+
   swap_match_p :
   assert property (@(posedge i_clk) !i_rst_n ||
                    (u_ingest.swap_seq_r == ref_swap_seq_r &&
@@ -798,6 +885,19 @@ module oph_formal_ingest
   half_rate_start_c :
   cover property (@(posedge i_clk) i_rst_n && start[1] && last_start_r == 2'b10 &&
                   fenced == 2'b01);
+
+  pair_start_c :
+  cover property (@(posedge i_clk) i_rst_n && pair_start && pair_engine && ref_ch2_beat_r == '0);
+
+  masked_last_c :
+  cover property (@(posedge i_clk) i_rst_n && start_any && stage_we == '0 && stage_ch2_r);
+
+  ch2_changed_c :
+  cover property (@(posedge i_clk) i_rst_n && ref_beat_write && ref_masked && !i_ch2_enable &&
+                  i_ch2_beat != ref_ch2_beat_r);
+
+  matched_c :
+  cover property (@(posedge i_clk) i_rst_n && meta_valid && meta.matched);
 
   copy_rejected_c :
   cover property (@(posedge i_clk) i_rst_n && deciding && !blocked_now &&
@@ -963,6 +1063,45 @@ module oph_formal_ingest
   assert property (first_write && fenced_before_r == '0 |-> stage_we == ~last_engine_before_r)
   else $error("oph_formal_ingest: event sent to engine %b after engine %b", stage_we,
               last_engine_before_r);
+
+  // Every staging write carries the place of its beat in the event
+  stage_beat_p :
+  assert property (i_rst_n && ref_stage_write |=> PACKET_W'(stage_beat) == $past(beat_place))
+  else $error("oph_formal_ingest: staging write of beat %0d, expected %0d", stage_beat,
+              stage_place_r);
+
+  // While the second channel is enabled for an event, its beats BEAT and BEAT + 1 are never
+  // written from the stream, with both taken at the first beat
+  ch2_mask_p :
+  assert property (i_rst_n && ref_beat_write && ref_ch2_now |=> stage_we == '0 ||
+                   (PACKET_W'(stage_beat) != PACKET_W'($past(ref_ch2_beat_now)) &&
+                    PACKET_W'(stage_beat) != PACKET_W'($past(ref_ch2_beat_now)) + 1'b1))
+  else $error("oph_formal_ingest: beat %0d written, second channel beat %0d", stage_beat,
+              stage_ch2_beat_r);
+
+  // A match starts exactly in the cycle after a first beat that is not an overrun while the
+  // second channel is enabled, with the event's engine and coordinate
+  pair_start_p :
+  assert property (i_rst_n |=> pair_start == $past(first_beat && !ref_overrun && i_ch2_enable))
+  else $error("oph_formal_ingest: match start %0d, expected %0d", pair_start, ref_pair_start_r);
+
+  pair_event_p :
+  assert property (i_rst_n && first_beat && !ref_overrun && i_ch2_enable |=>
+                   pair_engine == $past(
+      ref_first_engine
+  ) && pair_coord == $past(
+      i_feat_tuser[USER_COORD_LSB+:COORD_W]
+  ))
+  else $error("oph_formal_ingest: match start with engine %0d, expected %0d", pair_engine,
+              ref_pair_engine_r);
+
+  // An accepted event is matched when its match ran and the pair unit reports a record in
+  // the acceptance cycle
+  matched_p :
+  assert property (i_rst_n && ref_accept |=> meta_valid && meta.matched == $past(
+      ref_ch2_now && i_pair_matched
+  ))
+  else $error("oph_formal_ingest: MATCHED %0d, expected %0d", meta.matched, ref_matched_r);
 
   // The starts of one engine are 16 cycles apart, and its staging rests for 8 cycles after
   // each start

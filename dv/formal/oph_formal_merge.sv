@@ -117,6 +117,7 @@ module oph_formal_merge
   logic [ENGINE_STAGES:0] flight_engine_r;
   logic [ENGINE_STAGES:0] flight_bank_r;
   logic [ENGINE_STAGES:0][REGION_W-1:0] flight_region_r;
+  logic [ENGINE_STAGES:0] flight_matched_r;
   engine_mask_t [ENGINE_STAGES:0] flight_fenced_r;
   seq_t result_seq_r;
   logic result_any;
@@ -133,11 +134,12 @@ module oph_formal_merge
     end
   end
 
-  // Carry each event's engine, bank, region and fence state beside its flight
+  // Carry each event's engine, bank, region, matched bit and fence state beside its flight
   always_ff @(posedge i_clk) begin
     flight_engine_r <= {flight_engine_r[ENGINE_STAGES-1:0], i_meta.engine};
     flight_bank_r   <= {flight_bank_r[ENGINE_STAGES-1:0], i_meta.bank};
     flight_region_r <= {flight_region_r[ENGINE_STAGES-1:0], i_meta.region};
+    flight_matched_r <= {flight_matched_r[ENGINE_STAGES-1:0], i_meta.matched};
     flight_fenced_r <= {flight_fenced_r[ENGINE_STAGES-1:0], i_fenced};
   end
 
@@ -262,12 +264,14 @@ module oph_formal_merge
     return ordered;
   endfunction
 
-  // Check every queued engine, bank and region against those of its flight, oldest first
+  // Check every queued engine, bank, region and matched bit against those of its flight,
+  // oldest first
   function automatic logic queue_tags(
       input logic [META_QUEUE_DEPTH*META_W-1:0] storage, input logic [QUEUE_ADDR_W-1:0] read_addr,
       input logic [ENGINE_STAGES:0] flight, input logic [ENGINE_STAGES:0] flight_engine,
       input logic [ENGINE_STAGES:0] flight_bank,
-      input logic [ENGINE_STAGES:0][REGION_W-1:0] flight_region);
+      input logic [ENGINE_STAGES:0][REGION_W-1:0] flight_region,
+      input logic [ENGINE_STAGES:0] flight_matched);
     logic agree;
     event_meta_t [META_QUEUE_DEPTH-1:0] entries;
     logic [QUEUE_ADDR_W-1:0] slot;
@@ -280,7 +284,8 @@ module oph_formal_merge
       if (flight[stage]) begin
         agree = agree && entries[slot].engine == flight_engine[stage] &&
             entries[slot].bank == flight_bank[stage] &&
-            entries[slot].region == flight_region[stage];
+            entries[slot].region == flight_region[stage] &&
+            entries[slot].matched == flight_matched[stage];
         slot = slot + 1'b1;
       end
     end
@@ -394,7 +399,8 @@ module oph_formal_merge
       flight_r,
       flight_engine_r,
       flight_bank_r,
-      flight_region_r
+      flight_region_r,
+      flight_matched_r
   );
   assign flights_agree_now = flights_agree(flight_r, flight_engine_r, since_push_r, since_engine_r);
 
@@ -489,12 +495,14 @@ module oph_formal_merge
   progress_p :
   assert property (@(posedge i_clk) !i_rst_n || event_valid == flight_r[ENGINE_STAGES]);
 
-  // An event keeps the engine, bank and region of its push, which its result also carries
+  // An event keeps the engine, bank, region and matched bit of its push, and its result
+  // carries the same bank and region
   bank_p :
   assert property (@(posedge i_clk) !i_rst_n || !event_valid ||
                    (merged.meta.engine == flight_engine_r[ENGINE_STAGES] &&
                     merged.meta.bank == flight_bank_r[ENGINE_STAGES] &&
-                    merged.meta.region == flight_region_r[ENGINE_STAGES]));
+                    merged.meta.region == flight_region_r[ENGINE_STAGES] &&
+                    merged.meta.matched == flight_matched_r[ENGINE_STAGES]));
 
   // Engine fencing: results one at a time and an event slot apart, one engine's results two
   // event slots apart, and the two engines' results one event slot apart
@@ -661,7 +669,7 @@ module oph_formal_merge
   assert property (queue_ordered_now)
   else $error("oph_formal_merge: queued sequence numbers out of order");
 
-  // An event keeps the engine, bank and region of its push
+  // An event keeps the engine, bank, region and matched bit of its push
   bank_p :
   assert property (i_rst_n && i_meta_valid |-> ##(ENGINE_STAGES + MERGE_STAGES) event_valid &&
                    merged.meta.engine == $past(
@@ -670,12 +678,17 @@ module oph_formal_merge
       i_meta.bank, ENGINE_STAGES + MERGE_STAGES
   ) && merged.meta.region == $past(
       i_meta.region, ENGINE_STAGES + MERGE_STAGES
+  ) && merged.meta.matched == $past(
+      i_meta.matched, ENGINE_STAGES + MERGE_STAGES
   ))
-  else $error("oph_formal_merge: merged bank %0d differs from its push", merged.meta.bank);
+  else
+    $error("oph_formal_merge: merged bank %0d, matched %0d differ from its push", merged.meta.bank,
+           merged.meta.matched);
 
   queue_tag_p :
   assert property (queue_tags_now)
-  else $error("oph_formal_merge: queued engine, bank or region differs from its push");
+  else
+    $error("oph_formal_merge: queued engine, bank, region or matched bit differs from its push");
 
   // Flights keep the spacing of the fenced and unfenced ingest
   flight_spacing_p :

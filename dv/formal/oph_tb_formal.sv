@@ -152,6 +152,9 @@ module oph_tb_formal
   seq_t ingest_swap_seq_data;
   logic ingest_swap_arm;
   logic ingest_swap_cancel;
+  logic ingest_ch2_enable;
+  logic [BEAT_W-1:0] ingest_ch2_beat;
+  logic ingest_pair_matched;
   logic ingest_tready;
   seq_t ingest_next_seq;
   int ingest_beats_left;
@@ -181,6 +184,9 @@ module oph_tb_formal
     .i_swap_seq_data (ingest_swap_seq_data),
     .i_swap_arm      (ingest_swap_arm),
     .i_swap_cancel   (ingest_swap_cancel),
+    .i_ch2_enable    (ingest_ch2_enable),
+    .i_ch2_beat      (ingest_ch2_beat),
+    .i_pair_matched  (ingest_pair_matched),
     .o_feat_tready   (ingest_tready),
     .o_next_seq      (ingest_next_seq),
     .o_fenced        (ingest_fenced)
@@ -215,6 +221,7 @@ module oph_tb_formal
   logic [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] decide_class_en;
   score_t [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] decide_thresh;
   code_t [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] decide_code;
+  limit_maps_t decide_limit_map;
 
   oph_formal_decide u_decide (
     .i_clk        (clk),
@@ -223,7 +230,8 @@ module oph_tb_formal
     .i_event      (decide_event),
     .i_class_en   (decide_class_en),
     .i_thresh     (decide_thresh),
-    .i_code       (decide_code)
+    .i_code       (decide_code),
+    .i_limit_map  (decide_limit_map)
   );
 
   // Record FIFO
@@ -588,6 +596,7 @@ module oph_tb_formal
     merge_meta.region = region_t'($urandom());
     merge_meta.bank = bank_t'($urandom());
     merge_meta.coord = coord_t'({$urandom(), $urandom()});
+    merge_meta.matched = chance(50);
     merge_result_valid = '0;
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
@@ -694,6 +703,16 @@ module oph_tb_formal
       endcase
     end
 
+    // Ingest: second channel setting changed now and then, also within events, with BEAT in
+    // its register range
+    if (chance(3)) begin
+      ingest_ch2_enable = chance(70);
+    end
+    if (chance(3)) begin
+      ingest_ch2_beat = BEAT_W'($urandom_range(CH2_LAST_BEAT_INDEX));
+    end
+    ingest_pair_matched = chance(50);
+
     // In flight: pushes an event slot apart, at any rate, to one bank or both
     if (chance(1)) begin
       inflight_percent = $urandom_range(5, 100);
@@ -721,6 +740,10 @@ module oph_tb_formal
           end
         end
       end
+    end
+    if (chance(2)) begin
+      decide_limit_map = limit_maps_t'({$urandom(), $urandom(), $urandom(), $urandom(),
+                                        $urandom(), $urandom(), $urandom(), $urandom()});
     end
 
     // Record FIFO: decisions an event slot apart, a sink that stalls in phases
@@ -1469,7 +1492,15 @@ module oph_tb_formal
   int seen_engine_idle;
   int seen_both_busy;
   int seen_bank_idle;
+  int seen_pair_start;
+  int seen_ch2_masked;
+  int seen_ch2_last_masked;
+  int seen_ch2_changed;
+  int seen_ingest_matched;
   int seen_decision;
+  int seen_decide_bucket;
+  int seen_decide_none;
+  int seen_decide_matched;
   int seen_sent;
   int seen_dropped;
   int seen_read;
@@ -1522,11 +1553,22 @@ module oph_tb_formal
       seen_half_rate_start += int'(u_ingest.start_any && u_ingest.fenced != '0 &&
                                    u_ingest.start == u_ingest.last_start_r);
       seen_copy_rejected += int'(u_ingest.ref_rejected && !u_ingest.blocked_now);
+      seen_pair_start += int'(u_ingest.pair_start);
+      seen_ch2_masked += int'(u_ingest.ref_beat_write && u_ingest.ref_masked);
+      seen_ch2_last_masked += int'(u_ingest.start_any && u_ingest.stage_we == '0);
+      seen_ch2_changed += int'(u_ingest.ref_beat_write && !u_ingest.first_beat &&
+                               (u_ingest.ref_ch2_event_r != ingest_ch2_enable ||
+                                u_ingest.ref_ch2_beat_r != ingest_ch2_beat));
+      seen_ingest_matched += int'(u_ingest.meta_valid && u_ingest.meta.matched);
       seen_engines_busy += int'(inflight_engine_busy == '1);
       seen_engine_idle += $countones(inflight_engine_busy_r & ~inflight_engine_busy);
       seen_both_busy += int'(inflight_busy == '1);
       seen_bank_idle += $countones(inflight_busy_r & ~inflight_busy);
       seen_decision += int'(u_decide.decision_valid);
+      seen_decide_bucket += int'(u_decide.decision_valid && !u_decide.decision.target.none);
+      seen_decide_none += int'(u_decide.decision_valid && u_decide.decision.target.none &&
+                               u_decide.class_en_out != '0);
+      seen_decide_matched += int'(u_decide.decision_valid && u_decide.decision.matched);
       seen_sent += int'(u_rec.count_sent);
       seen_dropped += int'(u_rec.count_dropped);
       seen_read += int'(csr_rvalid && csr_rready);
@@ -1656,6 +1698,9 @@ module oph_tb_formal
     ingest_stream_percent = 90;
     ingest_load_busy = 1'b0;
     ingest_request_wait = 0;
+    ingest_ch2_enable = 1'b0;
+    ingest_ch2_beat = '0;
+    ingest_pair_matched = 1'b0;
     inflight_percent = 50;
     inflight_bank_percent = 50;
     rec_ready_percent = 95;
@@ -1694,6 +1739,7 @@ module oph_tb_formal
     decide_class_en = '1;
     decide_thresh = '0;
     decide_code = '0;
+    decide_limit_map = {(NUM_BANKS * NUM_REGIONS) {limit_map_reset()}};
     banks_beats_left = 0;
     banks_request_wait = 0;
     banks_start_wait = 0;
@@ -1770,8 +1816,18 @@ module oph_tb_formal
       expect_seen("half-rate overrun", seen_half_rate_overrun, 20);
       expect_seen("two starts in a row on one engine", seen_half_rate_start, 50);
       expect_seen("event rejected for its engine's copy", seen_copy_rejected, 10);
+      expect_seen("match start", seen_pair_start, 300);
+      expect_seen("beat left to the second channel", seen_ch2_masked, 300);
+      expect_seen("start without an eighth staging write", seen_ch2_last_masked, 20);
+      expect_seen("beat after a CH2_CTRL change within its event", seen_ch2_changed, 50);
+      expect_seen("matched event", seen_ingest_matched, 100);
     end
-    if (run_decide) expect_seen("decision", seen_decision, 1000);
+    if (run_decide) begin
+      expect_seen("decision", seen_decision, 1000);
+      expect_seen("decision mapped to a bucket", seen_decide_bucket, 300);
+      expect_seen("decision of a class mapped to no bucket", seen_decide_none, 300);
+      expect_seen("matched decision", seen_decide_matched, 300);
+    end
     if (run_inflight) begin
       expect_seen("cycle with both banks busy", seen_both_busy, 100);
       expect_seen("bank going idle", seen_bank_idle, 50);
