@@ -2,13 +2,14 @@ Ophiuroid-BDT layout
 ====================
 
 The block is placed and routed on ASAP7 at 575 MHz with two lanes per engine
-(``NUM_LANES`` = 2). Both engines with both model banks, the ingest, merge,
-decide, loader, record FIFO and register block are laid out whole, from the
-same RTL and constraints as the full-size synthesis. Only the lane count is
-reduced. At 32 lanes the design holds about 2.1 million cells and 1,290
-macros (see the document Synthesis), which is beyond the layout run's reach.
-The feature buffers keep their full size at any lane count, so the two-lane
-build still contains 270,932 cells after synthesis, 90 of them macros. Every
+(``NUM_LANES`` = 2). Both engines with both model banks, the ingest, the
+second channel's record buffer, the merge, decide, the trigger limiter, the
+loader, the record FIFO and the register block are laid out whole, from the
+same RTL and constraints as the full-size synthesis. Only the lane count is reduced. At
+32 lanes the design holds about 2.2 million cells and 1,296 macros (see the
+document Synthesis), which is beyond the layout run's reach. The feature
+buffers keep their full size at any lane count, so the two-lane build still
+contains 303,155 cells after synthesis, 96 of them macros. Every
 unit of the full design appears in it, and only the adder tree of
 ``oph_reduce`` and the distribution trees to the lanes are narrower than at
 32 lanes.
@@ -34,8 +35,9 @@ and runs the flow from floorplan to the final GDS in ``build/pnr``, taking the
 synthesized netlist as the flow's synthesis result. The flow never
 synthesizes the design again.
 
-The run takes six to twelve minutes on four cores and needs about 4.2 GB of memory.
-On a machine that is heavily shared with other jobs it can take 45 minutes.
+The last run took 838 s (about 14 minutes) on four cores and needed 5.0 GB
+of memory. On a machine that is heavily shared with other jobs it can take
+45 minutes.
 You can give ``PNR_CORES=n`` to use another number of cores. Run one layout at
 a time, because a second run clears the same folder.
 
@@ -171,65 +173,83 @@ with a halo of 8 um and one with a placement density of 0.45. Both routed
 without a violation (setup slack at WC +14.38 ps with the wider halo,
 +79.15 ps with the lower density), and the density of 0.45 was kept.
 
+The trigger limits and the second channel of version 1.6 add the six
+``fakeregfile_32x46`` of the record buffer, which ``syn/config.mk`` lists
+with the other macros. The first run on this RTL, with the settings above
+unchanged, routed without a violation.
+
 Results
 -------
 
-All figures below were measured by ``make pnr`` at 575 MHz and four cores.
-The second column gives the same target on version 1.2, the third on version
-1.1.
+All figures below were measured by ``make pnr`` at 575 MHz and four cores
+on version 1.6. The second column gives the same target on version 1.4, the
+third on version 1.2 and the fourth on version 1.1.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
+     - Version 1.6
      - Version 1.4
      - Version 1.2
      - Version 1.1
    * - Cells after synthesis
+     - 303,155 (96 of them macros)
      - 270,932 (90 of them macros)
      - 266,263
      - 225,189
    * - Standard cells after layout, without taps and fillers
+     - 360,257
      - 305,769
      - 300,942
      - 263,638
    * - Macros
+     - 96
      - 90
      - 82
      - 90
    * - Die
+     - 529.29 um x 529.29 um
      - 516.23 um x 516.23 um
      - 507.25 um x 507.25 um
      - 464.83 um x 464.83 um
    * - Core area
+     - 259,167.5 um²
      - 245,952.5 um²
      - 237,168.0 um²
      - 212,220.5 um²
    * - Area of standard cells
+     - 52,506.2 um²
      - 45,957.3 um²
      - 45,252.7 um²
      - 38,954.3 um²
    * - Area of macros
+     - 56,360.1 um²
      - 55,747.2 um²
      - 52,938.3 um²
      - 49,208.2 um²
    * - Utilization of the core, cells and macros
+     - 42.0%
      - 41.4%
      - 41.4%
      - 41.5%
    * - Worst setup slack, slow corner (WC)
+     - +47.10 ps
      - +79.15 ps
      - +72.71 ps
      - +108.28 ps
    * - Worst hold slack, slow corner (WC)
+     - +35.71 ps
      - +40.00 ps
      - +28.72 ps
      - +37.78 ps
    * - Worst setup slack, fast corner (BC)
+     - +536.74 ps
      - +562.20 ps
      - +564.38 ps
      - +572.63 ps
    * - Worst hold slack, fast corner (BC)
+     - +15.18 ps
      - +12.15 ps
      - +14.34 ps
      - +12.92 ps
@@ -237,27 +257,32 @@ The second column gives the same target on version 1.2, the third on version
      - 0
      - 0
      - 0
+     - 0
    * - Routed nets
+     - 369,027 of 369,027
      - 314,133 of 314,133
      - 308,401 of 308,401
      - 271,019 of 271,019
    * - Run time of the flow, four cores
+     - 838 s
      - 370 s
      - 1,061 s
      - 9 min 29 s in all
    * - Peak memory
+     - 5.0 GB, in detailed routing
      - 4.1 GB, in detailed routing
      - 4.1 GB
      - 3.6 GB
 
-This run is one of the two made side by side on the final RTL, with the
-placement density of 0.45 (see Layout settings). It ran beside the other
-layout run.
+This run is the first on the RTL of version 1.6. Of its 838 s, the flow's
+stages account for 749 s. The synthesis at two lanes behind it is in
+``build/pnr/synth``.
 
 The macros are the 80 model RAMs of four lanes and two banks (eight
 ``fakeram7_2048x39`` and 72 ``fakeram7_256x32``), the eight
-``fakeram7_256x32`` of the histograms and the two ``fakeregfile_128x64`` of
-the record FIFO.
+``fakeram7_256x32`` of the histograms, the two ``fakeregfile_128x64`` of the
+record FIFO and the six ``fakeregfile_32x46`` of the second channel's record
+buffer.
 
 Worst paths
 -----------
@@ -269,32 +294,34 @@ Worst paths
      - Slack
      - Path
    * - Setup, WC
-     - +79.15 ps
-     - input ``i_feat_tlast``, behind 11 hold buffers, to the ingest's copy of
-       the last swap's sequence number, ``u_ingest.swap_done_seq_r[31]``
+     - +47.10 ps
+     - input ``i_rec_tready``, behind 11 hold buffers, to the record unit's
+       unread count, ``u_rec.unread_r[7]``, with 13 more hold buffers ahead
+       of the register
    * - Hold, WC
-     - +40.00 ps
-     - second to third adder level of class 3 in the reduce unit of engine 0
-       (``gen_tree[1].sum_r[5][20]`` to ``gen_tree[2].sum_r[2][20]``)
+     - +35.71 ps
+     - third to fourth adder level of class 6 in the reduce unit of engine 0
+       (``gen_tree[3].sum_r[1][1]`` to ``gen_tree[4].sum_r[0][1]``)
    * - Setup, BC
-     - +562.20 ps
-     - record FIFO macro to ``o_rec_tdata[107]``
+     - +536.74 ps
+     - record FIFO macro to ``o_rec_tdata[27]``
    * - Hold, BC
-     - +12.15 ps
-     - level 6 address register of bank 1 in lane 1, engine 1
-       (``ram_addr_r[4]``) to its RAM macro
+     - +15.18 ps
+     - leaf write data register of lane 0 in engine 1
+       (``u_leaf.write_data_r[10]``) to its bank 0 leaf RAM macro
 
 Notes
 -----
 
 * With two banks and the check bits of SECDED, the model RAMs of two lanes
-  per engine take 80 macros (20 per lane), the histograms add eight and the
-  record FIFO two.
-* The clock reaches the registers of the worst paths 355 ps to 385 ps after
-  ``i_clk`` at the slow corner, while the minimum input delay is 34.8 ps.
-  Hold repair therefore places delay buffers behind most inputs (11,620 hold
-  buffers in all in the run before the copies). These buffers lie on the
-  latest setup path, which starts at an input port.
+  per engine take 80 macros (20 per lane), the histograms add eight, the
+  record FIFO two and the second channel six.
+* The clock reaches the registers of the worst paths at the slow corner 409 ps
+  to 436 ps after ``i_clk``, while the minimum input delay is 34.8 ps. Hold
+  repair therefore places delay buffers behind most inputs (27,584 hold
+  buffers in all, 15,821 after the clock tree and 11,763 after global
+  routing). These buffers lie on the latest setup path, which starts at an
+  input port.
 * ``make pnr`` does not prove the routed netlist equal to the RTL, and it runs
   no DRC on the GDS beyond the router's own checks. The document Netlist
   checks gives the proof and the gate-level test of the routed netlist.

@@ -25,7 +25,7 @@ You start both checks from the project root:
 Without further arguments both take the synthesized 2-lane netlist,
 ``build/gates/synth/oph_top.v``. If it is missing or older than the RTL,
 constraints or synthesis script, the target ``gates-synth`` builds it first
-(about 80 seconds on four threads). This is the same synthesis run as
+(91 s on four threads in the last run). This is the same synthesis run as
 ``make synth``, at two lanes, and it also keeps the intermediate stages of
 synthesis in ``build/gates/synth/stages`` for the equivalence checker. Keeping
 the stages does not change the netlist.
@@ -62,7 +62,9 @@ the synthesized and the routed netlist do not overwrite each other.
    * - ``GATES_TESTS``
      - ``smoke swap_direct_load swap_registers swap_races swap_write_hold
        ecc_walk fence_offsets hist_control``
-     - top-level tests to run on the netlist, one after the other
+     - top-level tests to run on the netlist, one after the other (the
+       default does not yet name ``limit_writes`` and ``ch2_edges``, which
+       the runs below add)
    * - ``GATES_TEST``
      - empty
      - one test to run in place of the list
@@ -77,8 +79,8 @@ Equivalence check
 -----------------
 
 ``make equiv`` writes the RTL at ``NUM_LANES`` = 2 as a flat reference, with
-the three macro types (``fakeram7_2048x39``, ``fakeram7_256x32`` and
-``fakeregfile_128x64``) kept as black boxes. The
+the four macro types (``fakeram7_2048x39``, ``fakeram7_256x32``,
+``fakeregfile_128x64`` and ``fakeregfile_32x46``) kept as black boxes. The
 equivalence checker then compares the netlist against it with ``i_clk`` as the
 only clock. Each macro instance is compared at its pins, so the check proves
 the logic around the RAMs and not the RAM models.
@@ -127,9 +129,9 @@ netlist, whose top is renamed ``oph_gates_netlist`` for the run, and the
 X check of the control outputs. The check watches these outputs from the
 cycle after the first reset edge to the end of the test:
 
-``o_feat_tready``, ``o_trig_valid``, ``o_rec_tvalid``, ``o_dram_arvalid``,
-``o_dram_rready``, ``o_csr_awready``, ``o_csr_wready``, ``o_csr_arready``,
-``o_csr_bvalid``, ``o_csr_rvalid`` and ``o_irq``.
+``o_feat_tready``, ``o_ch2_tready``, ``o_trig_valid``, ``o_rec_tvalid``,
+``o_dram_arvalid``, ``o_dram_rready``, ``o_csr_awready``, ``o_csr_wready``,
+``o_csr_arready``, ``o_csr_bvalid``, ``o_csr_rvalid`` and ``o_irq``.
 
 It also reports how many of them are unknown before the first clock edge,
 which shows that the netlist really starts from X.
@@ -143,7 +145,9 @@ read it, then injects the same bits again to restore the word. It then
 injects an error into the inactive bank, which no event reads, and
 uncorrectable errors into a node word and a leaf word of bank 1 in both
 engines, and checks the UE log, ``UNCORRECTABLE`` and
-``SCRUB_STATUS.BANK_UE``. It needs no backdoor.
+``SCRUB_STATUS.BANK_UE``. It needs no backdoor. ``limit_writes`` and
+``ch2_edges`` likewise check the trigger limits and the second channel
+through the register map, the trigger port and the ch2 stream alone.
 
 Other top-level tests reach into the RTL hierarchy, and these cannot run on
 a flat netlist:
@@ -159,7 +163,14 @@ a flat netlist:
   (``u_csr.u_counters.gen_counter[i].u_counter.count_r``) and watch the
   increment pulses and walk reports at the ports of ``u_csr``. The wrapper
   gives these names signals that stay low and a counter that nothing reads,
-  so such a test fails on the netlist.
+  so such a test fails on the netlist. It carries the 24 counters of this
+  version, the new count inputs of the limiter and the second channel among
+  them.
+* The register-map test ``csr_map`` follows the settings that the register
+  block drives into the limiter and the second channel (the limit maps,
+  bucket enables, periods and bursts, and the ``CH2_CTRL``, window and age
+  settings). The wrapper gives these names signals that stay unknown, so
+  that test fails on the netlist.
 
 A test passes when the simulator exits with 0 within ``GATES_TIMEOUT_S`` and
 its log ``build/gates/sim/NAME/TEST_SEED/sim.log`` holds ``TEST PASSED`` and
@@ -170,9 +181,18 @@ Results
 -------
 
 The routed netlist is the one that ``make pnr`` leaves in
-``build/pnr/results/asap7/oph_top/base/6_final.v``. Its synthesized netlist is
-byte for byte the one that ``make gates-synth`` writes. Times are wall-clock
-times on a machine with eight cores that was shared with other jobs.
+``build/pnr/results/asap7/oph_top/base/6_final.v`` for version 1.6. Its
+synthesized netlist is byte for byte the one that ``make gates-synth``
+writes. Both gate-level runs named ten tests, the eight of the default and
+``limit_writes`` and ``ch2_edges``:
+
+.. code-block:: sh
+
+   make gates GATES_TESTS="smoke swap_direct_load swap_registers swap_races \
+       swap_write_hold ecc_walk fence_offsets hist_control limit_writes ch2_edges"
+
+Times are wall-clock times on a machine with eight cores that was shared
+with other jobs. The two gate-level runs ran at the same time.
 
 .. list-table::
    :header-rows: 1
@@ -184,33 +204,35 @@ times on a machine with eight cores that was shared with other jobs.
      - Time
    * - Synthesis
      - ``make gates-synth``
-     - synthesized, 270,842 standard cells and 90 macros
-     - netlist written, self-check of synthesis proved
-     - about 2 min
+     - synthesized, 303,059 standard cells and 96 macros
+     - netlist written, self-check of synthesis partly proved and partly
+       simulated, as its log states
+     - 91 s
    * - Equivalence
      - ``make equiv``
      - synthesized
-     - equivalent, 90 macros compared at their pins, synthesis stages used
+     - equivalent, 96 macros compared at their pins, synthesis stages used
        as hints
-     - 1 min 26 s in the checker
+     - 3 min 32 s in the checker
    * - Equivalence
      - ``make equiv NETLIST=build/pnr/results/asap7/oph_top/base/6_final.v``
-     - routed, 305,769 standard cells and 90 macros
-     - equivalent, 90 macros compared at their pins, no hints
-     - 50 s in the checker
+     - routed, 360,257 standard cells and 96 macros
+     - equivalent, 96 macros compared at their pins, no hints
+     - 1 min 53 s in the checker
    * - Gate-level test
      - ``make gates``
      - synthesized
-     - all eight tests passed at seed 1, all 11 control outputs unknown
+     - all ten tests passed at seed 1, all 12 control outputs unknown
        before the first edge and known in each cycle after it
-     - about 5 min
+     - 16 min in the simulator
    * - Gate-level test
      - ``make gates NETLIST=build/pnr/results/asap7/oph_top/base/6_final.v``
      - routed
-     - all eight tests passed at seed 1 with the same figures
-     - about 5 min
+     - all ten tests passed at seed 1 with the same figures
+     - 15 min in the simulator
 
-The tests gave the same figures on both netlists:
+The tests gave the same figures on both netlists. Every trigger came 74
+cycles after its event, which is ``L`` of this version.
 
 .. list-table::
    :header-rows: 1
@@ -220,58 +242,76 @@ The tests gave the same figures on both netlists:
      - Triggers and records
      - Also seen
    * - ``smoke``
-     - 10,554
+     - 10,692
      - 300
      -
    * - ``swap_direct_load``
-     - 27,821
+     - 27,969
      - 814
      - swap to bank 1 and back to bank 0
    * - ``swap_registers``
-     - 16,407
+     - 16,554
      - 65
      -
    * - ``swap_races``
-     - 18,828
+     - 18,991
      - 61
      -
    * - ``swap_write_hold``
-     - 28,064
+     - 28,206
      - 1,700
      -
    * - ``ecc_walk``
-     - 27,524
+     - 27,706
      - 340
      - injections through ``ECC_INJECT`` read by their events, one swap to
        bank 1
    * - ``fence_offsets``
-     - 90,218
+     - 90,411
      - 3,599
      - fence and unfence of each engine at every offset of two event slots,
        half-rate traffic with pauses, engine marker planted by
        ``ECC_INJECT``
    * - ``hist_control``
-     - 91,466
+     - 91,729
      - 567 triggers
      - every histogram register, clears and disables around updates, a UE
        injected through ``ECC_INJECT``, reset during counting
+   * - ``limit_writes``
+     - 26,854
+     - 1,329
+     - 318 writes and 305 reads of the trigger limit registers over two
+       epochs, 559 limited triggers as the model has them, every trigger at
+       its planned cycle, the ``LIMIT`` cause and ``o_irq``, a background
+       load into bank 1 and two swaps armed
+   * - ``ch2_edges``
+     - 45,628
+     - 363
+     - 732 ch2 records, each counted at its end (342 matched, 215
+       discarded, 166 expired, 6 dropped, 3 framing errors), 169 rejected
+       and 46 framing-error events, four reloads of the model between
+       pieces of the test
 
-In version 1.1 the checker took 1 min 20 s on the synthesized netlist with
-the stages as hints and 45 s on the routed netlist, for 90 macros. The time
-of the proof varies with the load of the machine. In an earlier run of this
-version on a heavily loaded machine, the checker read the stages but left
-them out after they passed their share of the time, and still proved the
-synthesized netlist equal in 16 min. No difference and no unknown control
-output was found.
+In version 1.4 the checker took 1 min 26 s on the synthesized netlist with
+the stages as hints and 50 s on the routed netlist, for 90 macros, and the
+eight tests took about 5 min on each netlist. The time of the proof varies
+with the load of the machine. In an earlier run of version 1.4 on a heavily
+loaded machine, the checker read the stages but left them out after they
+passed their share of the time, and still proved the synthesized netlist
+equal in 16 min. No difference and no unknown control output was found.
 
 Open items
 ----------
 
-* ``make gates`` runs eight tests at one seed. The tests that flip or read
-  stored bits through the RAM backdoor (among them ``parity``,
-  ``swap_parity``, ``swap_load_errors``, ``swap_bg_load``, the scrub tests,
-  ``fence_full_rate``, ``fence_load`` and ``fence_limits``) and the tests of
-  the counter limits cannot run on a flat netlist.
+* ``make gates`` runs eight tests at one seed by default, and the runs above
+  added two. ``GATES_TESTS`` does not yet name ``limit_writes`` and
+  ``ch2_edges``, so a run without the variable leaves the trigger limits and
+  the second channel untested at gate level.
+* The tests that flip or read stored bits through the RAM backdoor (among
+  them ``parity``, ``swap_parity``, ``swap_load_errors``, ``swap_bg_load``,
+  the scrub tests, ``fence_full_rate``, ``fence_load`` and ``fence_limits``),
+  the tests of the counter limits and ``csr_map`` cannot run on a flat
+  netlist.
 * The gate-level test runs without timing. Setup and hold are left to the
   timing of the layout run.
 * The full-size design (``NUM_LANES`` = 32) is neither proved nor simulated

@@ -5,9 +5,10 @@ The full-size block (two engines of 32 lanes each) is synthesized and timed
 at the slow corner of ASAP7 with one 575 MHz clock. The standard cells are the
 RVT libraries of the SS corner (NLDM) of the OpenROAD flow's asap7 platform.
 The model RAMs of both banks, which hold every word with its SECDED check
-bits, the histogram memories and the record FIFO are macros, which synthesis reads as cells of their
-own Liberty files, so they stay black boxes. Layout runs at a reduced lane
-count, as the README states, so this run is the only timing of the full
+bits, the histogram memories, the record FIFO and the feature RAMs of the
+second channel's record buffer are macros, which synthesis reads as cells of
+their own Liberty files, so they stay black boxes. Layout runs at a reduced
+lane count, as the README states, so this run is the only timing of the full
 design.
 
 Running synthesis
@@ -19,10 +20,10 @@ You start the run from the project root:
 
    make synth
 
-It takes six to nine minutes on four threads (about 400 s of CPU time) and
-needs about 5.8 GB of memory. On a machine that is heavily shared with other
-jobs it can take over 20 minutes. You can give ``SYNTH_THREADS=n`` to use another
-number of threads. The netlist does not depend on it. Run one synthesis at a
+The last run took about four minutes on four threads (245 s of wall-clock
+time, 472 s of CPU time) and needed 5.4 GB of memory. On a machine that is
+heavily shared with other jobs it can take over 20 minutes. You can give
+``SYNTH_THREADS=n`` to use another number of threads. The netlist does not depend on it. Run one synthesis at a
 time, because a second run writes the same folder.
 
 The target fails when synthesis exits with an error or its run record does
@@ -103,8 +104,8 @@ prints it in ``synth.log``, and ``make synth`` repeats the line. The
 ``oph_top`` section at the start of ``paths_by_group.rpt`` shows the latest
 paths behind it. These are timed against 85% of the period, and their slack is
 260.9 ps lower than the slack against the clock. The sections that follow it
-cover single modules (``oph_lane``, ``oph_leaf``, ``oph_fbuf`` and the flop
-RAMs). Their paths to module ports end inside the block, so their slack is not
+cover single modules (``oph_lane``, ``oph_leaf``, ``oph_reduce``, ``oph_fbuf``
+and the flop RAMs). Their paths to module ports end inside the block, so their slack is not
 a figure of the block.
 
 The reports by ideal clocks (``summary.rpt``, ``endpoints.rpt``,
@@ -116,38 +117,48 @@ Results
 -------
 
 All figures below were measured by ``make synth`` on the full-size design of
-version 1.4, with engine fencing, the score histograms and the slice
-registers. The second column gives the figures of version 1.2, and the third
-those of version 1.1, before SECDED, the scrubber and the distribution trees.
+version 1.6, which adds the trigger limits (``oph_limit`` after
+``oph_decide``, one more pipeline stage, so ``L`` is 74) and the second
+sensor channel (``oph_pair`` with its record buffer), with their registers in
+the register block. The second column gives the figures of version 1.4, the
+third those of version 1.2 and the fourth those of version 1.1, before
+SECDED, the scrubber and the distribution trees.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
+     - Version 1.6
      - Version 1.4
      - Version 1.2
      - Version 1.1
    * - Cells
+     - 2,162,976
      - 2,133,044
      - 2,167,238
      - 1,529,478
    * - Registers
+     - 561,955
      - 554,583
      - 589,196
      - 400,769
    * - Area, cells and macros
+     - 1,155,185 um²
      - 1,150,197 um²
      - 1,158,465 um²
      - 997,465 um²
    * - Area of the macros
+     - 829,361 um²
      - 828,867 um²
      - 826,115 um²
      - 763,854 um²
    * - Worst slack, layout estimate
+     - +139 ps
      - +209 ps
      - +237 ps
      - +254 ps
    * - Worst slack, ideal clocks
+     - +142.7 ps
      - +170.3 ps
      - +137.4 ps
      - +116.3 ps
@@ -155,23 +166,29 @@ those of version 1.1, before SECDED, the scrubber and the distribution trees.
      - 0 ps
      - 0 ps
      - 0 ps
+     - 0 ps
    * - Largest load count of a register, through buffers and inverters
+     - 36
      - 43
      - 113
      -
    * - Largest driven net
      - 101 loads
+     - 101 loads
      - 286 loads
      - 461 loads
    * - Nets over the slew limit, before repair
+     - 39,942
      - 39,814
      - 25,683
      - 18,965
    * - Worst slew, before repair (limit 227 ps)
      - 718 ps
      - 718 ps
+     - 718 ps
      - 911 ps
    * - Nets over the capacitance limit, before repair
+     - 3,713
      - 3,712
      - 3,732
      - 1,677
@@ -179,20 +196,26 @@ those of version 1.1, before SECDED, the scrubber and the distribution trees.
      - 0
      - 0
      - 0
+     - 0
 
-Fencing, the histograms with their eight memories, and the slice registers
-added 2,045 registers and 4,567 um² over version 1.2, of which 2,752 um² are
-the histogram macros. The registered decodes of decide and the feature
-buffer then removed about 36,700 registers, most of them the feature
-buffer's first select stage, which now holds one-hot copies of the index in
-place of eight candidate features. Spread over more, shorter nets, the
-decodes leave more nets over the slew limit before repair.
+The trigger limits and the second channel added 29,932 cells, 7,372
+registers and 4,988 um² over version 1.4, of which 494 um² are the six
+register files of the record buffer. The rest is the logic and the flops of
+the two new units and of their registers.
+Fencing, the histograms with their eight memories, and the slice registers of
+version 1.4 had added 2,045 registers and 4,567 um² over version 1.2, before
+the registered decodes of decide and the feature buffer removed about 36,700
+registers.
 
 The macro counts from ``make synth`` match the memory plan of the
 architecture, with two engines of 32 lanes and two model banks. Each bank of
 each model RAM is its own instance, so every lane holds 20 model macros and
-the block holds 1,280, plus the eight histogram memories and the two register
-files of the record FIFO.
+the block holds 1,280, plus the eight histogram memories, the two register
+files of the record FIFO and the six of the second channel, 1,296 in all.
+The record buffer keeps the features of each of its 32 entries in two RAMs of
+32 words of 136 bits (one per record beat, eight features and their invalid
+flags), and the RAM wrapper maps each RAM to three ``fakeregfile_32x46`` side
+by side.
 
 .. list-table::
    :header-rows: 1
@@ -215,6 +238,10 @@ files of the record FIFO.
      - 2
      - 550.4
      - record FIFO, shared by both banks
+   * - ``fakeregfile_32x46``
+     - 6
+     - 494.5
+     - features of the second channel's record buffer, three per beat
 
 Node levels 0 and 1 are built from flip-flops (16 and 32 words of 29 bits,
 1,392 bits per lane and bank), as ``memories.rpt`` lists.
@@ -232,13 +259,13 @@ The table gives the worst endpoint of each group by ideal clocks, from the
      - Worst slack
      - Path
    * - Input to register
-     - +286.9 ps
-     - ``i_rec_tready`` to the unread count of the record unit,
-       ``u_rec.unread_r[7]``
+     - +234.8 ps
+     - ``i_rst_n`` to the readback signature of lane 2 in engine 0,
+       ``u_lane.u_read_signature.signature_r[23]``
    * - Register to register
-     - +170.3 ps
-     - the bias select of class 6 to its total in the reduce unit of engine
-       1, ``u_reduce.bias_select_r[6][0]`` to ``u_reduce.total_r[6][28]``
+     - +142.7 ps
+     - the second to the third adder level of class 4 in the reduce unit of
+       engine 0, ``gen_tree[2].sum_r[4][0]`` to ``gen_tree[3].sum_r[2][25]``
    * - Register to output
      - +825.4 ps
      - record FIFO macro to ``o_rec_tdata``
@@ -247,20 +274,20 @@ The table gives the worst endpoint of each group by ideal clocks, from the
      - no path from an input to an output
 
 By ideal clocks the 20 worst endpoints all lie in the adder trees and totals
-of ``u_reduce`` (+170.3 ps to +207.2 ps). By the layout estimate the latest
-path runs from the fifth adder level of class 2 in engine 0 to its total,
-with 209 ps to spare. In the run before the last fixes to the ingest and the
-loader, the worst endpoint by ideal clocks was the ingest's compare of the
-armed swap's sequence number (+103.6 ps), with 104 ps to spare by the layout
-estimate. The histogram unit, whose write hold is
-combinational from the trigger register through the register bus's commit
-into the histogram settings, is not among the worst paths. The ideal-clock
-slack moves by some tens of picoseconds between runs of nearly equal RTL: a
-run of the same design before the decision registers were written byte by
-byte gave +121.3 ps and +141 ps. The final RTL differs from the run before
-it by a gate in the automatic fence request and two in the CRC enable, and
-its worst endpoint moved from the ingest (+103.6 ps) to the adder trees
-(+170.3 ps).
+of ``u_reduce`` (+142.7 ps to +193.6 ps). The adders of the trees have not
+changed since version 1.4, and the worst endpoint lies 27.9 ps below the
+next, so the drop from +170.3 ps comes from the mapping of one adder in this
+run rather than from a longer path in the RTL. By the layout estimate the
+latest path runs from the fifth adder level of class 0 in engine 1 to its
+total, with 139 ps to spare. The reset input now heads the input group, and
+``i_rec_tready`` to ``u_rec.unread_r[7]``, the worst of version 1.4
+(+286.9 ps), follows at +247.1 ps. By ideal clocks no path of the limiter or
+the record buffer is among the four that the report lists for each group. Among the layout
+estimate's paths, the limiter's trigger register now drives the latest path
+to an output (``u_limit.trigger_valid_r`` to ``o_trig_valid``, +90.1 ps
+against 85% of the period, so +351 ps against the clock). The ideal-clock slack moves by some tens of picoseconds between runs of nearly
+equal RTL: in version 1.4 a run before the decision registers were written
+byte by byte gave +121.3 ps and +141 ps, and the final run +170.3 ps.
 
 Fan-out
 -------
@@ -268,7 +295,9 @@ Fan-out
 ``make synth`` runs ``syn/fanout.py`` on the netlist and writes the 12
 driven nets with the most loads to ``fanout.rpt``, each with the register or
 cell that sets it. The register figures below come from the same script with
-``--top 400000``, which lists every driven net and cell. The script follows buffers and inverters, clock inverters
+``--top 400000``, which lists the 400,000 nets and the 400,000 cells with the
+most loads, down to three loads, so every register and gate over the rules
+below is in it. The script follows buffers and inverters, clock inverters
 included, back to that cell. It leaves out the clock, the reset and the nets
 of tie cells. The netlist has one tie-low net, which holds the unused write
 data and address bits of the model RAM macros, and one tie-high net.
@@ -278,16 +307,13 @@ that set them, each with the loads of every net it reaches through buffers
 and inverters. The second section is the one that the fan-out rule of the
 unit interfaces (at most 32 loads per register) is checked against. Every
 wide register that one enable loads, and every wide word that one select
-steers, now goes through ``oph_slice_reg`` or ``oph_slice_mux`` (unit
+steers, goes through ``oph_slice_reg`` or ``oph_slice_mux`` (unit
 interfaces, Slice registers), and the ingest sends each engine five copies of
 its start. The register bus's write data and strobes are loaded in slices
-under registered copies of ``WREADY``, and the histogram settings and the
+under registered copies of ``WREADY``, the limit maps and the bucket
+registers take copies of their own, and the histogram settings and the
 decision registers are written byte by byte under their own enables, so that
-a strobe bit feeds one gate per register. Of the five registers over the rule
-in version 1.2 (113, 80, 80, 37 and 37 loads), and the three over it in the
-first synthesis of version 1.4 (39, 36 and 36), none is over it now. Five
-registers are over it, all copies of the strobe that the bus keeps for the
-register groups:
+a strobe bit feeds one gate per register. Five registers are over the rule:
 
 .. list-table::
    :header-rows: 1
@@ -295,46 +321,49 @@ register groups:
    * - Register
      - Loads
      - What it drives
-   * - ``u_csr.u_bus.u_write_buffer.data_r[72]`` to ``[75]``
-     - 39 to 43
-     - the strobe bytes of the control group, which mask the written bits
-       of its command registers and select the bytes of the load address and
-       of ``SWAP_SEQ``
-   * - ``u_csr.u_bus.u_write_buffer.data_r[91]``
+   * - ``u_ingest.meta_r[80]`` and ``[81]``
      - 36
-     - strobe byte 3 of the scrub and injection group
+     - the region of the accepted event in the ingest's metadata, which the
+       start of both engines and the merge's metadata queue read
+   * - ``u_csr.u_bus.group_word_r[5][6]``
+     - 35
+     - bit 6 of the read word address that the bus keeps for the trigger
+       limit group, which decodes that group's read data
+   * - ``u_ingest.meta_r[83]``
+     - 34
+     - the engine bit of the same metadata, which the in-flight count and
+       the merge's metadata queue read
+   * - ``u_csr.u_bus.u_write_buffer.data_r[162]``
+     - 34
+     - strobe byte 2 of the scrub and injection group
 
-Which copies come out over the rule depends on how synthesis maps the byte
-merges. In the run before the last fixes to the ingest and the loader, the
-four control-group copies were over it at 41 to 46 loads and the scrub
-group's copy was not. In the run before the decision registers were written byte by byte,
-19 strobe copies of the control, decision and threshold groups were over it
-(up to 73 loads), and so were the loader's readback start (35) and one read
-enable copy of the bus (34). At 2 lanes the strobe copies of version 1.2
-drive up to 102 loads.
+None of them was over the rule in version 1.4, whose five were the strobe
+copies of the control group (39 to 43 loads) and strobe byte 3 of the scrub
+and injection group (36). The control group's copies now drive 25 and 26
+loads. Which strobe copies come out over the rule depends on how synthesis
+maps the byte merges, and in earlier runs of version 1.4 up to 19 copies were
+over it (up to 73 loads). At 2 lanes the strobe copies of version 1.2 drive
+up to 102 loads.
 
 The largest nets are set by gates, not registers: decoded enables that
-synthesis builds once and that drive a wide register. The three largest of
-the first synthesis of version 1.4 are gone: the register bus's write-data
-capture (273 loads), decide's first-stage decode of the event's bank and
-region (up to 253) and the feature buffer's staging write decode (272), now
-registered one-hot copies decoded a cycle early. The feature select of the
-lanes (up to 239) now reads registered one-hot copies in the feature buffer.
-The largest net now has 101 loads. Through buffers, 1,491 gates drive more
-than 64 pins, the largest 200. In the run before the last fixes, with 1,492
-such gates, the largest were the engine's bias-load decode (``bias_bank_r``
-and ``bias_beat_r``, 200 pins each), a decode of each leaf's command bank
-(192) and the write decode of the merge's metadata queue (168). Gates are not bound
-by the register rule, and these nets are left to the buffering of layout.
+synthesis builds once and that drive a wide register. The largest net has
+101 loads, as in version 1.4, and is set by an ``OR2x4`` gate. Through
+buffers and inverters, 970 gates drive more than 64 pins, the largest 200.
+The cell section also lists 519 model RAM macros with more than 64 pins,
+because a macro's loads are summed over all of its read data pins. Of the 32
+gates with 200 pins, the two traced (one in each engine) decode the engine's
+bias load from ``bias_bank_r`` and ``bias_beat_r``, as in version 1.4, and
+128 gates follow with 192 pins. Gates are not bound by the register rule, and
+these nets are left to the buffering of layout.
 
 Open items
 ----------
 
-* The 39,814 nets over the slew limit and 3,712 over the capacitance limit
+* The 39,942 nets over the slew limit and 3,713 over the capacitance limit
   are left to the repair step of layout. The full-size design is not laid
   out, so the repair of these nets at full size has not been shown.
-* Five registers drive more than 32 loads, and 1,491 gates drive more than
-  64 pins through buffers (Fan-out above).
+* Five registers drive more than 32 loads, and 970 gates drive more than 64
+  pins through buffers (Fan-out above).
 * Only the slow corner and setup are timed here. Hold and the fast corner are
   timed in the layout run at the reduced lane count.
 * ``make synth`` does not prove the full-size netlist equal to the RTL.

@@ -1,7 +1,7 @@
 // Control output X check
 
 module oph_gates_xcheck #(
-  parameter int CONTROLS = 11,
+  parameter int CONTROLS = 12,
   parameter int REPORT_LIMIT = 20
 ) (
   input logic                i_clk,
@@ -11,6 +11,7 @@ module oph_gates_xcheck #(
 
   localparam string NAMES[CONTROLS] = '{
     "o_feat_tready",
+    "o_ch2_tready",
     "o_trig_valid",
     "o_rec_tvalid",
     "o_dram_arvalid",

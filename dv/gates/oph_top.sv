@@ -21,6 +21,12 @@ module oph_top
   output code_t                     o_trig_code,
   output logic                      o_trig_pass,
   output logic                      o_trig_parity_err,
+  output logic                      o_trig_limited,
+  input  logic                      i_ch2_tvalid,
+  output logic                      o_ch2_tready,
+  input  logic    [AXIS_DATA_W-1:0] i_ch2_tdata,
+  input  logic    [FEAT_USER_W-1:0] i_ch2_tuser,
+  input  logic                      i_ch2_tlast,
   output logic                      o_rec_tvalid,
   input  logic                      i_rec_tready,
   output logic    [AXIS_DATA_W-1:0] o_rec_tdata,
@@ -76,6 +82,12 @@ module oph_top
     .o_trig_code      (o_trig_code),
     .o_trig_pass      (o_trig_pass),
     .o_trig_parity_err(o_trig_parity_err),
+    .o_trig_limited   (o_trig_limited),
+    .i_ch2_tvalid     (i_ch2_tvalid),
+    .o_ch2_tready     (o_ch2_tready),
+    .i_ch2_tdata      (i_ch2_tdata),
+    .i_ch2_tuser      (i_ch2_tuser),
+    .i_ch2_tlast      (i_ch2_tlast),
     .o_rec_tvalid     (o_rec_tvalid),
     .i_rec_tready     (i_rec_tready),
     .o_rec_tdata      (o_rec_tdata),
@@ -139,7 +151,7 @@ module oph_top
   // The counter pulses and walk reports stay low and the counters take no deposit, so a test
   // that needs them fails on the netlist.
   if (1) begin : u_csr
-    localparam int COUNTERS = 10;
+    localparam int COUNTERS = 24;
     logic i_count_accepted = 1'b0;
     logic i_count_overrun = 1'b0;
     logic i_count_rejected = 1'b0;
@@ -150,6 +162,13 @@ module oph_top
     logic i_count_corrected = 1'b0;
     logic [NUM_ENGINES-1:0] i_ue_valid = '0;
     logic [NUM_ENGINES-1:0] i_ce_valid = '0;
+    bucket_mask_t i_count_limited = '0;
+    logic i_count_ch2_matched = 1'b0;
+    logic i_count_ch2_missed = 1'b0;
+    ch2_count_t i_count_ch2_expired = '0;
+    logic i_count_ch2_discarded = 1'b0;
+    logic i_count_ch2_dropped = 1'b0;
+    logic i_count_ch2_framing = 1'b0;
     if (1) begin : u_counters
       for (genvar i = 0; i < COUNTERS; i++) begin : gen_counter
         if (1) begin : u_counter
@@ -159,12 +178,26 @@ module oph_top
     end
   end
 
+  // Give the register settings that the register-map test follows a target
+  // They stay unknown, so a test that follows them fails on the netlist.
+  limit_maps_t limit_map;
+  bucket_mask_t limit_enable;
+  limit_period_t [NUM_BUCKETS-1:0] limit_period;
+  bucket_mask_t limit_period_write;
+  limit_burst_t [NUM_BUCKETS-1:0] limit_burst;
+  logic [CH2_SETTING_COPIES-1:0] ch2_enable;
+  logic [BEAT_W-1:0] ch2_beat;
+  ch2_tolerance_t ch2_tol_x;
+  ch2_tolerance_t ch2_tol_y;
+  ch2_age_t [CH2_SETTING_COPIES-1:0] ch2_age;
+
   // Check the control outputs for X
   oph_gates_xcheck u_xcheck (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_control({
       o_feat_tready,
+      o_ch2_tready,
       o_trig_valid,
       o_rec_tvalid,
       o_dram_arvalid,
