@@ -354,3 +354,107 @@ test and fixed in the specification.
        register write does, and an automatic request uses ``AUTO`` as it is
        in its check cycle.
      - ``fence_limits``
+
+Trigger limits and the second sensor channel
+--------------------------------------------
+
+The sections Per-class trigger limits and Second sensor channel of the
+architecture were reviewed the same way before design work on them, one
+reviewer each, against the requirements, the plan and the interface
+specification of version 1.4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR26
+     - Buckets were indexed by the bare class. A storm of region 0's class 3
+       emptied bucket 3, so region 2's class 3, a killer defect, lost about
+       998 of every 1,000 captures, and a swap to a recipe that renumbers its
+       classes kept the old policy.
+     - high
+     - Eight buckets belong to the capture system. Each bank holds
+       ``LIMIT_MAP[r]`` naming the bucket of each class, or none, sampled by
+       decide with the event's bank's decision registers and written under
+       their rules. Reset maps class c to bucket c.
+     - ``limit_full_rate`` (32 lanes), ``limit_writes``
+   * - DR27
+     - ``LEVEL`` 4, burst 10, and a write of burst 4 in the cycle a token
+       was due. The clamp saw 4 not below 4, the add compared with the old
+       burst, ``LEVEL`` became 5 and then climbed past every burst and
+       wrapped.
+     - medium
+     - A token is added only while ``LEVEL`` is below the burst, and every
+       cycle's ``LEVEL`` is clamped to the burst in effect after that
+       cycle's writes.
+     - ``limit_unit_burst_offsets``, ``limit_writes``, ``formal_limit``
+   * - DR28
+     - Software rewrote ``LIMIT_PERIOD`` every millisecond with a period of
+       2 ms. Each write restarted the counter, so once the burst was spent
+       the class got no trigger at all.
+     - medium
+     - A period write makes the next token due at the nearer of the one
+       already scheduled and one new period away.
+     - ``limit_unit_period_rewrite``, ``limit_writes``
+   * - DR29
+     - A 24-bit period gave at least 34 tokens per second, so a sample of 2
+       captures per second needed software re-enables and put host timing
+       into the rate.
+     - low
+     - ``LIMIT_PERIOD`` is 32 bits, down to about 0.13 tokens per second,
+       with the counter's end flagged a cycle early for timing.
+     - ``limit_unit_long_period``, ``make synth``
+   * - DR30
+     - ``CH2_AGE`` 120 and a lead of 115: the record was selected at the
+       event's first beat and expired before the event was accepted, so it
+       counted as expired and matched. With a lead of 119 a new record took
+       its entry between the select and the read, and the event was decided
+       on another location's features.
+     - high
+     - A selected record never ages, expires or is removed until its event's
+       outcome, and no record expires while a match is in progress.
+     - ``ch2_edges``, ``pair_unit_expiry``, ``formal_pair``
+   * - DR31
+     - A one-beat event is a framing error decided at its first beat, but
+       its record was reserved later and never released, so runt events
+       filled the buffer. A load request just after a first beat did the
+       same.
+     - medium
+     - A selected record ends at the later of a fixed stage after the select
+       and the cycle after its event's deciding beat, whatever the outcome.
+     - ``ch2_edges``, ``pair_unit_outcomes``, ``formal_pair``
+   * - DR32
+     - Events A (X = 100) and B (X = 103) within a window of 4. A had a
+       framing error and its record was released, so B took A's older
+       record and was decided on A's features. During a direct load no
+       record was ever used up and the buffer overflowed.
+     - medium
+     - A selected record ends with its event's outcome whatever it is,
+       counted as matched or as discarded (``CH2_DISCARDED``).
+     - ``ch2_edges``, ``pair_unit_outcomes``
+   * - DR33
+     - ``ENABLE`` cleared during an event removed its selected record and
+       then used the main stream's beats over its features while the event
+       was accepted as matched. ``BEAT`` moved mid-event lost the channel's
+       data, and a record straddling the clear was counted twice.
+     - medium
+     - ``ENABLE``, ``BEAT`` and the window are taken at the event's first
+       beat and hold to its outcome. A clear spares the selected record and
+       drops an arriving record once. The reference model takes the cycle of
+       every ``CH2_*`` write.
+     - ``ch2_ctrl``, ``pair_unit_enable``
+   * - DR34
+     - A record holds its entry from its first beat to its event's outcome,
+       its lead plus about 10 cycles, so 32 entries hold a lead of about 247
+       cycles at the sustained rate, not 256. At a lead of 250 one record in
+       33 was dropped.
+     - low
+     - The specification states the bound: 246 cycles at one record and one
+       event per 8 cycles, less 8 for each record of a burst beyond that
+       rate.
+     - ``ch2_edges`` (leads 246 and 247), ``ch2_full_rate`` (32 lanes)

@@ -267,10 +267,10 @@ register offsets and values that set the block to a configuration.
 Expected decisions
 ------------------
 
-``expect`` writes one line per accepted event, in event order, with 17
+``expect`` writes one line per accepted event, in event order, with 19
 hexadecimal fields separated by single spaces. Negative scores are written as
 25-bit two's complement, the form of ``o_trig_score``. The file holds no
-header or comment, so ``$fscanf`` with seventeen ``%h`` conversions reads one
+header or comment, so ``$fscanf`` with nineteen ``%h`` conversions reads one
 decision.
 
 .. list-table:: Fields of a line
@@ -310,12 +310,18 @@ decision.
    * - 10 to 17
      - 7 each
      - Scores of classes 0 to 7
+   * - 18
+     - 1
+     - Limited, the value of ``o_trig_limited`` and record bit 95
+   * - 19
+     - 1
+     - Matched, the value of record bit 83
 
 For example, the line
 
 ::
 
-   00000002 53dde849eabc 0 5 001901a 0 1 0 1 00174cf 000d9a9 1febb86 000227e 1ff0b52 001901a 1ff55ae 1ff8b46
+   00000002 53dde849eabc 0 5 001901a 0 1 0 1 00174cf 000d9a9 1febb86 000227e 1ff0b52 001901a 1ff55ae 1ff8b46 0 0
 
 is the decision of sequence number 2 in region 0, decided in bank 1 and won by
 class 5 with score 0x1901a. It passes with code 0, and class 2 scored
@@ -325,11 +331,15 @@ Every event given to ``expect`` is taken as accepted, so the sequence numbers
 run from ``--first-seq`` (default 0) up by one per line and wrap at 2^32. A
 test that makes the block reject, drop or overrun events must pass only the
 accepted ones to ``expect``. The error flags are 0 unless you give an error
-plan (see Error plans).
+plan (see Error plans). Limited and matched are 0 from ``expect``. The
+bucket model sets limited and clears pass and code of the decisions it limits
+(see Trigger limits), and matched is set only for events that a second-channel
+record was selected for. ``read_expected`` also reads lines of 17 fields,
+written before these two fields existed, and takes both as 0.
 
 The three record beats of a decision come from ``record_beats``, which
 returns them as 128-bit integers in the layout of the interface
-specification, the bank and both error bits included.
+specification, the bank, both error bits, matched and limited included.
 
 Model banks and swaps
 ---------------------
@@ -573,3 +583,274 @@ reports 0, not the base value, for a class that no reached leaf adds to.
 class, then the number of events compared and the number that differ. Its
 exit status is 1 when any event differs, 0 when none does and 2 when a file
 cannot be read or is malformed.
+
+Trigger limits
+--------------
+
+The bucket model, ``model/oph_limit.py``, follows the eight token buckets
+cycle by cycle (see Trigger limits in the interface specification). You give
+it every decision with its trigger cycle T, its pass, bank, region and
+winning class, and every register write with the cycle in which its
+``BVALID`` rises. It reads each decision's bucket from the ``LIMIT_MAP`` of
+the decision's bank and region in cycle T - 1, and applies the token add, the
+take, the clamp to the burst after the cycle's writes, the fill on enable,
+the period rewrite and the disable exactly as the specification states them.
+It returns each decision's pass, code and limited bit, ``LIMIT_COUNT`` of
+every bucket, the ``LIMIT`` cause and ``LEVEL`` of every bucket in any cycle.
+
+.. code-block:: python
+
+   import oph_limit as limit
+
+   writes = [limit.Write(100, limit.period_address(3), 5750),
+             limit.Write(110, limit.burst_address(3), 4),
+             limit.Write(120, limit.LIMIT_CTRL, 0x08)]
+   limited, limits, result = limit.limit_decisions(decisions, triggers, writes)
+   level = limits.level_at(3, cycle)
+
+``decisions`` is an array of ``DECISION_DTYPE`` from ``expect`` and
+``triggers`` holds the trigger cycle of each decision, at most one decision
+reading in any cycle. The decisions that come back have pass and code cleared
+and limited set where the bucket limited them, and ``result`` adds the bucket
+of each decision (-1 for none) and whether it took a token. Writes to other
+registers are ignored, except a write of 1 to ``IRQ_STATUS.LIMIT``, which
+clears the cause.
+
+.. list-table:: Bucket model
+   :header-rows: 1
+
+   * - Name
+     - Use
+   * - ``Limits(start)``
+     - The buckets and maps at their reset values from cycle ``start``
+   * - ``Limits.preset(address, value)``
+     - A ``LIMIT_MAP`` word written before any decision
+   * - ``Limits.run(...)``
+     - Decisions and writes of one stretch of time; a later call continues
+       from the cycle where the last one ended
+   * - ``level_at(b, t)``, ``count_at(b, t)``, ``cause_at(t)``
+     - ``LEVEL``, ``LIMIT_COUNT`` and the ``LIMIT`` cause in cycle t
+   * - ``map_value(targets)``, ``map_targets(value)``
+     - A ``LIMIT_MAP`` word from eight buckets (``None`` for no bucket), and
+       back
+   * - ``period_address(b)``, ``burst_address(b)``, ``level_address(b)``,
+       ``count_address(b)``, ``map_address(bank, r)``
+     - Register offsets of the interface specification
+
+A read whose address handshake is in cycle a returns the value of cycle
+a + 1, so a ``LIMIT_LEVEL[b]`` read returns ``level_at(b, a + 1)``. A
+``LIMIT_COUNT`` or cause shows a limited decision from T + 1.
+
+A ``LIMIT_MAP`` write is a decision register write: a decision triggered
+before its ``BVALID`` uses the old map and one triggered 8 or more cycles
+after it the new map. The model raises ``AmbiguousDecision`` for a passing
+decision in between whose class the write moves, so a test must keep map
+writes clear of the decisions of their bank. For a write that waits for the
+events of an inactive bank, give the cycle in which its ``BVALID`` finally
+rises.
+
+Testbench expected lines
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The top-level scoreboard reads the expected decisions of variant v from
+``expect_<v>.txt``, one line per event in stream order, in decimal: class,
+score, code, pass, bank, the eight scores, limited and matched. A line that
+ends after the scores has limited and matched 0. A test may replace the lines
+of one variant from its own file (``load_expected_file`` of the scoreboard),
+which is how the limit tests give the decisions after the buckets.
+
+Limit test inputs
+~~~~~~~~~~~~~~~~~
+
+The limit tests play events and make register writes at planned cycles, so
+that the model knows every trigger and every write. Cycles are counted from
+the anchor of an epoch, which the testbench picks when the epoch starts.
+Every bucket is disabled between two epochs, so the time between them does
+not matter. The generator writes these files beside the usual ones, all in
+decimal.
+
+.. list-table:: Limit test files
+   :header-rows: 1
+
+   * - File
+     - One line per
+     - Fields
+   * - ``limit_writes.txt``
+     - Planned write
+     - Epoch, cycle, cycle of its ``BVALID`` (later for a write that waits),
+       address, data
+   * - ``limit_reads.txt``
+     - Planned read
+     - Epoch, cycle of its address handshake, address
+   * - ``limit_timelines.txt``
+     - Change of a value
+     - Kind (0 ``LEVEL``, 1 ``LIMIT_COUNT``, 2 the ``LIMIT`` cause,
+       3 ``LIMIT_CTRL``), epoch, bucket (0 for the others), cycle, value
+       from that cycle on
+   * - ``limit_events.txt``
+     - Event
+     - Index, epoch, cycle of its first beat, trigger cycle (-1 for none)
+   * - ``limit_expect.txt``
+     - Event
+     - The expected line of the event after the buckets
+
+The manifest gives each epoch's lead, segment, first beat and end, the
+windows of the record sink stalls, and the steps that the testbench makes at
+run time: a background load with the recipe and map of its bank, an arm, a
+reset. No planned write falls in the window of such a step.
+
+Second sensor channel
+---------------------
+
+The second-channel model, ``model/oph_pair.py``, gives every event the
+features that the block pairs into it (see Second sensor channel in the
+interface specification). It runs cycle by cycle over the record buffer: it
+takes the cycle of every main-stream first and deciding beat with the event's
+outcome, the cycle of every ch2 beat, and the cycle in which the ``BVALID`` of
+every ``CH2_*`` write rises. It applies the window, the oldest-first select,
+the compare at F + 2, the end of a selected record, expiry with its hold, drops,
+framing, the ``ENABLE`` rules and the entry limit, and returns for every event
+whether its match ran, the record it selected and its ``MATCHED`` bit, and for
+every record how and in which cycle it ended. The merged events then go
+through ``expect`` or ``xcheck`` unchanged, so you check the decisions of
+paired events exactly as those of plain ones.
+
+You merge a ch2 record file into an event file, and check the merged events
+against onnxruntime:
+
+.. code-block:: sh
+
+   python3 model/oph_pair.py merge --events ev_seed7.bin --records ch2_seed7.txt \
+       --out merged.bin --summary pairs.txt
+   python3 model/oph_model.py xcheck --ensemble rand7.json --events merged.bin
+
+To try this without a record file of your own, ``draw`` writes one for an
+event file. It times the events at one per 8 cycles, all accepted, and gives
+each a record that leads it by a fixed lead, inside the window, but for a
+fraction that it leaves out:
+
+.. code-block:: sh
+
+   python3 model/oph_pair.py draw --events ev_seed7.bin --seed 7 --lead 40 \
+       --out ch2_seed7.txt
+
+.. list-table:: Commands of the second-channel model
+   :header-rows: 1
+
+   * - Command
+     - Reads
+     - Writes
+   * - ``merge``
+     - ``--events``, ``--records``
+     - ``--out`` merged event file, ``--summary`` optional pairs, and the six
+       counters on standard output
+   * - ``draw``
+     - ``--events``, ``--seed``, ``--lead`` (default 40), ``--beat`` (default
+       3), ``--tol-x`` and ``--tol-y`` (default 4), ``--missing`` (default
+       0.1)
+     - ``--out`` ch2 record file
+
+In the merged file, features ``8 x BEAT`` to ``8 x BEAT + 15`` of an event
+whose match ran hold the selected record's features and invalid flags, or are
+all invalid when no record was selected. An event whose match did not run (an
+overrun, or ``ENABLE`` 0 at its first beat) keeps its own features. A
+``--summary`` line holds the event index, 1 when its match ran, the index of
+the selected record (-1 for none) and ``MATCHED``, in decimal.
+
+Ch2 record file
+~~~~~~~~~~~~~~~
+
+A ch2 record file is a text file of three kinds of lines, with fields
+separated by spaces. Text from ``#`` to the end of a line is a comment, and
+blank lines are ignored. Cycles are decimal and count from any origin that
+all lines of the file share.
+
+.. list-table:: Lines of a ch2 record file
+   :header-rows: 1
+
+   * - Line
+     - Fields
+   * - ``event FIRST DECIDE OUTCOME``
+     - One line per event of the event file, in its order: the cycle of the
+       first beat, the cycle of the deciding beat (-1 for an event that is
+       never decided) and the outcome, ``accepted``, ``overrun``, ``rejected``
+       or ``framing``
+   * - ``record CYCLES COORD INVALID FEATURES``
+     - One line per framed unit of the ch2 stream, in stream order: the cycle
+       of every beat, separated by commas, with ``TLAST`` on the last; the
+       coordinate of the first beat in 12 hexadecimal digits; the 16 invalid
+       flags in 4 hexadecimal digits, bit ``j`` for feature ``j``; and the 16
+       features in 64 hexadecimal digits, feature ``j`` in bits
+       ``16j+15:16j``, most significant digit first
+   * - ``write CYCLE REGISTER VALUE [STROBE]``
+     - A register write whose ``BVALID`` rises in the cycle given:
+       ``CH2_CTRL``, ``CH2_TOL_X``, ``CH2_TOL_Y`` or ``CH2_AGE`` (or the
+       offset), the value (``0x`` for hexadecimal) and the byte strobes in one
+       hexadecimal digit, 0xF when left out
+
+The registers start at their reset values, so ``ENABLE`` is 0 until a
+``write`` line sets it. A unit of one beat is a framing error, one of two
+beats is a record, and one of three or more is a framing error at its
+second beat whose later beats are discarded. The coordinates of the events
+come from the event file. For example:
+
+::
+
+   write 0 CH2_TOL_X 0x4
+   write 1 CH2_CTRL 0x301
+   record 10,11 0000a0000064 0000 0001000200030004000500060007000800090010001100120013001400150016
+   event 20 27 accepted
+
+pairs the event with first beat 20 with the record whose last beat is in cycle
+11, when the event's X is within 4 of 100 and its Y is 160, and places the
+record's features in beats 3 and 4 of the event.
+
+Importing the module
+~~~~~~~~~~~~~~~~~~~~
+
+``pair(events, records, writes)`` runs the model on ``MainEvent``,
+``Record`` and ``Write`` tuples and returns the per-event and per-record
+results, the cycle of every counter increment and every ``CH2`` cause, and
+the entries held in every cycle. ``merge`` gives the merged events and
+``matched_flags`` the ``MATCHED`` bit of every event. ``counters_at``,
+``cause_at`` and ``entries_read`` give what software reads: a counter and the
+cause show an increment from the second cycle after it, and a
+``CH2_STATUS`` read whose address handshake is in cycle a returns the
+entries held in cycle a. ``check_totals`` checks that every record ended
+once and that matched plus missed equals the accepted events whose match ran.
+``read_record_file`` and ``write_record_file`` read and write the record
+file.
+
+Top-level testbench inputs
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The second-channel tests of the top-level generator plan every beat of both
+streams and every register write at a cycle of their own, run the ingest and
+second-channel models over the plan, and write the expected decisions of the
+merged events, with ``MATCHED`` in the last field of each line. They add
+these files beside the usual ones.
+
+.. list-table:: Generator files of the second-channel tests
+   :header-rows: 1
+
+   * - File
+     - Content
+   * - ``ch2.txt``
+     - The ch2 stream, in the line format of ``events.txt``: features 0 to 15
+       of a line are the record's, with their flags in the low bits of the
+       invalid field, and the outcome field holds the record's end (0
+       dropped, 1 framing, 2 matched, 3 discarded, 4 expired, -1 none). A
+       piece plays one or more segments, each after the one before with no
+       idle cycle between them
+   * - ``ch2_units.txt``
+     - One line per unit: stream (0 main, 1 ch2), line index, piece and the
+       planned cycle of its first beat from the piece's start, -1 when the
+       unit is not played
+   * - ``ch2_records.txt``, ``events.bin``, ``ensemble.json``
+     - The plan as a ch2 record file, the events as sent and the ensemble, for
+       ``merge`` and ``xcheck``, in tests without a reset
+
+The manifest describes each piece (``ch2_piece_<p>_...``): its setup, its
+planned writes and reads with the values that the reads must return, a reset
+when there is one, and the counters, the ``CH2`` cause and the register
+values that the piece leaves.

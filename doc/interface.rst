@@ -813,14 +813,15 @@ Bank 0's decision registers are at the offsets of version 1.0 and bank 1's are
 registers are live, as in version 1.0. A write to a decision register of bank
 b is held back while events of bank b are in flight and either b is not
 active, or a swap is armed (or an arm is being checked) with ``SWAP_SEQ``
-equal to ``NEXT_SEQ``, so that the next accepted event leaves b. Its
-The write commits in the first cycle in which neither holds, takes effect
-in that cycle, and its ``BVALID`` rises in the next. Otherwise the write completes at once. The second condition covers a
-write whose ``BVALID`` would fall in the cycle right after a swap's deciding
-beat, when the old bank has just become inactive. While it holds, the only
-event that can be accepted is the swapping one, so the events of bank b leave
-within ``L + 8`` cycles whether or not traffic goes on. No event is therefore decided with one
-bank's model and a mix of two recipes. After a swap at event S the events of
+equal to ``NEXT_SEQ``, so that the next accepted event leaves b. The write
+commits in the first cycle in which neither holds, and it takes effect and
+its ``BVALID`` rises in the next. Otherwise the write completes at once. The
+second condition covers a write whose ``BVALID`` would fall in the cycle right
+after a swap's deciding beat, when the old bank has just become inactive.
+While it holds, the only event that can be accepted is the swapping one, so
+the events of bank b leave within ``L + 8`` cycles whether or not traffic goes
+on. No event is therefore decided with one bank's model and a mix of two
+recipes. After a swap at event S the events of
 the old bank leave within ``L + 8`` cycles, and a write to the old bank
 waits at most that long. The write channel holds no other write meanwhile,
 and reads go on.

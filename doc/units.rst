@@ -1,22 +1,29 @@
 Ophiuroid-BDT unit interfaces
 =============================
 
-``oph_top`` holds nine units. The ingest frames events and hands each accepted
-one to one of two identical engines in strict alternation. Each engine walks
-all trees of its model copy, sums the leaves per class and, in the cycles that
-the walk leaves free, scrubs its copy for bit errors. The merge rejoins the
-engines in event order, the decide unit forms the trigger, and the record unit
-queues a record of every decision. The in-flight unit counts the events of
-each model bank. The loader writes both model copies from DRAM, and the
-register unit holds configuration, counters, error logs and the interrupt.
+``oph_top`` holds twelve units. The ingest frames events and hands each
+accepted one to one of two identical engines in strict alternation. Beside it,
+the pair unit holds the second channel's records and writes the matched
+record's features into the staging buffer of the event's engine. Each engine
+walks all trees of its model copy, sums the leaves per class and, in the
+cycles that the walk leaves free, scrubs its copy for bit errors. The merge
+rejoins the engines in event order, the decide unit forms the decision, and
+the limit unit applies the token buckets and drives the trigger port. The
+record unit queues a record of every decision and the histogram unit bins its
+scores. The in-flight unit counts the events of each model bank. The loader
+writes both model copies from DRAM, and the register unit holds
+configuration, counters, error logs and the interrupt.
 
 ::
 
-   feature stream -> oph_ingest -+-> oph_engine 0 -+-> oph_merge -> oph_decide -+-> trigger port
-                          |      +-> oph_engine 1 -+      ^                     +-> oph_rec -> record stream
-                          +---------- metadata ----------+
+   feature stream -> oph_ingest -+-> oph_engine 0 -+-> oph_merge -> oph_decide -> oph_limit -+-> trigger port
+                          |      +-> oph_engine 1 -+      ^                                  +-> oph_rec -> record stream
+                          |              ^ staging        |                                  +-> oph_hist
+   ch2 stream   -> oph_pair -------------+                |
+                          +---------- metadata -----------+
    DRAM read  -> oph_load -> load bus of both engines
-   AXI4-Lite  -> oph_csr  -> decision registers, counters, logs, scrub and injection, o_irq
+   AXI4-Lite  -> oph_csr  -> decision registers, limit maps, buckets, second channel, counters, logs,
+                             scrub and injection, o_irq
 
 Every unit uses the types and constants of ``oph_pkg``. Ports below are named
 as in the RTL, and a pulse is high for one cycle.
@@ -117,13 +124,17 @@ When the eighth beat of an accepted event happens in cycle n:
      - ``oph_merge`` raises ``o_event_valid``.
      - ``MERGE_STAGES`` = 1
    * - n + 73
-     - ``oph_decide`` raises ``o_decision_valid``, which is ``o_trig_valid``.
+     - ``oph_decide`` raises ``o_decision_valid``. ``oph_limit`` reads the
+       decision's bucket in this cycle.
      - ``DECIDE_STAGES`` = 6
+   * - n + 74
+     - ``oph_limit`` raises ``o_trigger_valid``, which is ``o_trig_valid``.
+     - ``LIMIT_STAGES`` = 1
 
 ``ENGINE_STAGES`` is ``ISSUE_STAGES + DIST_STAGES + 15 + 7 x LEVEL_STAGES +
 LEAF_STAGES + REDUCE_STAGES``, that is 1 + 2 + 15 + 7 x 5 + 5 + 7. The 15
 cycles are the issue of slots 1 to 15. ``LATENCY`` (``L``) is the sum of the
-four constants in the table, 73 cycles, and ``oph_top`` stops elaboration when
+five constants in the table, 74 cycles, and ``oph_top`` stops elaboration when
 it passes ``LATENCY_LIMIT`` (80). ``COLLECT_STAGES`` (2) is not part of ``L``,
 because the sums do not pass through the collection trees. It sets when the
 error reports and scrub findings come back from the lanes.
@@ -157,6 +168,12 @@ oph_ingest
      input  seq_t                         i_swap_seq_data,  // from oph_csr
      input  logic                         i_swap_arm,       // from oph_csr
      input  logic                         i_swap_cancel,    // from oph_csr
+     input  logic                         i_ch2_enable,     // CH2_CTRL.ENABLE
+     input  logic [BEAT_W-1:0]            i_ch2_beat,       // CH2_CTRL.BEAT
+     input  logic                         i_pair_matched,   // from oph_pair
+     output logic                         o_pair_start,     // to oph_pair
+     output logic                         o_pair_engine,
+     output coord_t                       o_pair_coord,
      output logic                         o_closed,         // registered, to oph_load
      output logic [NUM_ENGINES-1:0]       o_stage_we,
      output logic [BEAT_W-1:0]            o_stage_beat,
@@ -268,6 +285,144 @@ after the check. ``o_fence_refused`` pulses in that cycle when any request of
 the check cycle was refused, and ``o_fence_auto_done`` pulses, with
 ``o_fence_auto_engine``, when an automatic fence was granted.
 
+Second channel. ``i_ch2_enable`` and ``i_ch2_beat`` are ``CH2_CTRL.ENABLE``
+and ``CH2_CTRL.BEAT``, with a new value from the cycle in which the write's
+``BVALID`` rises. At every first beat in cycle F that is not an overrun the
+ingest samples both for the event. When ``ENABLE`` is 1, ``o_pair_start`` is
+high in cycle F + 1 with the event's engine on ``o_pair_engine`` and its
+coordinate on ``o_pair_coord``, and the event's beats ``BEAT`` and ``BEAT`` + 1
+are not written into staging, neither data nor flags, because ``oph_pair``
+writes the second channel's features there. The beat mask is taken at the
+first beat, so a later ``CH2_CTRL`` write changes nothing for the event. When
+the eighth beat is masked, the start goes without a staging write. At
+acceptance ``o_meta.matched`` is ``i_pair_matched`` if the event's match ran,
+and 0 otherwise.
+
+oph_pair
+--------
+
+.. code-block:: systemverilog
+
+   module oph_pair #(
+     parameter int NUM_ENTRIES = CH2_ENTRIES
+   ) (
+     input  logic                   i_clk,
+     input  logic                   i_rst_n,
+     input  logic                   i_ch2_tvalid,
+     output logic                   o_ch2_tready,
+     input  logic [AXIS_DATA_W-1:0] i_ch2_tdata,
+     input  logic [FEAT_USER_W-1:0] i_ch2_tuser,
+     input  logic                   i_ch2_tlast,
+     input  logic                   i_enable,           // CH2_CTRL.ENABLE
+     input  logic [BEAT_W-1:0]      i_beat,             // CH2_CTRL.BEAT
+     input  ch2_tolerance_t         i_tol_x,            // CH2_TOL_X
+     input  ch2_tolerance_t         i_tol_y,            // CH2_TOL_Y
+     input  ch2_age_t               i_age,              // CH2_AGE
+     input  logic                   i_match_start,      // from oph_ingest
+     input  logic                   i_match_engine,
+     input  coord_t                 i_match_coord,
+     input  logic                   i_outcome_accepted, // the ingest's counter pulses
+     input  logic                   i_outcome_rejected,
+     input  logic                   i_outcome_framing,
+     output logic                   o_matched,          // to oph_ingest
+     output logic [NUM_ENGINES-1:0] o_stage_we,         // to the engines' feature buffers
+     output logic [BEAT_W-1:0]      o_stage_beat,
+     output ch2_features_t          o_stage_features,
+     output ch2_count_t             o_entries,          // CH2_STATUS.ENTRIES
+     output logic                   o_count_matched,
+     output logic                   o_count_missed,
+     output ch2_count_t             o_count_expired,
+     output logic                   o_count_discarded,
+     output logic                   o_count_dropped,
+     output logic                   o_count_framing
+   );
+
+The unit holds the ch2 records of the specification's Second sensor channel
+section in ``NUM_ENTRIES`` entries, matches each event whose match
+``oph_ingest`` starts, and writes the chosen record's 16 features into the
+event's staging buffer. ``NUM_ENTRIES`` is 32 in the block and smaller in the
+proof. ``o_ch2_tready`` is a register, low in every cycle after a reset edge
+and high otherwise.
+
+Records. A first beat takes the lowest free entry, unless ``i_enable`` is 0
+or every entry is held (dropped) or it carries ``TLAST`` (framing error, which
+holds no entry of the array but counts in ``o_entries``). An entry that a
+record leaves in cycle n is free for a first beat in n + 1. Each entry keeps
+its record's coordinate, a flag for the last beat, a reservation flag and a
+16-bit count of the cycles since the last beat, all in flops. The coordinate
+is registered with the stream and loaded into the entry's slice register
+(``oph_slice_reg``) in the next cycle. A triangular matrix of flops holds the
+arrival order of every pair of entries, and a newly placed entry becomes the
+youngest. Each beat's 128 data bits and 8 flags go to a RAM of their own
+(``u_low`` and ``u_high``, ``NUM_ENTRIES`` words of 136 bits each) in the
+cycle after the beat. Nothing searches the RAMs.
+
+Expiry. A complete record that is not reserved expires in a cycle in which its
+count is at least ``i_age`` or ``i_enable`` is 0, both as they are in that
+cycle. In F + 1 to F + 3 of a match no record expires, and a record that
+falls due then is kept pending and expires in F + 4 unless the match reserved
+it. ``i_enable`` at 0 in any cycle after a first beat, up to the last beat,
+drops the arriving record, and the rest of it is discarded through ``TLAST``.
+
+.. list-table:: Match pipeline, first beat in cycle F
+   :header-rows: 1
+
+   * - Cycle
+     - What happens
+   * - F + 1
+     - ``i_match_start``. The unit forms the window bounds from
+       ``i_match_coord`` and the tolerances of cycle F, which it registers in
+       every cycle, and takes ``i_match_engine`` and the ``BEAT`` of cycle F.
+   * - F + 2
+     - Every entry that holds a complete record, not reserved, is compared
+       with the bounds, one magnitude compare per bound.
+   * - F + 3
+     - The oldest candidate is reserved, through one level of the order
+       matrix.
+   * - F + 4
+     - Both RAMs read the reserved entry. ``o_matched`` is valid from this
+       cycle until the next ``i_match_start``.
+   * - F + 5
+     - The staging word is formed: features 0 to 7 from the record's first
+       beat and 8 to 15 from its second, or all flags 1 and all data 0 when no
+       record was found.
+   * - F + 6
+     - ``o_stage_we`` is high for the event's engine, with ``o_stage_beat``
+       and ``o_stage_features``, which hold through F + 7. The feature buffer
+       loads the word at the end of F + 7.
+
+Outcomes. ``i_outcome_accepted``, ``i_outcome_rejected`` and
+``i_outcome_framing`` pulse in cycle D + 1 for an event whose deciding beat is
+in cycle D. A pulse from the cycle of ``i_match_start`` up to the first pulse
+after it is the match's outcome, and the unit ignores the others. Matches must
+start at least 8 cycles apart, each after the outcome of the one before. The
+reserved record ends in max(F + 4, D + 1).
+
+.. list-table:: Counter pulses and status
+   :header-rows: 1
+
+   * - Output
+     - Timing
+   * - ``o_count_matched``, ``o_count_discarded``
+     - Cycle n + 1 for a reserved record that ends in cycle n with an accepted
+       event, or with a rejected or framing-error one
+   * - ``o_count_expired``
+     - Cycle n + 1, the number of records that expired in cycle n
+   * - ``o_count_dropped``, ``o_count_framing``
+     - Cycle n + 1 for a record dropped or with a framing error in cycle n
+   * - ``o_count_missed``
+     - The cycle of ``i_outcome_accepted`` for a match that found no record,
+       formed from that input
+   * - ``o_entries``
+     - The records that held an entry in the cycle before, a register
+
+Fan-out. The window bounds have one registered copy per 8 entries, the
+candidates and the select stage one copy per half of the entries, and the
+found flag one copy per 32 bits of the staging word. The bounds, candidates
+and staging word are taken in every cycle, so no enable spreads over them.
+``i_enable`` and ``i_age`` reach every entry's expiry check from the register
+block's flops, because their value in the cycle itself decides.
+
 oph_engine
 ----------
 
@@ -283,6 +438,9 @@ oph_engine
      input  logic [BEAT_W-1:0]                        i_stage_beat,
      input  logic [AXIS_DATA_W-1:0]                   i_stage_data,
      input  logic [FEATURES_PER_BEAT-1:0]             i_stage_invalid,
+     input  logic                                     i_ch2_we,         // from oph_pair
+     input  logic [BEAT_W-1:0]                        i_ch2_beat,
+     input  ch2_features_t                            i_ch2_features,
      input  logic [START_COPIES-1:0]                  i_start,          // registered copies
      input  region_t                                  i_start_region,
      input  seq_t                                     i_start_seq,
@@ -349,6 +507,21 @@ bank under load.
 The feature buffer (``u_fbuf``) keeps a copy of the event's 64 features for
 each node level. The level copies are replicated once per group of 8 lanes,
 and each lane selects its features from its own group's copies.
+
+Second channel. ``i_ch2_we`` writes the 16 features and flags of
+``i_ch2_features`` into staging groups ``i_ch2_beat`` (features 0 to 7) and
+``i_ch2_beat`` + 1 (features 8 to 15) in one cycle. The groups load at the end
+of the cycle after ``i_ch2_we``, straight from the port, so
+``i_ch2_features`` must hold through that cycle. Each group steers its data
+from the stream or from either half of the word under registered copies of
+the choice, one per 10 bits. A second-channel write never meets a stream write
+to the same group, because the ingest masks those two beats, and it never
+falls in the three cycles that the level 0 copy of the engine's previous event
+takes from the staging buffer. ``oph_pair`` writes at F + 6, which loads at
+the end of F + 7, before the event's own level 0 copy at its eighth beat plus
+3 (F + 10 or later), and at least 13 cycles after the level 0 copy of the
+engine's previous event at full and half rate. Assertions in ``oph_fbuf``
+check all three.
 
 Timing. With ``i_start`` in cycle t, slot s enters the control pipeline in
 cycle t + 1 + s, and its walk commands reach the lanes ``DIST_STAGES``
@@ -825,19 +998,111 @@ oph_decide
      input  logic [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0]   i_class_en,
      input  score_t [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] i_thresh,
      input  code_t [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0]  i_code,
+     input  limit_maps_t                                              i_limit_map,
      output logic                                                     o_decision_valid,
      output decision_t                                                o_decision,
      output logic [NUM_CLASSES-1:0]                                   o_class_en,
      output logic                                                     o_idle
    );
 
-``o_decision_valid`` and ``o_decision`` are registers and drive the trigger
-port directly. ``o_idle`` is 1 when no event is in the decide pipeline. In the
-cycle of ``i_event_valid`` the unit samples the enables, thresholds and codes
-of the event's bank and region together, and ``o_decision.bank`` carries the
-bank on to the record. ``o_decision.uncorrectable`` drives
-``o_trig_parity_err``. ``o_class_en`` is the ``CLASS_EN`` that the decision
-used, valid with ``o_decision_valid``, for the histograms.
+``o_decision_valid`` and ``o_decision`` are registers and go to the trigger
+limits (``oph_limit``), which drive the trigger port one cycle later.
+``o_idle`` is 1 when no event is in the decide pipeline. In the cycle of
+``i_event_valid`` the unit samples the enables, thresholds, codes and limit
+maps of every bank and region together, and the next cycle selects those of
+the event's bank and region through four registered one-hot copies of the
+bank and region, each steering two classes. ``o_decision.target`` is the
+``LIMIT_MAP`` entry of the winning class, and names no bucket (``none`` set)
+when no class is enabled. ``o_decision.limited`` is 0, and
+``o_decision.matched`` is the ingest's ``i_event.meta.matched``.
+``o_decision.bank`` carries the bank on to the record, and
+``o_decision.uncorrectable`` becomes ``o_trig_parity_err``. ``o_class_en`` is
+the ``CLASS_EN`` that the decision used, valid with ``o_decision_valid``, for
+the histograms. The decision register holds between decisions.
+
+oph_limit
+---------
+
+.. code-block:: systemverilog
+
+   module oph_limit (
+     input  logic                            i_clk,
+     input  logic                            i_rst_n,
+     input  logic                            i_decision_valid, // from oph_decide
+     input  decision_t                       i_decision,
+     input  logic [NUM_CLASSES-1:0]          i_class_en,
+     input  bucket_mask_t                    i_enable,         // from oph_csr
+     input  limit_period_t [NUM_BUCKETS-1:0] i_period,
+     input  bucket_mask_t                    i_period_write,
+     input  limit_burst_t [NUM_BUCKETS-1:0]  i_burst,
+     output limit_burst_t [NUM_BUCKETS-1:0]  o_level,
+     output bucket_mask_t                    o_count_limited,
+     output logic                            o_trigger_valid,  // trigger port, oph_rec, oph_hist
+     output decision_t                       o_trigger,
+     output logic [NUM_CLASSES-1:0]          o_class_en,
+     output logic                            o_idle
+   );
+
+The unit holds the eight token buckets of the specification's Trigger limits
+section and registers every decision once (``LIMIT_STAGES`` = 1). A decision
+at its input in cycle T - 1 leaves on ``o_trigger_valid`` and ``o_trigger`` in
+cycle T, so T - 1 is the decision's read cycle in the specification's terms.
+When the decision passes and ``i_decision.target`` names an enabled bucket,
+the decision takes a token if that bucket's level is 1 or more and is limited
+otherwise. A limited trigger has ``pass`` 0, ``code`` 0 and ``limited`` 1, and
+every other field of ``o_trigger`` is the input's. ``o_class_en`` is
+``i_class_en`` one cycle later. ``o_count_limited`` has one bit per bucket,
+high in cycle T of a decision that the bucket limited. ``o_level`` is the
+level of each bucket, which the register block reads as ``LIMIT_LEVEL``.
+``o_idle`` is 1 when no trigger is in the output register. The unit takes a
+decision in every cycle, although decisions come at least 8 cycles apart.
+
+.. list-table:: Settings from the register block
+   :header-rows: 1
+
+   * - Port
+     - Register
+     - Timing
+   * - ``i_enable``
+     - ``LIMIT_CTRL.ENABLE``
+     - New value from cycle w, in which the write's ``BVALID`` rises
+   * - ``i_period``
+     - ``LIMIT_PERIOD``
+     - New value from cycle w. It changes only in a cycle of
+       ``i_period_write``.
+   * - ``i_period_write``
+     - ``LIMIT_PERIOD``
+     - A one-cycle pulse per bucket in cycle w of every write, also of an
+       unchanged value
+   * - ``i_burst``
+     - ``LIMIT_BURST``
+     - New value from cycle w
+
+The unit keeps registered copies of the three settings, so that the enable
+and burst in effect in cycle t are the inputs of cycle t - 1, as the
+specification counts them, and a period write can compare the old period with
+the new one. Each bucket has a 32-bit count of the cycles up to and including
+the one in which its next token is due, and a registered flag that is set in
+that cycle and is worked out a cycle early from the count and the periods. A
+due token reloads the count with the period. A period write loads the smaller
+of the cycles still to run and the new period, comparing the count with the
+new period directly so that one 32-bit compare stands before the count's
+select, and a new period of 0 stops the count. An enable loads the new
+period.
+
+The 16-bit level moves by at most one in a cycle. A token is added only while
+the level is below the burst in effect, and a single compare of the old level
+with the burst of the next cycle clamps the new level. A take selects the
+registered "level is nonzero" flag of the decision's bucket, so the path from
+the decision register to the level's select is short.
+
+The pass, code and limited bits of the trigger register load with
+``i_decision_valid``. The rest of the decision loads in every cycle without an
+enable, because ``oph_decide`` holds its decision register between decisions,
+and so no enable has to drive more than 300 flops. ``o_trigger`` therefore
+holds between triggers as long as ``i_decision`` does. Assertions at the end
+of the unit check one trigger per decision, the level against the burst, the
+limited flag against the bucket state, and the fields that limiting keeps.
 
 oph_hist
 --------
@@ -849,7 +1114,7 @@ oph_hist
    ) (
      input  logic                       i_clk,
      input  logic                       i_rst_n,
-     input  logic                       i_decision_valid, // trigger register of oph_decide
+     input  logic                       i_decision_valid, // trigger register of oph_limit
      input  decision_t                  i_decision,
      input  logic [NUM_CLASSES-1:0]     i_class_en,
      input  logic                       i_write_pending,  // from oph_csr
@@ -1164,14 +1429,37 @@ oph_csr
      output logic                                                     o_irq,
      output logic [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0]   o_class_en,
      output score_t [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0] o_thresh,
-     output code_t [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0]  o_code
+     output code_t [NUM_BANKS-1:0][NUM_REGIONS-1:0][NUM_CLASSES-1:0]  o_code,
+     output limit_maps_t                                              o_limit_map,
+     output bucket_mask_t                                             o_limit_enable,
+     output limit_period_t [NUM_BUCKETS-1:0]                          o_limit_period,
+     output bucket_mask_t                                             o_limit_period_write,
+     output limit_burst_t [NUM_BUCKETS-1:0]                           o_limit_burst,
+     input  limit_burst_t [NUM_BUCKETS-1:0]                           i_limit_level,
+     input  bucket_mask_t                                             i_count_limited,
+     output logic                                                     o_ch2_enable,
+     output logic [BEAT_W-1:0]                                        o_ch2_beat,
+     output ch2_tolerance_t                                           o_ch2_tol_x,
+     output ch2_tolerance_t                                           o_ch2_tol_y,
+     output ch2_age_t                                                 o_ch2_age,
+     input  ch2_count_t                                               i_ch2_entries,
+     input  logic                                                     i_count_ch2_matched,
+     input  logic                                                     i_count_ch2_missed,
+     input  ch2_count_t                                               i_count_ch2_expired,
+     input  logic                                                     i_count_ch2_discarded,
+     input  logic                                                     i_count_ch2_dropped,
+     input  logic                                                     i_count_ch2_framing
    );
 
-``oph_csr`` only wires the bus slave and five register groups together and
-ORs the groups' read data, because each group reads 0 outside its own
-registers. The register offsets, field positions, address decode and the
-types ``engine_banks_t``, ``scrub_positions_t`` and ``scrub_sweeps_t`` are in
-the package ``oph_csr_pkg``.
+``oph_csr`` only wires the bus slave and seven register groups together,
+forms the counters' steps and ORs the groups' read data, because each group
+reads 0 outside its own registers. The register offsets, the position and
+width of every field, the address decode by blocks of 128 bytes and the types
+``engine_banks_t``, ``scrub_positions_t`` and ``scrub_sweeps_t`` are in the
+package ``oph_csr_pkg``. The RTL names a field as the package does
+(``GEOMETRY_LANES`` and ``GEOMETRY_LANES_W``, for example), and
+``sw/oph_regs.h`` gives the same field as ``OPH_GEOMETRY_LANES_MASK`` and
+``OPH_GEOMETRY_LANES_SHIFT``.
 
 ``oph_csr_bus`` (``u_bus``) is the AXI4-Lite slave. It buffers one write
 address and one write data, and commits the write when both are full,
@@ -1183,28 +1471,40 @@ read takes the address, lets every group register its value, and raises
 enable (one per 4-bit slice of the read data), the read address and the write
 strobes, and the threshold registers of each bank and region their own copies
 of the write data and strobes, so that a bus register drives at most 32
-loads. The copies of the control group's strobes are the exception, at 41 to
-46 loads in ``make synth`` (see the known issues in the README).
+loads. A byte merge takes up to three gate pins per bit of a strobe, so the
+control group merges ``LOAD_ADDR_LO`` under a strobe copy of its own. The limit
+maps have a copy of the data and strobes of their own, and the trigger limit
+and second channel groups share one copy of the data.
 
 ``oph_csr_control`` (``u_control``) holds the identification, control,
 status, load and swap registers. It drives ``o_hold``, the load start and the
 swap requests, and handles ``LOAD_CTRL`` and ``SWAP_CTRL`` writes with both
 bits set.
 
-``oph_csr_decision`` (``u_decision``) holds the enables, codes and thresholds
-of both banks, and holds a write to a bank with events in flight as described
-below.
+``oph_csr_decision`` (``u_decision``) holds the enables, codes, limit maps and
+thresholds of both banks, and holds a write to a bank with events in flight as
+described below.
 
-``oph_csr_counters`` (``u_counters``) holds the ten event counters, each an
+``oph_csr_counters`` (``u_counters``) holds the 24 counters, each an
 ``oph_csr_counter`` (``gen_counter[i].u_counter``) in the order of the
 register map, and clears them by ``COUNT_CLEAR``. A clear keeps an increment
-of the same cycle. The scrub counters add up to one count per engine and bank
-in a cycle.
+of the same cycle. Every counter takes a step of up to 6 bits: the scrub
+counters add up to one count per engine and bank in a cycle, ``CH2_EXPIRED``
+adds ``i_count_ch2_expired`` (up to 32), and the others add one. A count input
+that is high in cycle n shows in its counter from cycle n + 1.
 
 ``oph_csr_logs`` (``u_logs``) holds the UE, CE and scrub logs, each an
 ``oph_csr_log`` that keeps its first report and flags an overflow, taking
 engine 0 first. It also holds ``BANK_UE`` per engine and bank
-(``o_engine_bank_ue``) and the interrupt status, enable and ``o_irq``.
+(``o_engine_bank_ue``) and the interrupt status, enable and ``o_irq``. The
+``LIMIT`` cause is set by any bit of ``i_count_limited``, and the ``CH2`` cause
+by ``i_count_ch2_dropped`` or ``i_count_ch2_framing``, both in the next cycle.
+
+``oph_csr_limit`` (``u_limit``) holds ``LIMIT_CTRL``, ``LIMIT_PERIOD`` and
+``LIMIT_BURST``, and reads ``LIMIT_LEVEL`` from ``i_limit_level``.
+``oph_csr_ch2`` (``u_ch2``) holds ``CH2_CTRL``, ``CH2_TOL_X``, ``CH2_TOL_Y`` and
+``CH2_AGE``, stores a ``BEAT`` of 7 as 6, and reads ``CH2_STATUS`` from
+``i_ch2_entries``.
 
 ``oph_csr_scrub`` (``u_scrub``) holds the scrub control, position and sweep
 registers and the injection registers. It checks a ``GO``, sends
@@ -1223,6 +1523,17 @@ write's ``BVALID`` too. A commit needs ``BVALID`` low, so two rises of
 ``BVALID`` are at least two cycles apart and these pulses never come in
 consecutive cycles. ``i_count_uncorrectable`` and ``i_count_corrected`` pulse
 for a decision with its UE or CE flag set.
+
+The trigger limit and second channel settings (``o_limit_map``,
+``o_limit_enable``, ``o_limit_period``, ``o_limit_burst`` and every ``o_ch2_*``
+output) change in the cycle in which the write's ``BVALID`` rises, with the
+written bytes over the old value. ``o_limit_period_write[b]`` pulses in that
+cycle for every ``LIMIT_PERIOD[b]`` write with a byte strobe, also when the
+value stays the same, because the limiter restarts the bucket's count on it.
+``o_limit_map`` holds, for each bank, region and class, the 4-bit field of
+``LIMIT_MAP`` as a ``limit_target_t``, ``NONE`` in bit 3 and the bucket in bits
+2 to 0. The limit maps are decision registers, so their writes wait like
+those of ``THRESH``.
 
 A write to a decision register of bank b commits only in a cycle in which
 ``i_bank_busy[b]`` is 0, or b equals ``i_active_bank`` and
@@ -1287,7 +1598,9 @@ hold every RAM. Reads take one cycle. An array of up to ``FLOP_LIMIT_BITS``
 bits is built from flops (``oph_ram_flops``), and a larger one is tiled from
 ASAP7 macros. ``oph_ram_sp`` takes the first of ``fakeram7_256x32`` and
 ``fakeram7_2048x39`` that holds a word and the whole array in at most four
-rows. ``oph_ram_1r1w`` places up to four ``fakeregfile_128x64`` side by side.
+rows. ``oph_ram_1r1w`` places up to four ``fakeregfile_32x46`` side by side
+for an array of up to 32 words, and up to four ``fakeregfile_128x64`` for a
+deeper one.
 
 The model RAMs use ``MODEL_RAM_FLOP_LIMIT`` (1,024 bits). Node words are 29
 bits (``node_word_t``) and leaf words 22 bits (``leaf_word_t``).
@@ -1315,7 +1628,9 @@ bits (``node_word_t``) and leaf words 22 bits (``leaf_word_t``).
      - One ``fakeram7_2048x39``
 
 A lane therefore holds 10 macros per bank and 20 in all. The record FIFO
-(128 words of 128 bits) uses two ``fakeregfile_128x64``.
+(128 words of 128 bits) uses two ``fakeregfile_128x64``, and each of the
+second channel's two record RAMs (32 words of 136 bits) three
+``fakeregfile_32x46``.
 
 Both wrappers give the testbench ``backdoor_read(address)``,
 ``backdoor_write(address, data)`` and ``backdoor_flip(address, bit)`` outside
@@ -1348,7 +1663,7 @@ so that no register drives more than 32 loads.
        unused select code reads the last way.
 
 Decide's trigger register, the leaf's results, the feature buffer's level
-copies and staging groups, the record unit's scores and the register bus's
+copies and staging groups, the second channel's entry coordinates, the record unit's scores and the register bus's
 read data and write buffer use ``oph_slice_reg``. The bank selects of the lane and leaf, the readback select
 of the lane, the RAM wrapper's row select, the FIFO's head select, the record
 unit's beat select and the merge's result select use ``oph_slice_mux``.
