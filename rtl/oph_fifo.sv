@@ -89,13 +89,7 @@ module oph_fifo #(
       .o_data        (o_data)
     );
 
-    // Check the copies against the pointer, in simulation and in the proofs
-`ifndef SYNTHESIS
-    select_copies_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        u_head.select_r == {SELECT_COPIES{read_addr_r}})
-    else $error("oph_fifo: read pointer copies differ");
-`endif
+    // Tie the copies to the pointer for the proofs, whose induction needs the link
 `ifdef FORMAL
     select_copies_p :
     assert property (@(posedge i_clk) !i_rst_n || u_head.select_r == {SELECT_COPIES{read_addr_r}});
@@ -134,6 +128,15 @@ module oph_fifo #(
   flush_pointers_a :
   assert property (i_flush |=> write_addr_r == '0 && read_addr_r == '0)
   else $error("oph_fifo: pointers kept over a flush");
+
+  // The head word is the word at the read pointer
+  head_word_a :
+  assert property (o_data === storage_r[read_addr_r])
+  else $error("oph_fifo: head word is not the word at read pointer %0d", read_addr_r);
+`endif
+`ifdef FORMAL
+  head_word_p :
+  assert property (@(posedge i_clk) !i_rst_n || o_data == storage_r[read_addr_r]);
 `endif
 
 endmodule

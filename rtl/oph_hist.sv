@@ -572,13 +572,39 @@ module oph_hist
   function automatic int rule_bin(input score_t score, input score_t base, input shift_t shift);
     int difference;
     int quotient;
+    int rule;
     difference = int'(score) - int'(base);
     quotient   = difference >>> shift;
     if (difference < 0) begin
-      return 0;
+      rule = 0;
+    end else if (quotient >= HIST_BINS - 2) begin
+      rule = HIST_BINS - 1;
+    end else begin
+      rule = quotient + 1;
     end
-    return (quotient >= HIST_BINS - 2) ? HIST_BINS - 1 : quotient + 1;
+    return rule;
   endfunction
+
+  // Carry the rule's inputs to the bin's stage, so that its check and message read one cycle
+  score_t [NUM_CLASSES-1:0] rule_score_r[2:3];
+  score_t rule_base_r[2:3];
+  shift_t rule_shift_r[2:3];
+  int rule_bins[NUM_CLASSES];
+
+  always_ff @(posedge i_clk) begin
+    rule_score_r[2] <= s1_score_r;
+    rule_base_r[2]  <= s1_base_r;
+    rule_shift_r[2] <= s1_shift_r;
+    rule_score_r[3] <= rule_score_r[2];
+    rule_base_r[3]  <= rule_base_r[2];
+    rule_shift_r[3] <= rule_shift_r[2];
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      rule_bins[c] = rule_bin(rule_score_r[3][c], rule_base_r[3], rule_shift_r[3]);
+    end
+  end
 
   // Reads outstanding and cycles waited
   int reads_open_r;
@@ -613,17 +639,16 @@ module oph_hist
   // Every target bin follows the rule
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : gen_bin_check
     bin_rule_a :
-    assert property (s3_valid_r && s3_targets_r[c] |-> int'(bin[c]) == rule_bin(
-      $past(s1_score_r[c], 2), $past(s1_base_r, 2), $past(s1_shift_r, 2)
-    ))
+    assert property (s3_valid_r && s3_targets_r[c] |-> int'(bin[c]) == rule_bins[c])
     else
       $error(
-        "oph_hist: class %0d bin %0d, the rule gives %0d",
+        "oph_hist: class %0d score %0d base %0d shift %0d in bin %0d, the rule gives %0d",
         c,
-        bin[c],
-        rule_bin(
-          $past(s1_score_r[c], 2), $past(s1_base_r, 2), $past(s1_shift_r, 2)
-        )
+        $sampled(rule_score_r[3][c]),
+        $sampled(rule_base_r[3]),
+        $sampled(rule_shift_r[3]),
+        $sampled(bin[c]),
+        $sampled(rule_bins[c])
       );
 
     // The write goes to the word that the event read, three cycles earlier

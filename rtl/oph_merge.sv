@@ -163,10 +163,10 @@ module oph_merge
   assert property (i_rst_n && i_result_valid[1] |=> !i_result_valid[0] [* (RESULT_GAP - 1)])
   else $error("oph_merge: engine 0 result within %0d cycles of engine 1", RESULT_GAP);
 
-  // The event select copies follow the merge stage
-  event_select_a :
-  assert property (event_valid_r |-> u_event_select.select_r[0])
-  else $error("oph_merge: merged event valid without its select");
+  // A merged event is the join taken in the cycle of its result
+  event_taken_a :
+  assert property (event_valid_r |-> event_out === taken_r)
+  else $error("oph_merge: merged event is not the join of its result");
 
   // Every result matches the oldest queued event
   result_queued_a :
@@ -204,8 +204,8 @@ module oph_merge
   else $error("oph_merge: merged event changed without a result");
 `endif
 `ifdef FORMAL
-  event_select_p :
-  assert property (@(posedge i_clk) !i_rst_n || !event_valid_r || u_event_select.select_r[0]);
+  event_taken_p :
+  assert property (@(posedge i_clk) !i_rst_n || !event_valid_r || event_out == taken_r);
 `endif
 
 endmodule

@@ -67,7 +67,7 @@ module oph_reduce
   region_t region_r[1:STAGES-1];
   seq_t seq_r[1:STAGES-1];
   flags_t lane_flags[NUM_LANES];
-  flags_t flags_r[TREE_LEVELS+1:STAGES-1];
+  flags_t flags_r;
 
   // Bias and sum stages
   bank_t class_bank_r[NUM_CLASSES];
@@ -152,11 +152,9 @@ module oph_reduce
     end
   end
 
+  // Hold the root's flags beside the bias stage, STAGES - 1
   always_ff @(posedge i_clk) begin
-    flags_r[TREE_LEVELS+1] <= gen_flag_tree[TREE_LEVELS].node_r[0];
-    for (int s = TREE_LEVELS + 2; s < STAGES; s++) begin
-      flags_r[s] <= flags_r[s-1];
-    end
+    flags_r <= gen_flag_tree[TREE_LEVELS].node_r[0];
   end
 
   // One adder level per stage, every class
@@ -225,8 +223,8 @@ module oph_reduce
   // Register the result, cleared in reset and while none is due, so that the results of both
   // engines can be ORed together
   assign result = '{
-      uncorrectable: flags_r[STAGES-1].uncorrectable,
-      corrected: flags_r[STAGES-1].corrected,
+      uncorrectable: flags_r.uncorrectable,
+      corrected: flags_r.corrected,
       bank: bank_r[STAGES-1],
       region: region_r[STAGES-1],
       seq: seq_r[STAGES-1],

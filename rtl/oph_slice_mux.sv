@@ -64,6 +64,19 @@ module oph_slice_mux #(
   select_held_a :
   assert property (i_rst_n && !i_select_load |=> select_r === $past(select_r))
   else $error("oph_slice_mux: select copies changed without a load");
+
+  // Copies agree once a reset or a load has set them all
+  logic copies_set_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_select_load) begin
+      copies_set_r <= 1'b1;
+    end
+  end
+
+  select_copies_a :
+  assert property (copies_set_r === 1'b1 |-> select_r === {SLICES{select_r[0]}})
+  else $error("oph_slice_mux: select copies differ");
 `endif
 `ifdef FORMAL
   // Copies agree once a reset or a load has set them all
