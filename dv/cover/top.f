@@ -7,3 +7,5 @@ dv/cover/oph_cover_rec.sv
 dv/cover/oph_cover_csr.sv
 dv/cover/oph_cover_counter.sv
 dv/cover/oph_cover_hist.sv
+dv/cover/oph_cover_limit.sv
+dv/cover/oph_cover_pair.sv

@@ -20,6 +20,7 @@ module oph_tb_hist
   localparam int UPDATE_SETTLE = 8;
   localparam int INITIAL_RESET_CYCLES = 4;
   localparam int MAX_REPORTS = 30;
+  localparam int DRIVE_SKEW_PS = 1;
   localparam longint DEFAULT_MAX_CYCLES = 3_000_000;
 
   // Word addresses in the histogram window
@@ -340,6 +341,26 @@ module oph_tb_hist
     class_en <= NUM_CLASSES'($urandom);
   endtask
 
+  // Event for the next cycle, set by the players at an edge
+  bit event_due = 0;
+  decision_t event_decision;
+  logic [NUM_CLASSES-1:0] event_class_en;
+
+  // Drive the decision inputs once per cycle, a skew after each edge
+  // The players of two phases can end one event and start the next in the same time step, so
+  // they only set the next event and this one process assigns the inputs.
+  always @(posedge clk) begin
+    #(DRIVE_SKEW_PS);
+    if (event_due) begin
+      decision_valid <= 1'b1;
+      decision <= event_decision;
+      class_en <= event_class_en;
+      event_due = 0;
+    end else begin
+      junk_decision();
+    end
+  end
+
   task automatic play_events(input Step steps[$]);
     foreach (steps[k]) begin
       longint when;
@@ -350,11 +371,10 @@ module oph_tb_hist
         fail($sformatf("%s: event planned for cycle %0d is late", where(steps[k]), when));
         continue;
       end
-      decision_valid <= 1'b1;
-      decision <= steps[k].decision;
-      class_en <= steps[k].class_en;
+      event_decision = steps[k].decision;
+      event_class_en = steps[k].class_en;
+      event_due = 1;
       @(posedge clk);
-      junk_decision();
       events_driven++;
     end
   endtask

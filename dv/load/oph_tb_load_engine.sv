@@ -134,10 +134,9 @@ module oph_tb_load_engine
   always @(posedge i_clk) begin
     int address;
     int level;
+    logic done;
+    done = 1'b0;
     if (!i_rst_n) begin
-      o_readback_done <= 1'b0;
-      o_readback_mismatch <= 1'b0;
-      o_readback_ecc_err <= 1'b0;
       cleared = 0;
       readback_started = 0;
       countdown = 0;
@@ -145,10 +144,6 @@ module oph_tb_load_engine
       readbacks = 0;
       forget();
     end else begin
-      o_readback_done <= 1'b0;
-      o_readback_mismatch <= 1'b0;
-      o_readback_ecc_err <= 1'b0;
-
       // Nothing reaches a bank that the scrubber has not let go for this load
       if ((i_load_clear || i_load_we || i_readback_start) && !o_granted[i_load_bank]) begin
         $error("engine %0d: load bus on bank %0d before its release (claim %b, released %b)",
@@ -215,13 +210,16 @@ module oph_tb_load_engine
       end else if (countdown > 0) begin
         countdown--;
         if (countdown == 0) begin
-          o_readback_done <= 1'b1;
-          o_readback_mismatch <= i_mismatch;
-          o_readback_ecc_err <= i_ecc;
+          done = 1'b1;
           cleared = 0;
         end
       end
     end
+
+    // Drive the answer once per edge, flags only with it
+    o_readback_done <= done;
+    o_readback_mismatch <= done && i_mismatch;
+    o_readback_ecc_err <= done && i_ecc;
   end
 
 endmodule

@@ -476,6 +476,15 @@ def test_smoke(inputs):
     inputs.stream.add_events(0, inputs.split(events), gap_fraction=0.3, inner_gap_fraction=0.05)
 
 
+def test_stream_back_to_back(inputs):
+    # Two segments at full rate, played as two requests with no cycle between them
+    _, events = basic(inputs, 48)
+    units = inputs.split(events)
+    inputs.stream.add_events(0, units[:24])
+    inputs.stream.add_events(1, units[24:])
+    inputs.manifest["back_to_back_beats"] = 8 * len(units)
+
+
 def test_full_rate(inputs, count):
     ens = inputs.ensemble(depth_min=7, depth_max=7, disabled_fraction=0.0)
     image = inputs.add_ensemble_image(ens)
@@ -1393,6 +1402,7 @@ TESTS = {
     "perr_both_5": test_perr_both,
     "perr_clear_race": test_perr_clear,
     "counter_limits": test_counter_limits,
+    "stream_back_to_back": test_stream_back_to_back,
 }
 
 # Add the error-correction tests, which replace the parity tests of version 1.1
@@ -1411,6 +1421,16 @@ TESTS.update(gen_hist.tests(sys.modules[__name__]))
 import gen_random  # noqa: E402
 
 TESTS.update(gen_random.tests(sys.modules[__name__]))
+
+# Add the second sensor channel tests
+import gen_ch2  # noqa: E402
+
+TESTS.update(gen_ch2.tests(sys.modules[__name__]))
+
+# Add the trigger limit tests
+import gen_limit  # noqa: E402
+
+TESTS.update(gen_limit.tests(sys.modules[__name__]))
 
 
 def main(argv=None):

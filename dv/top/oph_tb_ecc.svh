@@ -513,11 +513,10 @@
     swap_seq = next + segment_events(int'(mf("ue_last_segment")));
     u_sb.set_variant_seq(0, swap_seq);
     swap_arm_quiet("arm back to bank 0 after the UE event", swap_seq);
-    // Play both segments as one run of the stream, so that the swapping event follows the last
-    // bank 1 event at once. A second request queued behind a playing segment is taken up in the
-    // time step of that segment's last edge, where the Verilator model resumes the stream at
-    // that same edge again and loses the first beat of the second segment.
-    play_run(int'(mf("ue_last_segment")), int'(mf("ue_back_segment")));
+    // Play both segments back to back, so that the swapping event follows the last bank 1
+    // event at once
+    play(int'(mf("ue_last_segment")));
+    play(int'(mf("ue_back_segment")));
     wait_idle();
     swap_wait(swap_seq, 0, unused_cycle);
     first = segment_first(int'(mf("ue_back_segment")));

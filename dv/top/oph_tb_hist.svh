@@ -8,7 +8,7 @@
   localparam int HIST_CLEAR_TIMEOUT = 2000;
   localparam int HIST_MAX_REPORTS = 12;
   localparam int HIST_RACE_READS = 150;
-  localparam logic [CSR_ADDR_W-1:0] HIST_UNMAPPED[4] = '{12'h830, 12'h8FC, 12'h83C, 12'hA00};
+  localparam logic [CSR_ADDR_W-1:0] HIST_UNMAPPED[4] = '{12'h830, 12'h8FC, 12'h83C, 12'hA04};
 
   // Fields of the register map, checked against the header
   localparam logic [31:0] HIST_ENABLE = 32'h1;
@@ -97,7 +97,7 @@
     else $display("tb: histogram registers of the header match the register map");
 
     // The score histograms came with version 1.4
-    reg_expect("VERSION", 32'h0001_0004);
+    reg_expect("VERSION", SPEC_VERSION);
   endtask
 
   // HIST_CTRL of a window of the manifest

@@ -25,10 +25,15 @@ module oph_tb_host
   input  logic   [           1:0] i_rresp
 );
 
+  timeunit 1ps; timeprecision 1ps;
+
   localparam int MODE_RANDOM = -1;
   localparam int MODE_TOGETHER = 0;
   localparam int MODE_ADDRESS_FIRST = 1;
   localparam int MODE_DATA_FIRST = 2;
+  // A read is taken up this long after the time step of its post, when every process woken in
+  // that step has posted, so that RREADY is assigned once in each clock cycle.
+  localparam int DRIVE_SKEW_PS = 1;
 
   // Settings of the tests
   int write_mode = MODE_RANDOM;
@@ -80,6 +85,15 @@ module oph_tb_host
 
   task automatic wait_until(input longint cycle);
     while (i_cycle < cycle) @(posedge i_clk);
+  endtask
+
+  // Wait until the next edge is that of the given cycle, from a skew after an edge, where
+  // i_cycle already counts that edge
+  task automatic wait_launch(input longint cycle);
+    if (i_cycle < cycle) begin
+      @(posedge i_clk);
+      wait_until(cycle - 1);
+    end
   endtask
 
   task automatic timed_out(input string what);
@@ -162,6 +176,8 @@ module oph_tb_host
   endtask
 
   // Read; launch >= 0 puts the address on the bus for the edge of that cycle
+  // The read starts a skew after an edge and leaves RREADY high at its end, for the server to
+  // assign next.
   task automatic do_read(input logic [CSR_ADDR_W-1:0] address, output logic [CSR_DATA_W-1:0] data,
                          output logic [1:0] response, output longint rvalid_cycle,
                          input longint launch = -1);
@@ -170,11 +186,11 @@ module oph_tb_host
     ready_delay = (max_ready_delay > 0) ? $urandom_range(max_ready_delay) : 0;
     if (launch >= 0) begin
       ready_delay = 0;
-      wait_until(launch - 1);
+      wait_launch(launch);
     end
     o_arvalid <= 1'b1;
     o_araddr  <= address;
-    if (ready_delay == 0) o_rready <= 1'b1;
+    o_rready  <= (ready_delay == 0);
     waited = 0;
     do begin
       @(posedge i_clk);
@@ -203,7 +219,6 @@ module oph_tb_host
     end
     data = i_rdata;
     response = i_rresp;
-    o_rready <= 1'b0;
     reads++;
   endtask
 
@@ -264,12 +279,17 @@ module oph_tb_host
     longint when;
     forever begin
       wait (read_posted > read_served);
+      #(DRIVE_SKEW_PS);
       do_read(read_address_q.pop_front(), data, response, when, read_launch_q.pop_front());
       read_data_r[read_served] = data;
       read_response_r[read_served] = response;
       read_cycle_r[read_served] = when;
       read_served++;
       ->read_done;
+
+      // Drop RREADY unless the next read was posted in the step of the last edge
+      #(DRIVE_SKEW_PS);
+      if (read_posted == read_served) o_rready <= 1'b0;
     end
   end
 

@@ -17,7 +17,10 @@ module oph_tb_stream
   output int                       o_beat
 );
 
+  timeunit 1ps; timeprecision 1ps;
+
   localparam int MAX_BEATS = 64;
+  localparam int DRIVE_SKEW_PS = 1;
 
   int file = 0;
   bit have_line = 0;
@@ -42,16 +45,6 @@ module oph_tb_stream
   logic reset_sampled = 1'b0;
 
   always @(posedge i_clk) reset_sampled <= i_rst_n;
-
-  initial begin
-    o_tvalid = 1'b0;
-    o_tdata = '0;
-    o_tuser = '0;
-    o_tlast = 1'b0;
-    o_index = -1;
-    o_outcome = OUTCOME_DYNAMIC;
-    o_beat = -1;
-  end
 
   task automatic open_file(input string path);
     file = $fopen(path, "r");
@@ -108,25 +101,29 @@ module oph_tb_stream
     o_beat   <= -1;
   endtask
 
-  // Play every line of segments first_segment to last_segment, the first beat at start_cycle
-  // when given
-  task automatic do_play(input int first_segment, input int last_segment,
-                         input longint start_cycle);
+  // Play every line of a segment, the first beat at start_cycle when given
+  // The request starts a skew after an edge, where i_cycle already counts that edge, and every
+  // later step starts at an edge. The outputs keep their last beat at the end, for the server
+  // to assign next.
+  task automatic do_play(input int segment, input longint start_cycle);
     bit first;
+    bit skewed;
     first   = 1;
+    skewed  = 1;
     playing = 1;
-    while (have_line && line_segment >= first_segment && line_segment <= last_segment
-           && !abort_request) begin
+    while (have_line && line_segment == segment && !abort_request) begin
       for (int b = 0; b < line_beats && !abort_request; b++) begin
         if (first && start_cycle >= 0) begin
-          while (i_cycle < start_cycle - 1) begin
+          while (i_cycle + longint'(!skewed) < start_cycle) begin
             idle();
             @(posedge i_clk);
+            skewed = 0;
           end
         end else begin
           for (int g = 0; g < line_gap[b]; g++) begin
             idle();
             @(posedge i_clk);
+            skewed = 0;
           end
         end
         first = 0;
@@ -140,6 +137,7 @@ module oph_tb_stream
         current_index = line_index;
         current_beat  = b;
         @(posedge i_clk);
+        skewed = 0;
         if (!i_tready && i_rst_n && reset_sampled) begin
           $error("stream: TREADY low outside reset at cycle %0d", i_cycle);
           errors++;
@@ -149,13 +147,10 @@ module oph_tb_stream
       read_line();
     end
 
-    // Drop the rest of an aborted run
+    // Drop the rest of an aborted segment
     if (abort_request) begin
-      while (have_line && line_segment >= first_segment && line_segment <= last_segment) begin
-        read_line();
-      end
+      while (have_line && line_segment == segment) read_line();
     end
-    idle();
     playing = 0;
   endtask
 
@@ -163,7 +158,6 @@ module oph_tb_stream
   int play_posted = 0;
   int play_served = 0;
   int play_segment_q[$];
-  int play_last_q[$];
   longint play_start_q[$];
   event play_done;
 
@@ -171,24 +165,40 @@ module oph_tb_stream
     return playing || play_posted > play_served;
   endfunction
 
-  // Play one segment, or segments up to last_segment as one run with no hand-over between them
-  task automatic play_segment(input int segment, input longint start_cycle = -1,
-                              input int last_segment = -1);
+  // Play one segment
+  task automatic play_segment(input int segment, input longint start_cycle = -1);
     int ticket;
     ticket = play_posted;
     play_segment_q.push_back(segment);
-    play_last_q.push_back((last_segment < 0) ? segment : last_segment);
     play_start_q.push_back(start_cycle);
     play_posted++;
     while (play_served <= ticket) @(play_done);
   endtask
 
+  // Serve the requests and drive every output from this one process
+  // A request that follows another at once is posted in the time step of the other's last edge,
+  // where its first beat and the idle values that end the other would both be assigned, and
+  // simulators differ in which of two such assignments they keep. Each request is therefore
+  // taken up a skew after the step of its post, and the idle values are assigned only when no
+  // request follows.
   initial begin
+    o_tvalid = 1'b0;
+    o_tdata = '0;
+    o_tuser = '0;
+    o_tlast = 1'b0;
+    o_index = -1;
+    o_outcome = OUTCOME_DYNAMIC;
+    o_beat = -1;
     forever begin
       wait (play_posted > play_served);
-      do_play(play_segment_q.pop_front(), play_last_q.pop_front(), play_start_q.pop_front());
+      #(DRIVE_SKEW_PS);
+      do_play(play_segment_q.pop_front(), play_start_q.pop_front());
       play_served++;
       ->play_done;
+
+      // Go idle unless the next request was posted in the step of the last edge
+      #(DRIVE_SKEW_PS);
+      if (play_posted == play_served) idle();
     end
   end
 

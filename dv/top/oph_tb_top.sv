@@ -17,8 +17,8 @@ module oph_tb_top
   localparam int RECORD_QUIET_CYCLES = 40;
   localparam int PROGRESS_CYCLES = 100000;
   localparam int LOAD_TIME_LIMIT = 24000;
-  localparam int SPEC_LATENCY = 73;
-  localparam int COUNTERS = 10;
+  localparam int SPEC_LATENCY = 74;
+  localparam int COUNTERS = 24;
   localparam int LEGACY_COUNTERS = 7;
   localparam int COUNTER_ACCEPTED = 0;
   localparam int COUNTER_OVERRUN = 1;
@@ -30,9 +30,16 @@ module oph_tb_top
   localparam int COUNTER_CORRECTED = 7;
   localparam int COUNTER_SCRUB_CE = 8;
   localparam int COUNTER_SCRUB_UE = 9;
-  localparam logic [31:0] ALL_COUNTERS = 32'h3FF;
-  localparam logic [31:0] ALL_CAUSES = 32'hFFF;
-  localparam logic [31:0] SPEC_VERSION = 32'h0001_0004;
+  localparam int COUNTER_LIMIT = 10;
+  localparam int COUNTER_CH2_MATCHED = 18;
+  localparam int COUNTER_CH2_MISSED = 19;
+  localparam int COUNTER_CH2_EXPIRED = 20;
+  localparam int COUNTER_CH2_DISCARDED = 21;
+  localparam int COUNTER_CH2_DROPPED = 22;
+  localparam int COUNTER_CH2_FRAMING = 23;
+  localparam logic [31:0] ALL_COUNTERS = 32'hFF_FFFF;
+  localparam logic [31:0] ALL_CAUSES = 32'h3FFF;
+  localparam logic [31:0] SPEC_VERSION = 32'h0001_0006;
   localparam logic [31:0] HIST_CTRL_RESET = 32'h30;
   localparam logic [1:0] RESP_OKAY = 2'd0;
   localparam logic [1:0] RESP_SLVERR = 2'd2;
@@ -80,7 +87,18 @@ module oph_tb_top
   code_t trig_code;
   logic trig_pass;
   logic trig_parity_err;
+  logic trig_limited;
   trigger_t trig;
+
+  // Second channel stream
+  logic ch2_tvalid;
+  logic ch2_tready;
+  logic [AXIS_DATA_W-1:0] ch2_tdata;
+  logic [FEAT_USER_W-1:0] ch2_tuser;
+  logic ch2_tlast;
+  int ch2_index;
+  int ch2_outcome;
+  int ch2_beat;
 
   // Record stream
   logic rec_tvalid;
@@ -154,6 +172,12 @@ module oph_tb_top
     .o_trig_code      (trig_code),
     .o_trig_pass      (trig_pass),
     .o_trig_parity_err(trig_parity_err),
+    .o_trig_limited   (trig_limited),
+    .i_ch2_tvalid     (ch2_tvalid),
+    .o_ch2_tready     (ch2_tready),
+    .i_ch2_tdata      (ch2_tdata),
+    .i_ch2_tuser      (ch2_tuser),
+    .i_ch2_tlast      (ch2_tlast),
     .o_rec_tvalid     (rec_tvalid),
     .i_rec_tready     (rec_tready),
     .o_rec_tdata      (rec_tdata),
@@ -203,6 +227,21 @@ module oph_tb_top
     .o_index  (stream_index),
     .o_outcome(stream_outcome),
     .o_beat   (stream_beat)
+  );
+
+  // The second channel's records are two-beat lines played by a second stream source
+  oph_tb_stream u_ch2_stream (
+    .i_clk    (clk),
+    .i_rst_n  (rst_n),
+    .i_cycle  (cycle),
+    .o_tvalid (ch2_tvalid),
+    .i_tready (ch2_tready),
+    .o_tdata  (ch2_tdata),
+    .o_tuser  (ch2_tuser),
+    .o_tlast  (ch2_tlast),
+    .o_index  (ch2_index),
+    .o_outcome(ch2_outcome),
+    .o_beat   (ch2_beat)
   );
 
   oph_tb_dram #(
@@ -484,6 +523,7 @@ module oph_tb_top
   int seed = 1;
   longint manifest[string];
   longint max_cycles = 0;
+  bit tests_ready = 1'b0;
   bit compare_generator_totals = 1;
   longint last_bvalid = -1;
   longint last_rvalid = -1;
@@ -729,6 +769,52 @@ module oph_tb_top
     if (field("HIST_STATUS.SATURATED") != 32'h2) wrong++;
     if (field("HIST_PAGE.CLASS") != 32'h7) wrong++;
     if (field("HIST_PAGE.REGION") != 32'h300) wrong++;
+
+    // Trigger limits and the second sensor channel
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      if (reg_address("LIMIT_MAP", r) != CSR_ADDR_W'(12'h160 + 4 * r)) wrong++;
+      if (bank_reg_address("LIMIT_MAP", 0, r) != CSR_ADDR_W'(12'h160 + 4 * r)) wrong++;
+      if (bank_reg_address("LIMIT_MAP", 1, r) != CSR_ADDR_W'(12'h560 + 4 * r)) wrong++;
+    end
+    if (reg_address("LIMIT_CTRL") != 12'hA00) wrong++;
+    for (int b = 0; b < NUM_BUCKETS; b++) begin
+      if (reg_address("LIMIT_PERIOD", b) != CSR_ADDR_W'(12'hA20 + 4 * b)) wrong++;
+      if (reg_address("LIMIT_BURST", b) != CSR_ADDR_W'(12'hA40 + 4 * b)) wrong++;
+      if (reg_address("LIMIT_LEVEL", b) != CSR_ADDR_W'(12'hA60 + 4 * b)) wrong++;
+    end
+    if (reg_address("CH2_CTRL") != 12'hB00) wrong++;
+    if (reg_address("CH2_TOL_X") != 12'hB04) wrong++;
+    if (reg_address("CH2_TOL_Y") != 12'hB08) wrong++;
+    if (reg_address("CH2_AGE") != 12'hB0C) wrong++;
+    if (reg_address("CH2_STATUS") != 12'hB10) wrong++;
+    for (int i = COUNTER_LIMIT; i < COUNTERS; i++) begin
+      if (reg_address("COUNTER", i) != CSR_ADDR_W'(12'h080 + 4 * i)) wrong++;
+    end
+    if (field("IRQ.LIMIT") != 32'h1 << 12) wrong++;
+    if (field("IRQ.CH2") != 32'h1 << 13) wrong++;
+    if (field("LIMIT_MAP.BUCKET") != 32'h7) wrong++;
+    if (field("LIMIT_MAP.NONE") != 32'h8) wrong++;
+    if (field("LIMIT_CTRL.ENABLE") != 32'hFF) wrong++;
+    if (field("LIMIT_PERIOD.VALUE") != 32'hFFFF_FFFF) wrong++;
+    if (field("LIMIT_BURST.VALUE") != 32'hFFFF) wrong++;
+    if (field("LIMIT_LEVEL.VALUE") != 32'hFFFF) wrong++;
+    if (field("CH2_CTRL.ENABLE") != 32'h1) wrong++;
+    if (field("CH2_CTRL.BEAT") != 32'h700) wrong++;
+    if (field("CH2_TOL_X.VALUE") != 32'hFF_FFFF) wrong++;
+    if (field("CH2_TOL_Y.VALUE") != 32'hFF_FFFF) wrong++;
+    if (field("CH2_AGE.VALUE") != 32'hFFFF) wrong++;
+    if (field("CH2_STATUS.ENTRIES") != 32'h3F) wrong++;
+
+    // Fields named in the clean-up of the register map
+    if (field("VERSION.MAJOR") != 32'hFFFF_0000) wrong++;
+    if (field("VERSION.MINOR") != 32'hFFFF) wrong++;
+    if (field("GEOMETRY.LANES") != 32'hFF) wrong++;
+    if (field("GEOMETRY.SLOTS") != 32'hFF00) wrong++;
+    if (field("GEOMETRY.DEPTH") != 32'hFF_0000) wrong++;
+    if (field("GEOMETRY.CLASSES") != 32'h0F00_0000) wrong++;
+    if (field("GEOMETRY.REGIONS") != 32'hF000_0000) wrong++;
+    if (field("LOAD_ADDR_HI.ADDRESS") != 32'hFF) wrong++;
+    if (field("CLASS_EN.ENABLE") != 32'hFF) wrong++;
     if (wrong != 0) fail($sformatf("%0d register offsets or fields of the header differ", wrong));
     else $display("tb: register header matches the register map");
   endtask
@@ -1012,8 +1098,8 @@ module oph_tb_top
     if (response !== RESP_SLVERR || data !== 0) begin
       fail($sformatf("read of 0x0FC gave 0x%08h response %0d", data, response));
     end
-    u_host.read(12'h0A8, data, response, when);
-    if (response !== RESP_SLVERR) fail("read of 0x0A8 was not answered with SLVERR");
+    u_host.read(12'h0E0, data, response, when);
+    if (response !== RESP_SLVERR) fail("read of 0x0E0 was not answered with SLVERR");
     u_host.write(12'hFFC, 32'hFFFF_FFFF, 4'hF, response, when);
     if (response !== RESP_SLVERR) fail("write of 0xFFC was not answered with SLVERR");
     reg_write("ID", 32'h1234_5678);
@@ -1231,14 +1317,6 @@ module oph_tb_top
     u_stream.play_segment(segment);
   endtask
 
-  // Consecutive segments played back to back as one run
-  task automatic play_run(input int first_segment, input int last_segment);
-    $display("tb: segments %0d to %0d, %0d events from event %0d, cycle %0d", first_segment,
-             last_segment, segment_first(last_segment) + segment_events(last_segment)
-             - segment_first(first_segment), segment_first(first_segment), cycle);
-    u_stream.play_segment(first_segment, -1, last_segment);
-  endtask
-
   // Counters over AXI4-Lite against the scoreboard
   task automatic check_counters();
     longint value[COUNTERS];
@@ -1356,6 +1434,42 @@ module oph_tb_top
         end
       end
     join
+    final_checks();
+  endtask
+
+  // Two stream requests back to back, the second one's first beat in the cycle after the
+  // first one's last, with every beat counted at the port
+  task automatic test_stream_back_to_back();
+    int beats;
+    bit played;
+    int last;
+    int first;
+    bringup();
+    program_config(0);
+    load(0);
+    beats  = 0;
+    played = 0;
+    fork
+      begin
+        play(0);
+        play(1);
+        played = 1;
+      end
+      while (!played) begin
+        @(posedge clk);
+        beats += int'(feat_tvalid && feat_tready);
+      end
+    join
+    wait_idle();
+    $display("tb: %0d beats taken at the port, %0d played", beats, mf("back_to_back_beats"));
+    if (beats != mf("back_to_back_beats")) fail("a beat of the stream was lost");
+    last  = segment_first(1) - 1;
+    first = segment_first(1);
+    if (u_sb.first_cycle_of(first) - u_sb.first_cycle_of(last) != EVENT_SLOT_CYCLES) begin
+      fail($sformatf("event %0d started %0d cycles after event %0d, expected %0d", first,
+                     u_sb.first_cycle_of(first) - u_sb.first_cycle_of(last), last,
+                     EVENT_SLOT_CYCLES));
+    end
     final_checks();
   endtask
 
@@ -2717,11 +2831,30 @@ module oph_tb_top
     return word <= 'h014 || (word >= 'h020 && word <= 'h034) || word == 'h040 || word == 'h044
         || word == 'h050 || word == 'h054 || word == 'h058 || word == 'h060
         || word == 'h068 || (word >= 'h070 && word <= 'h07C)
-        || (word >= 'h080 && word <= 'h0A4) || (word >= 'h100 && word <= 'h10C)
-        || (word >= 'h140 && word <= 'h14C) || (word >= 'h200 && word <= 'h27C)
-        || (word >= 'h500 && word <= 'h50C) || (word >= 'h540 && word <= 'h54C)
+        || (word >= 'h080 && word <= 'h0DC) || (word >= 'h100 && word <= 'h10C)
+        || (word >= 'h140 && word <= 'h14C) || (word >= 'h160 && word <= 'h16C)
+        || (word >= 'h200 && word <= 'h27C) || (word >= 'h500 && word <= 'h50C)
+        || (word >= 'h540 && word <= 'h54C) || (word >= 'h560 && word <= 'h56C)
         || (word >= 'h600 && word <= 'h67C) || ecc_mapped(word) || fence_mapped(word)
-        || hist_mapped(word);
+        || hist_mapped(word) || limit_mapped(word) || ch2_mapped(word);
+  endfunction
+
+  // Words of the trigger limit registers: the enables, then a word per bucket in each array
+  function automatic bit limit_mapped(input int word);
+    if (word == int'(reg_address("LIMIT_CTRL"))) return 1;
+    for (int b = 0; b < NUM_BUCKETS; b++) begin
+      if (word == int'(reg_address("LIMIT_PERIOD", b))) return 1;
+      if (word == int'(reg_address("LIMIT_BURST", b))) return 1;
+      if (word == int'(reg_address("LIMIT_LEVEL", b))) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Words of the second channel registers
+  function automatic bit ch2_mapped(input int word);
+    string names[5] = '{"CH2_CTRL", "CH2_TOL_X", "CH2_TOL_Y", "CH2_AGE", "CH2_STATUS"};
+    foreach (names[k]) if (word == int'(reg_address(names[k]))) return 1;
+    return 0;
   endfunction
 
   // Words of the fencing registers
@@ -2753,8 +2886,12 @@ module oph_tb_top
           | (32'(NUM_REGIONS) << 28);
       'h00C: return 32'(SPEC_LATENCY);
       'h044: return field("IRQ.LOAD_DONE") | field("IRQ.LOAD_ERR");
-      default:
-      return (word >= 'h100 && word <= 'h10C || word >= 'h500 && word <= 'h50C) ? 32'hFF : 32'h0;
+      'hB0C: return 32'h0000_FFFF;
+      default: begin
+        if (word >= 'h100 && word <= 'h10C || word >= 'h500 && word <= 'h50C) return 32'hFF;
+        if (word >= 'h160 && word <= 'h16C || word >= 'h560 && word <= 'h56C) return 32'h7654_3210;
+        return 32'h0;
+      end
     endcase
   endfunction
 
@@ -2901,6 +3038,353 @@ module oph_tb_top
     csr_sweep("after the fencing and histogram registers");
   endtask
 
+  // -------------------------------------------------------------------------
+  // Trigger limit and second channel registers
+
+  // Settings at the limiter and the second channel, as the register block drives them
+  typedef struct packed {
+    limit_maps_t map;
+    bucket_mask_t enable;
+    limit_period_t [NUM_BUCKETS-1:0] period;
+    limit_burst_t [NUM_BUCKETS-1:0] burst;
+    logic ch2_enable;
+    logic [BEAT_W-1:0] ch2_beat;
+    ch2_tolerance_t tol_x;
+    ch2_tolerance_t tol_y;
+    ch2_age_t age;
+  } settings_t;
+
+  settings_t settings;
+  settings_t settings_last;
+  settings_t settings_at_response;
+  settings_t settings_before_response;
+  bucket_mask_t period_write_seen = '0;
+  longint period_write_cycle = -1;
+  int period_writes = 0;
+  logic bvalid_last = 1'b0;
+
+  assign settings = {
+    u_dut.limit_map,
+    u_dut.limit_enable,
+    u_dut.limit_period,
+    u_dut.limit_burst,
+    u_dut.ch2_enable[0],
+    u_dut.ch2_beat,
+    u_dut.ch2_tol_x,
+    u_dut.ch2_tol_y,
+    u_dut.ch2_age[0]
+  };
+
+  // Take the settings in the first cycle of each write response and in the cycle before it, and
+  // every period write pulse
+  always @(posedge clk) begin
+    if (csr_bvalid && !bvalid_last) begin
+      settings_at_response = settings;
+      settings_before_response = settings_last;
+    end
+    if (u_dut.limit_period_write != '0) begin
+      period_write_seen = u_dut.limit_period_write;
+      period_write_cycle = cycle;
+      period_writes++;
+    end
+    settings_last = settings;
+    bvalid_last = csr_bvalid;
+  end
+
+  // Write a register and check that the settings change in the cycle in which BVALID rises and
+  // in no other, with a period write pulse in that cycle for each LIMIT_PERIOD write with a strobe
+  task automatic setting_write(input logic [CSR_ADDR_W-1:0] address, input logic [31:0] data,
+                               input logic [3:0] strobe);
+    logic [1:0] response;
+    longint at;
+    settings_t earlier;
+    int writes_before;
+    int bucket;
+    earlier = settings;
+    writes_before = period_writes;
+    u_host.write(address, data, strobe, response, at);
+    wait_cycles(2);
+    if (response !== RESP_OKAY) fail($sformatf("write of 0x%03h answered %0d", address, response));
+    if (settings_before_response !== earlier || settings_at_response !== settings) begin
+      fail($sformatf("write of 0x%03h strobe %b: settings changed outside the cycle of BVALID",
+                     address, strobe));
+    end
+    bucket = -1;
+    for (int b = 0; b < NUM_BUCKETS; b++) begin
+      if (address == reg_address("LIMIT_PERIOD", b) && strobe != '0) bucket = b;
+    end
+    if (bucket < 0 && period_writes != writes_before) begin
+      fail($sformatf("write of 0x%03h strobe %b pulsed a period write", address, strobe));
+    end
+    if (bucket >= 0 && (period_writes != writes_before + 1 || period_write_cycle != at
+        || period_write_seen !== bucket_mask_t'(1) << bucket)) begin
+      fail($sformatf("LIMIT_PERIOD[%0d] write: %0d pulses, %b at cycle %0d, BVALID at %0d",
+                     bucket, period_writes - writes_before, period_write_seen, period_write_cycle,
+                     at));
+    end
+  endtask
+
+  // Every byte strobe pattern over a register: the enabled bytes of its writable bits change,
+  // and no other bit
+  task automatic strobe_walk(input string what, input logic [CSR_ADDR_W-1:0] address,
+                             input logic [31:0] writable, input logic [31:0] base);
+    logic [31:0] mask;
+    logic [31:0] expected;
+    logic [31:0] data;
+    logic [1:0] response;
+    longint at;
+    int wrong;
+    wrong = 0;
+    for (int strobe = 0; strobe < 16; strobe++) begin
+      setting_write(address, base, 4'hF);
+      setting_write(address, ~base, 4'(strobe));
+      for (int k = 0; k < 4; k++) mask[8*k+:8] = {8{strobe[k]}};
+      expected = ((base & ~mask) | (~base & mask)) & writable;
+      u_host.read(address, data, response, at);
+      if (response !== RESP_OKAY || data !== expected) begin
+        fail($sformatf("%s after strobe %b reads 0x%08h, expected 0x%08h", what, 4'(strobe), data,
+                       expected));
+        wrong++;
+      end
+    end
+    $display("tb: %s: 16 strobe patterns, %0d wrong", what, wrong);
+  endtask
+
+  // Counter of each count input: the buckets' limits, then the second channel's ends
+  int count_input_counters[NUM_BUCKETS+5] = '{
+      COUNTER_LIMIT,
+      COUNTER_LIMIT + 1,
+      COUNTER_LIMIT + 2,
+      COUNTER_LIMIT + 3,
+      COUNTER_LIMIT + 4,
+      COUNTER_LIMIT + 5,
+      COUNTER_LIMIT + 6,
+      COUNTER_LIMIT + 7,
+      COUNTER_CH2_MATCHED,
+      COUNTER_CH2_MISSED,
+      COUNTER_CH2_DISCARDED,
+      COUNTER_CH2_DROPPED,
+      COUNTER_CH2_FRAMING
+  };
+
+  // Counter inputs of the register block, forced for one planned cycle
+  bucket_mask_t pulse_limited = '0;
+  logic [4:0] pulse_ch2 = '0;
+  ch2_count_t pulse_expired = '0;
+
+  task automatic count_inputs_pulse(input bucket_mask_t limited, input logic [4:0] ch2,
+                                    input ch2_count_t expired, input longint at_cycle);
+    do @(negedge clk); while (cycle < at_cycle);
+    if (cycle != at_cycle) begin
+      fail($sformatf("count pulse planned for %0d came at %0d", at_cycle, cycle));
+    end
+    pulse_limited = limited;
+    pulse_ch2 = ch2;
+    pulse_expired = expired;
+    force u_dut.u_csr.i_count_limited = pulse_limited;
+    force u_dut.u_csr.i_count_ch2_matched = pulse_ch2[0];
+    force u_dut.u_csr.i_count_ch2_missed = pulse_ch2[1];
+    force u_dut.u_csr.i_count_ch2_discarded = pulse_ch2[2];
+    force u_dut.u_csr.i_count_ch2_dropped = pulse_ch2[3];
+    force u_dut.u_csr.i_count_ch2_framing = pulse_ch2[4];
+    force u_dut.u_csr.i_count_ch2_expired = pulse_expired;
+    @(negedge clk);
+    release u_dut.u_csr.i_count_limited;
+    release u_dut.u_csr.i_count_ch2_matched;
+    release u_dut.u_csr.i_count_ch2_missed;
+    release u_dut.u_csr.i_count_ch2_discarded;
+    release u_dut.u_csr.i_count_ch2_dropped;
+    release u_dut.u_csr.i_count_ch2_framing;
+    release u_dut.u_csr.i_count_ch2_expired;
+  endtask
+
+  // A count of the new counters in a planned cycle n, read with its address handshake in cycle
+  // n - 1 and in cycle n: the first read returns the old value, the second the new one
+  task automatic count_timing(input int index, input bucket_mask_t limited, input logic [4:0] ch2,
+                              input ch2_count_t expired, input logic [31:0] old_count,
+                              input logic [31:0] new_count);
+    logic [31:0] data;
+    logic [1:0] response;
+    longint at;
+    longint planned;
+    for (int handshake = -1; handshake <= 0; handshake++) begin
+      counter_deposit(index, old_count);
+      wait_cycles(4);
+      planned = cycle + 20;
+      fork
+        count_inputs_pulse(limited, ch2, expired, planned);
+        u_host.read(reg_address("COUNTER", index), data, response, at, planned + handshake);
+      join
+      if (response !== RESP_OKAY || data !== ((handshake < 0) ? old_count : new_count)) begin
+        fail($sformatf("counter %0d read with its handshake %0d cycles from its count: 0x%08h",
+                       index, handshake, data));
+      end
+    end
+  endtask
+
+  // Registers of versions 1.5 and 1.6: reset values, read-only, reserved and byte-enabled bits,
+  // the settings at the BVALID cycle, the new counters with their clears, and the new causes
+  task automatic limit_ch2_register_map();
+    logic [1:0] response;
+    longint at;
+    logic [31:0] data;
+    logic [31:0] expected;
+    int read_only[$];
+    int wrong;
+
+    // Read-only registers ignore writes
+    for (int b = 0; b < NUM_BUCKETS; b++) read_only.push_back(int'(reg_address("LIMIT_LEVEL", b)));
+    read_only.push_back(int'(reg_address("CH2_STATUS")));
+    foreach (read_only[k]) begin
+      setting_write(CSR_ADDR_W'(read_only[k]), 32'hFFFF_FFFF, 4'hF);
+    end
+    csr_sweep("after writes to the trigger limit and second channel status registers");
+
+    // Reserved bits, and BEAT past the last pair of beats
+    setting_write(reg_address("LIMIT_CTRL"), 32'hFFFF_FFFF, 4'hF);
+    reg_expect("LIMIT_CTRL", field("LIMIT_CTRL.ENABLE"));
+    setting_write(reg_address("LIMIT_CTRL"), 32'hFFFF_FF00, 4'hF);
+    reg_expect("LIMIT_CTRL", 0);
+    setting_write(reg_address("CH2_CTRL"), 32'hFFFF_FFFF, 4'hF);
+    reg_expect("CH2_CTRL", field("CH2_CTRL.ENABLE") | 32'h600);
+    setting_write(reg_address("CH2_CTRL"), 32'h0000_0700, 4'b0010);
+    reg_expect("CH2_CTRL", field("CH2_CTRL.ENABLE") | 32'h600);
+    setting_write(reg_address("CH2_CTRL"), 32'h0000_0500, 4'hF);
+    reg_expect("CH2_CTRL", 32'h500);
+    if (u_dut.ch2_beat !== 3'd5 || u_dut.ch2_enable !== 1'b0) fail("CH2_CTRL not at the channel");
+    setting_write(reg_address("CH2_CTRL"), 0, 4'hF);
+
+    // Byte strobes, each register of the new blocks and a limit map of bank 1
+    strobe_walk("LIMIT_CTRL", reg_address("LIMIT_CTRL"), field("LIMIT_CTRL.ENABLE"), 32'h0000_005A);
+    strobe_walk("LIMIT_PERIOD[6]", reg_address("LIMIT_PERIOD", 6), field("LIMIT_PERIOD.VALUE"),
+                32'h3C5A_A5C3);
+    strobe_walk("LIMIT_BURST[1]", reg_address("LIMIT_BURST", 1), field("LIMIT_BURST.VALUE"),
+                32'h0000_5AA5);
+    strobe_walk("LIMIT_MAP[2] of bank 1", bank_reg_address("LIMIT_MAP", 1, 2), 32'hFFFF_FFFF,
+                32'h1234_5678);
+    strobe_walk("CH2_CTRL", reg_address("CH2_CTRL"),
+                field("CH2_CTRL.ENABLE") | field("CH2_CTRL.BEAT"), 32'h0000_0200);
+    strobe_walk("CH2_TOL_X", reg_address("CH2_TOL_X"), field("CH2_TOL_X.VALUE"), 32'h00A5_5A3C);
+    strobe_walk("CH2_TOL_Y", reg_address("CH2_TOL_Y"), field("CH2_TOL_Y.VALUE"), 32'h005A_A5C3);
+    strobe_walk("CH2_AGE", reg_address("CH2_AGE"), field("CH2_AGE.VALUE"), 32'h0000_A55A);
+
+    // Every array word at its own address, and at the block's ports
+    for (int b = 0; b < NUM_BUCKETS; b++) begin
+      setting_write(reg_address("LIMIT_PERIOD", b), 32'h8000_0100 + 32'(b), 4'hF);
+      setting_write(reg_address("LIMIT_BURST", b), 32'h0000_0200 + 32'(b), 4'hF);
+    end
+    for (int k = 0; k < NUM_BANKS * NUM_REGIONS; k++) begin
+      setting_write(bank_reg_address("LIMIT_MAP", k / NUM_REGIONS, k % NUM_REGIONS),
+                    32'h0F1E_2D3C ^ 32'(k * 'h1111_1111), 4'hF);
+    end
+    wrong = 0;
+    for (int b = 0; b < NUM_BUCKETS; b++) begin
+      reg_read("LIMIT_PERIOD", data, b);
+      if (data !== 32'h8000_0100 + 32'(b) || u_dut.limit_period[b] !== data) wrong++;
+      reg_read("LIMIT_BURST", data, b);
+      if (data !== 32'h0000_0200 + 32'(b) || 32'(u_dut.limit_burst[b]) !== data) wrong++;
+    end
+    for (int k = 0; k < NUM_BANKS * NUM_REGIONS; k++) begin
+      u_host.read(bank_reg_address("LIMIT_MAP", k / NUM_REGIONS, k % NUM_REGIONS), data, response,
+                  at);
+      expected = 32'h0F1E_2D3C ^ 32'(k * 'h1111_1111);
+      if (data !== expected ||
+          32'(u_dut.limit_map[k/NUM_REGIONS][k%NUM_REGIONS]) !== expected) begin
+        wrong++;
+      end
+    end
+    if (wrong != 0) fail($sformatf("%0d bucket or limit map words differ", wrong));
+
+    // A period write with no strobe pulses nothing, and a rewrite of the same period pulses
+    setting_write(reg_address("LIMIT_PERIOD", 4), 32'hFFFF_FFFF, 4'h0);
+    setting_write(reg_address("LIMIT_PERIOD", 4), 32'h8000_0104, 4'hF);
+    setting_write(reg_address("LIMIT_PERIOD", 4), 32'h0000_0000, 4'b1000);
+    reg_expect("LIMIT_PERIOD", 32'h0000_0104, 4);
+
+    // The causes' enables
+    reg_write("IRQ_ENABLE", 32'hFFFF_FFFF);
+    reg_expect("IRQ_ENABLE", ALL_CAUSES);
+    reg_write("IRQ_ENABLE", field("IRQ.LOAD_DONE") | field("IRQ.LOAD_ERR"));
+
+    // Each new counter at its own address, cleared by its own COUNT_CLEAR bit and byte strobe
+    for (int i = COUNTER_LIMIT; i < COUNTERS; i++) counter_deposit(i, 32'h0100_0000 + 32'(i));
+    for (int i = COUNTER_LIMIT; i < COUNTERS; i++) reg_expect("COUNTER", 32'h0100_0000 + 32'(i), i);
+    u_host.write(reg_address("COUNT_CLEAR"), ALL_COUNTERS, 4'b1011, response, at);
+    for (int i = COUNTER_LIMIT; i < COUNTERS; i++) begin
+      reg_expect("COUNTER", (i < 16) ? 0 : 32'h0100_0000 + 32'(i), i);
+    end
+    for (int i = COUNTER_LIMIT; i < COUNTERS; i++) counter_deposit(i, 32'h0100_0000 + 32'(i));
+    for (int i = COUNTER_LIMIT; i < COUNTERS; i++) begin
+      reg_write("COUNT_CLEAR", 32'h1 << i);
+      wrong = 0;
+      for (int j = COUNTER_LIMIT; j < COUNTERS; j++) begin
+        reg_read("COUNTER", data, j);
+        if (data !== ((j <= i) ? 0 : 32'h0100_0000 + 32'(j))) wrong++;
+      end
+      if (wrong != 0) fail($sformatf("COUNT_CLEAR of counter %0d: %0d counters wrong", i, wrong));
+    end
+
+    // Each counter input of the register block counts in its own counter
+    for (int k = 0; k < NUM_BUCKETS + 5; k++) begin
+      reg_write("COUNT_CLEAR", ALL_COUNTERS);
+      if (k < NUM_BUCKETS) count_inputs_pulse(bucket_mask_t'(1) << k, 0, 0, cycle + 4);
+      else count_inputs_pulse(0, 5'(1) << (k - NUM_BUCKETS), 0, cycle + 4);
+      wait_cycles(4);
+      wrong = 0;
+      for (int i = COUNTER_LIMIT; i < COUNTERS; i++) begin
+        reg_read("COUNTER", data, i);
+        if (data !== ((i == count_input_counters[k]) ? 1 : 0)) wrong++;
+      end
+      if (wrong != 0) fail($sformatf("count input %0d reached %0d counters wrong", k, wrong));
+    end
+    reg_write("COUNT_CLEAR", ALL_COUNTERS);
+
+    // Every counter input of the new counters at once, with the largest expiry count
+    count_inputs_pulse('1, 5'h1F, ch2_count_t'(CH2_ENTRIES), cycle + 4);
+    wait_cycles(4);
+    for (int i = COUNTER_LIMIT; i < COUNTERS; i++) begin
+      reg_expect("COUNTER", (i == COUNTER_CH2_EXPIRED) ? CH2_ENTRIES : 1, i);
+    end
+    reg_expect("IRQ_STATUS", field("IRQ.LIMIT") | field("IRQ.CH2"), -1, -1,
+               field("IRQ.LIMIT") | field("IRQ.CH2"));
+    reg_write("IRQ_STATUS", field("IRQ.LIMIT") | field("IRQ.CH2"));
+    reg_expect("IRQ_STATUS", 0, -1, -1, field("IRQ.LIMIT") | field("IRQ.CH2"));
+    count_inputs_pulse(8'h10, 5'h08, 0, cycle + 4);
+    wait_cycles(4);
+    reg_expect("IRQ_STATUS", field("IRQ.LIMIT") | field("IRQ.CH2"), -1, -1,
+               field("IRQ.LIMIT") | field("IRQ.CH2"));
+    count_inputs_pulse(8'h00, 5'h10, 0, cycle + 4);
+    reg_write("IRQ_STATUS", field("IRQ.LIMIT") | field("IRQ.CH2"));
+    count_inputs_pulse(8'h00, 5'h10, 0, cycle + 4);
+    wait_cycles(4);
+    reg_expect("IRQ_STATUS", field("IRQ.CH2"), -1, -1, field("IRQ.LIMIT") | field("IRQ.CH2"));
+    reg_write("IRQ_STATUS", field("IRQ.CH2"));
+    count_timing(COUNTER_LIMIT + 3, 8'h08, 0, 0, 32'h0000_0007, 32'h0000_0008);
+    count_timing(COUNTER_CH2_EXPIRED, 0, 0, 6'd32, 32'h0000_0010, 32'h0000_0030);
+    count_timing(COUNTER_LIMIT + 7, 8'h80, 0, 0, 32'hFFFF_FFFF, 32'hFFFF_FFFF);
+    count_timing(COUNTER_CH2_MATCHED, 0, 5'h01, 0, 32'hFFFF_FFFF, 32'h0000_0000);
+    count_timing(COUNTER_CH2_EXPIRED, 0, 0, 6'd32, 32'hFFFF_FFF0, 32'hFFFF_FFFF);
+    count_timing(COUNTER_CH2_FRAMING, 0, 5'h10, 0, 32'hFFFF_FFFF, 32'hFFFF_FFFF);
+    reg_write("COUNT_CLEAR", ALL_COUNTERS);
+    reg_write("IRQ_STATUS", ALL_CAUSES);
+
+    // Back to the reset values
+    setting_write(reg_address("LIMIT_CTRL"), 0, 4'hF);
+    for (int b = 0; b < NUM_BUCKETS; b++) begin
+      setting_write(reg_address("LIMIT_PERIOD", b), 0, 4'hF);
+      setting_write(reg_address("LIMIT_BURST", b), 0, 4'hF);
+    end
+    for (int k = 0; k < NUM_BANKS * NUM_REGIONS; k++) begin
+      setting_write(bank_reg_address("LIMIT_MAP", k / NUM_REGIONS, k % NUM_REGIONS), 32'h7654_3210,
+                    4'hF);
+    end
+    setting_write(reg_address("CH2_CTRL"), 0, 4'hF);
+    setting_write(reg_address("CH2_TOL_X"), 0, 4'hF);
+    setting_write(reg_address("CH2_TOL_Y"), 0, 4'hF);
+    setting_write(reg_address("CH2_AGE"), 32'h0000_FFFF, 4'hF);
+    csr_sweep("after the trigger limit and second channel registers");
+  endtask
+
   task automatic test_csr_map();
     logic [1:0] response;
     longint at;
@@ -2941,6 +3425,7 @@ module oph_tb_top
     reg_write("THRESH", 0, 3, 3);
     ecc_register_map();
     fence_hist_register_map();
+    limit_ch2_register_map();
     program_config(0);
     load(0);
 
@@ -3393,6 +3878,8 @@ module oph_tb_top
   `include "oph_tb_fence.svh"
   `include "oph_tb_hist.svh"
   `include "oph_tb_random.svh"
+  `include "oph_tb_limit.svh"
+  `include "oph_tb_ch2.svh"
 
   // -------------------------------------------------------------------------
   // Main
@@ -3424,7 +3911,29 @@ module oph_tb_top
     apply_flags();
     u_stream.open_file({directory, "/events.txt"});
 
-    case (test_name)
+    // Start the test groups
+    tests_ready = 1'b1;
+  end
+
+  // Test groups, one process each
+  // A simulator may compile every task into each process that calls it, and one process that
+  // can call every test then makes one function too large to compile in good time. Each group
+  // seeds its random numbers as the main process does, so a test draws the same numbers in its
+  // group's process.
+  localparam int TEST_GROUPS = 13;
+  int groups_declined = 0;
+
+  // End the run with the group that holds the test, or fail once no group holds it
+  task automatic group_done(input bit found);
+    if (found) $finish;
+    groups_declined++;
+    if (groups_declined == TEST_GROUPS) $fatal(1, "tb: unknown test %s", test_name);
+  endtask
+
+  // Stream, decisions and reloads
+  task automatic run_stream_test(input string name, output bit found);
+    found = 1'b1;
+    case (name)
       "smoke": test_smoke();
       "full_rate": test_full_rate();
       "full_rate_ci": test_full_rate();
@@ -3432,30 +3941,74 @@ module oph_tb_top
       "outcomes": test_outcomes();
       "hold": test_hold();
       "reload": test_reload();
+      "corners_1", "corners_5": test_corners();
+      "reload_1", "reload_5": test_reload();
+      "smoke_17": test_smoke();
+      "stream_back_to_back": test_stream_back_to_back();
+      default: found = 1'b0;
+    endcase
+  endtask
+
+  // Loads and records
+  task automatic run_load_test(input string name, output bit found);
+    found = 1'b1;
+    case (name)
       "load_inflight": test_load_inflight();
       "load_errors": test_load_errors();
       "load_drain": test_load_drain();
       "rec_backpressure": test_rec_backpressure();
-      "parity": test_parity();
-      "reset_traffic": test_reset_traffic();
-      "reset_load": test_reset_load();
-      "races": test_races();
       "load_time": test_load_time();
       "stress": test_stress();
       "load_edges": test_load_edges();
       "thresh_race": test_thresh_race();
       "rec_fill": test_rec_fill();
+      default: found = 1'b0;
+    endcase
+  endtask
+
+  // Resets, races and framing
+  task automatic run_reset_test(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "parity": test_parity();
+      "reset_traffic": test_reset_traffic();
+      "reset_load": test_reset_load();
+      "races": test_races();
       "reset_short": test_reset_short();
       "framing_edges": test_framing_edges();
-      "csr_map": test_csr_map();
-      "corners_1", "corners_5": test_corners();
-      "reload_1", "reload_5": test_reload();
       "parity_5": test_parity();
-      "smoke_17": test_smoke();
+      "perr_both", "perr_both_5": test_perr_both();
+      "perr_clear_race": test_perr_clear_race();
+      default: found = 1'b0;
+    endcase
+  endtask
+
+  // Register map and counters
+  task automatic run_register_test(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "csr_map": test_csr_map();
+      "counter_limits": test_counter_limits();
+      default: found = 1'b0;
+    endcase
+  endtask
+
+  // Model bank swaps under traffic
+  task automatic run_swap_traffic_test(input string name, output bit found);
+    found = 1'b1;
+    case (name)
       "swap_full_rate", "swap_full_rate_long": test_swap_full_rate();
       "swap_direct_load": test_swap_direct_load();
       "swap_write_hold": test_swap_write_hold();
       "swap_bg_load": test_swap_bg_load();
+      default: found = 1'b0;
+    endcase
+  endtask
+
+  // Model bank swap control
+  task automatic run_swap_control_test(input string name, output bit found);
+    found = 1'b1;
+    case (name)
       "swap_after_reset": test_swap_after_reset();
       "swap_registers": test_swap_registers();
       "swap_races": test_swap_races();
@@ -3464,20 +4017,112 @@ module oph_tb_top
       "swap_parity": test_swap_parity();
       "swap_reset": test_swap_reset();
       "swap_write_at_once": test_swap_write_at_once();
-      "perr_both", "perr_both_5": test_perr_both();
-      "perr_clear_race": test_perr_clear_race();
-      "counter_limits": test_counter_limits();
-      default: begin
-        bit found;
-        run_ecc_test(test_name, found);
-        if (!found) run_scrub_test(test_name, found);
-        if (!found) run_fence_test(test_name, found);
-        if (!found) run_hist_test(test_name, found);
-        if (!found) run_random_test(test_name, found);
-        if (!found) $fatal(1, "tb: unknown test %s", test_name);
-      end
+      default: found = 1'b0;
     endcase
-    $finish;
+  endtask
+
+  initial begin
+    bit found;
+    wait (tests_ready);
+    void'($urandom(seed));
+    run_stream_test(test_name, found);
+    group_done(found);
+  end
+
+  initial begin
+    bit found;
+    wait (tests_ready);
+    void'($urandom(seed));
+    run_load_test(test_name, found);
+    group_done(found);
+  end
+
+  initial begin
+    bit found;
+    wait (tests_ready);
+    void'($urandom(seed));
+    run_reset_test(test_name, found);
+    group_done(found);
+  end
+
+  initial begin
+    bit found;
+    wait (tests_ready);
+    void'($urandom(seed));
+    run_register_test(test_name, found);
+    group_done(found);
+  end
+
+  initial begin
+    bit found;
+    wait (tests_ready);
+    void'($urandom(seed));
+    run_swap_traffic_test(test_name, found);
+    group_done(found);
+  end
+
+  initial begin
+    bit found;
+    wait (tests_ready);
+    void'($urandom(seed));
+    run_swap_control_test(test_name, found);
+    group_done(found);
+  end
+
+  initial begin
+    bit found;
+    wait (tests_ready);
+    void'($urandom(seed));
+    run_ecc_test(test_name, found);
+    group_done(found);
+  end
+
+  initial begin
+    bit found;
+    wait (tests_ready);
+    void'($urandom(seed));
+    run_scrub_test(test_name, found);
+    group_done(found);
+  end
+
+  initial begin
+    bit found;
+    wait (tests_ready);
+    void'($urandom(seed));
+    run_fence_test(test_name, found);
+    group_done(found);
+  end
+
+  initial begin
+    bit found;
+    wait (tests_ready);
+    void'($urandom(seed));
+    run_hist_test(test_name, found);
+    group_done(found);
+  end
+
+  initial begin
+    bit found;
+    wait (tests_ready);
+    void'($urandom(seed));
+    run_random_test(test_name, found);
+    group_done(found);
+  end
+
+  initial begin
+    bit found;
+    wait (tests_ready);
+    void'($urandom(seed));
+    run_limit_test(test_name, found);
+    group_done(found);
+  end
+
+  initial begin
+    bit found;
+    wait (tests_ready);
+    void'($urandom(seed));
+    run_ch2_test(test_name, found);
+    group_done(found);
   end
 
   // Watchdog and progress
