@@ -31,6 +31,8 @@ FILES = [
     ("rtl/oph_merge.sv", "merge"),
     ("rtl/oph_fifo.sv", "merge"),
     ("rtl/oph_decide.sv", "decide"),
+    ("rtl/oph_limit.sv", "limit"),
+    ("rtl/oph_pair.sv", "pair"),
     ("rtl/oph_rec.sv", "rec"),
     ("rtl/oph_hist.sv", "hist"),
     ("rtl/oph_hist_bin.sv", "hist"),
@@ -48,6 +50,8 @@ FILES = [
     ("rtl/oph_csr_log.sv", "csr"),
     ("rtl/oph_csr_logs.sv", "csr"),
     ("rtl/oph_csr_scrub.sv", "csr"),
+    ("rtl/oph_csr_limit.sv", "csr"),
+    ("rtl/oph_csr_ch2.sv", "csr"),
 ]
 UNITS = []
 for _, unit_name in FILES:
@@ -66,6 +70,8 @@ UNIT_TESTS = {
     "engine": "engine_random",
     "merge": "smoke",
     "decide": "smoke",
+    "limit": "limit_unit_random",
+    "pair": "pair_unit_random",
     "rec": "rec_backpressure",
     "load": "load_good_2",
     "csr": "smoke",
@@ -98,6 +104,10 @@ KEYWORD_TESTS = [
     ({"ingest"}, r"refuse|behind|difference|seq_write|cancel|arm_ok|arm_r", "swap_registers"),
     ({"ingest"}, r"swap|seq|armed|bank", "swap_races"),
     ({"decide"}, r"bank", "swap_full_rate"),
+    ({"decide"}, r"target|limit|map", "limit_writes"),
+    ({"ingest"}, r"ch2|pair|mask|matched", "ch2_edges"),
+    ({"csr"}, r"limit|period|burst|bucket", "limit_writes"),
+    ({"csr"}, r"ch2|tol|age", "ch2_ctrl"),
     ({"scrub"}, r"inject|INJECT", "scrub_inject"),
     ({"scrub"}, r"claim|flush|release|quiet", "scrub_claim"),
     ({"scrub"}, r"finding|found|report|count_ce|count_ue|correct|history|syndrome",
