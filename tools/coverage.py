@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import glob
+import heapq
 import os
 import re
 import signal
@@ -205,23 +206,93 @@ def run_test(run, seed, build, timeout):
     return None
 
 
+class Cores:
+    """Cores of the step, handed out in the order of the tickets. A model build takes as many as
+    it runs compilers, a test run one, and nothing passes an earlier ticket that waits."""
+
+    def __init__(self, total):
+        self.total = total
+        self.used = 0
+        self.issued = 0
+        self.waiting = []
+        self.condition = threading.Condition()
+
+    def ticket(self):
+        with self.condition:
+            self.issued += 1
+            heapq.heappush(self.waiting, self.issued)
+            return self.issued
+
+    def take(self, ticket, count):
+        with self.condition:
+            while self.waiting[0] != ticket or (self.used and self.used + count > self.total):
+                self.condition.wait()
+            heapq.heappop(self.waiting)
+            self.used += count
+            self.condition.notify_all()
+
+    def give(self, count):
+        with self.condition:
+            self.used -= count
+            self.condition.notify_all()
+
+    def resize(self, total):
+        with self.condition:
+            if total != self.total:
+                progress(f"cores of the step: {self.total} to {total}")
+                self.total = total
+                self.condition.notify_all()
+
+
+def follow_cores(cores, path, stop):
+    """Follow the core count that another process writes into a file, for as long as the step
+    runs, so that the step takes over the cores that other steps leave."""
+    while not stop.wait(5.0):
+        try:
+            with open(path) as count_file:
+                total = int(count_file.read().split()[0])
+        except (OSError, ValueError, IndexError):
+            continue
+        if total > 0:
+            cores.resize(total)
+
+
+def build_jobs_of(args, bench):
+    count = args.top_build_jobs if bench == "top" and args.top_build_jobs else args.build_jobs
+    return max(1, min(args.jobs, count))
+
+
 def run_all(args, runs, models, config, times):
-    """Build the models and run the tests on one pool. A test starts as soon as its model is
-    built, longest first by the last run's times, so that the small benches run while the
-    top-level model is still compiling."""
+    """Build the models and run the tests on the step's cores. The top-level model starts first
+    with the most compilers, because it is the longest build. A test starts as soon as its model
+    is built, longest first by the last run's times, else by its registered lane count, so that
+    the small benches run while the top-level model is still compiling."""
     failures = []
+    cores = Cores(args.jobs)
+    stop = threading.Event()
+    if args.jobs_file:
+        threading.Thread(target=follow_cores, args=(cores, args.jobs_file, stop), daemon=True).start()
 
-    def build(model):
+    def build(model, ticket):
         bench, lanes = model
-        progress(f"build {bench} lanes={lanes}")
-        start = time.monotonic()
-        failure = build_model(bench, lanes, args.build, args.timeout, args.c_flags, args.build_jobs, config)
-        return failure, time.monotonic() - start
+        count = build_jobs_of(args, bench)
+        cores.take(ticket, count)
+        try:
+            progress(f"build {bench} lanes={lanes}, {count} compilers")
+            start = time.monotonic()
+            failure = build_model(bench, lanes, args.build, args.timeout, args.c_flags, count, config)
+            return failure, time.monotonic() - start
+        finally:
+            cores.give(count)
 
-    def test(run):
-        start = time.monotonic()
-        failure = run_test(run, args.seed, args.build, args.timeout)
-        return failure, time.monotonic() - start
+    def test(run, ticket):
+        cores.take(ticket, 1)
+        try:
+            start = time.monotonic()
+            failure = run_test(run, args.seed, args.build, args.timeout)
+            return failure, time.monotonic() - start
+        finally:
+            cores.give(1)
 
     def test_label(run):
         moved = "" if run["lanes"] == run["registered"] else f" (registered at {run['registered']})"
@@ -230,10 +301,15 @@ def run_all(args, runs, models, config, times):
     def test_key(run):
         return f"test:{run['bench']}/{run['name']}"
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+    def test_order(run):
+        return (-times.get(test_key(run), 0.0), -int(run["registered"]))
+
+    # Every build and run waits for its cores in a thread of its own, in the order of its ticket
+    workers = len(models) + len(runs)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, workers)) as pool:
         pending = {}
         for model in models:
-            pending[pool.submit(build, model)] = ("build", model)
+            pending[pool.submit(build, model, cores.ticket())] = ("build", model)
         while pending:
             done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
@@ -250,9 +326,9 @@ def run_all(args, runs, models, config, times):
                         progress(f"FAIL  {name} ({seconds:.0f} s): {failure}")
                         continue
                     progress(f"PASS  {name} ({seconds:.0f} s), starting {len(waiting)} tests")
-                    waiting.sort(key=lambda run: -times.get(test_key(run), 0.0))
+                    waiting.sort(key=test_order)
                     for run in waiting:
-                        pending[pool.submit(test, run)] = ("test", run)
+                        pending[pool.submit(test, run, cores.ticket())] = ("test", run)
                 else:
                     name = test_label(item)
                     times[test_key(item)] = seconds
@@ -261,6 +337,7 @@ def run_all(args, runs, models, config, times):
                         progress(f"FAIL  {name} ({seconds:.0f} s): {failure}")
                     else:
                         progress(f"PASS  {name} ({seconds:.0f} s)")
+    stop.set()
     return failures
 
 
@@ -521,7 +598,10 @@ def main():
     parser.add_argument("--waivers", default="dv/coverage_waivers.txt")
     parser.add_argument("--skips", default="dv/coverage_skips.txt")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="builds and runs at a time")
-    parser.add_argument("--build-jobs", type=int, default=2, help="C++ compile jobs of one model")
+    parser.add_argument("--build-jobs", type=int, default=2, help="C++ compile jobs of a unit bench model")
+    parser.add_argument("--top-build-jobs", type=int, default=0,
+                        help="C++ compile jobs of a top-level model, --build-jobs when 0")
+    parser.add_argument("--jobs-file", help="file whose number, when set, replaces --jobs as it changes")
     parser.add_argument("--lanes", action="append", default=[], metavar="BENCH:L1,L2",
                         help="lane counts of a bench's models; its other tests run at the first")
     parser.add_argument("--timeout", type=int, default=1800, help="seconds for each build or run")
@@ -555,12 +635,16 @@ def main():
         progress(f"skipped {name}: {reason}")
     tests = [test for test in tests if test["name"] not in skips]
     runs = plan_runs(tests, parse_lanes(args.lanes))
-    models = sorted({(run["bench"], run["lanes"]) for run in runs},
-                    key=lambda model: (model[0] != "top", model[0], int(model[1])))
     os.makedirs(args.build, exist_ok=True)
     times_path = os.path.join(args.build, "times.txt")
     times = read_times(times_path)
     failures = []
+
+    # Build the top-level model first, then the longest builds by the last run's times, else
+    # the most lanes first
+    models = sorted({(run["bench"], run["lanes"]) for run in runs},
+                    key=lambda model: (model[0] != "top", -times.get(f"build:{model[0]}_{model[1]}", 0.0),
+                                       -int(model[1]), model[0]))
 
     if not args.report_only:
         progress(f"{len(models)} models ({' '.join(f'{bench}_{lanes}' for bench, lanes in models)}), "

@@ -10,7 +10,7 @@ ELAB_DIR := $(BUILD)/elab
 SYNTH_DIR := $(BUILD)/synth
 
 TB_LINT_WAIVERS := dv/lint.vlt
-TB_BENCHES := top engine load formal scrub ecc hist
+TB_BENCHES := top engine load formal scrub ecc hist limit pair
 
 TB_LINTS := $(foreach bench,$(TB_BENCHES),$(addprefix lint-tb-$(bench)-,$(SHIPPED_LANES)))
 
@@ -165,7 +165,7 @@ equiv: $(if $(filter $(GATES_NETLIST),$(NETLIST)),$(GATES_NETLIST))
 # The tests use the register map alone and no RAM backdoor, which a flat netlist cannot serve.
 GATES_SIM_DIR := $(GATES_DIR)/sim/$(NETLIST_NAME)
 GATES_TESTS ?= smoke swap_direct_load swap_registers swap_races swap_write_hold ecc_walk \
-	fence_offsets hist_control
+	fence_offsets hist_control limit_writes ch2_edges
 GATES_TEST ?=
 GATES_RUN_TESTS := $(or $(GATES_TEST),$(GATES_TESTS))
 GATES_SEED ?= 1
@@ -306,19 +306,25 @@ pnr:
 
 # Measure line, branch and cover point coverage of the RTL with the CI tests in Verilator
 # The top-level bench is built at 2 lanes only, and its tests of other lane counts run there,
-# because the other lane counts reach no line or branch that these models miss.
+# because the other lane counts reach no line or branch that these models miss. Builds and runs
+# share COVERAGE_JOBS cores, the top-level model with COVERAGE_TOP_BUILD_JOBS compilers and each
+# other with COVERAGE_BUILD_JOBS. A number in the file COVERAGE_JOBS_FILE replaces the core count
+# while the step runs.
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_WAIVERS := dv/coverage_waivers.txt
 COVERAGE_JOBS ?= $(shell nproc)
 COVERAGE_BUILD_JOBS ?= 2
+COVERAGE_TOP_BUILD_JOBS ?= $(COVERAGE_JOBS)
+COVERAGE_JOBS_FILE ?=
 COVERAGE_LANES ?= top:2
 COVERAGE_TIMEOUT ?= 3600
 
 .PHONY: coverage
 
 coverage:
-	@echo "coverage: Verilator models of the CI tests, $(COVERAGE_JOBS) jobs of $(COVERAGE_BUILD_JOBS) compilers each, results in $(COVERAGE_DIR)"
+	@echo "coverage: Verilator models of the CI tests on $(COVERAGE_JOBS) cores, $(COVERAGE_TOP_BUILD_JOBS) compilers for the top-level model and $(COVERAGE_BUILD_JOBS) for each other, results in $(COVERAGE_DIR)"
 	python3 tools/coverage.py --list $(TEST_LIST) --seed $(SEED) --build $(COVERAGE_DIR) \
 		--waivers $(COVERAGE_WAIVERS) --jobs $(COVERAGE_JOBS) --build-jobs $(COVERAGE_BUILD_JOBS) \
-		--timeout $(COVERAGE_TIMEOUT) \
+		--top-build-jobs $(COVERAGE_TOP_BUILD_JOBS) --timeout $(COVERAGE_TIMEOUT) \
+		$(if $(COVERAGE_JOBS_FILE),--jobs-file $(COVERAGE_JOBS_FILE)) \
 		$(addprefix --lanes ,$(COVERAGE_LANES))
