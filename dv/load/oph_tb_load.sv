@@ -259,6 +259,18 @@ module oph_tb_load
   logic                                                     unused_hist_read;
   logic   [                              HIST_REG_ADDR_W-1:0] unused_hist_read_address;
 
+  // Trigger limit and second channel settings, not used by the loader tests
+  limit_maps_t unused_limit_map;
+  bucket_mask_t unused_limit_enable;
+  limit_period_t [NUM_BUCKETS-1:0] unused_limit_period;
+  bucket_mask_t unused_limit_period_write;
+  limit_burst_t [NUM_BUCKETS-1:0] unused_limit_burst;
+  logic [CH2_SETTING_COPIES-1:0] unused_ch2_enable;
+  logic [BEAT_W-1:0] unused_ch2_beat;
+  ch2_tolerance_t unused_ch2_tol_x;
+  ch2_tolerance_t unused_ch2_tol_y;
+  ch2_age_t [CH2_SETTING_COPIES-1:0] unused_ch2_age;
+
   // Register block, for the LOAD_CTRL decode and the load status
   oph_csr #(
     .NUM_LANES(NUM_LANES)
@@ -360,7 +372,26 @@ module oph_tb_load
     .o_irq               (unused_irq),
     .o_class_en          (unused_class_en),
     .o_thresh            (unused_thresh),
-    .o_code              (unused_code)
+    .o_code              (unused_code),
+    .o_limit_map         (unused_limit_map),
+    .o_limit_enable      (unused_limit_enable),
+    .o_limit_period      (unused_limit_period),
+    .o_limit_period_write(unused_limit_period_write),
+    .o_limit_burst       (unused_limit_burst),
+    .i_limit_level       ('0),
+    .i_count_limited     ('0),
+    .o_ch2_enable        (unused_ch2_enable),
+    .o_ch2_beat          (unused_ch2_beat),
+    .o_ch2_tol_x         (unused_ch2_tol_x),
+    .o_ch2_tol_y         (unused_ch2_tol_y),
+    .o_ch2_age           (unused_ch2_age),
+    .i_ch2_entries       ('0),
+    .i_count_ch2_matched (1'b0),
+    .i_count_ch2_missed  (1'b0),
+    .i_count_ch2_expired ('0),
+    .i_count_ch2_discarded(1'b0),
+    .i_count_ch2_dropped (1'b0),
+    .i_count_ch2_framing (1'b0)
   );
 
   oph_tb_load_dram #(

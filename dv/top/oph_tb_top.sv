@@ -3251,7 +3251,7 @@ module oph_tb_top
     reg_expect("CH2_CTRL", field("CH2_CTRL.ENABLE") | 32'h600);
     setting_write(reg_address("CH2_CTRL"), 32'h0000_0500, 4'hF);
     reg_expect("CH2_CTRL", 32'h500);
-    if (u_dut.ch2_beat !== 3'd5 || u_dut.ch2_enable !== 1'b0) fail("CH2_CTRL not at the channel");
+    if (u_dut.ch2_beat !== 3'd5 || u_dut.ch2_enable !== '0) fail("CH2_CTRL not at the channel");
     setting_write(reg_address("CH2_CTRL"), 0, 4'hF);
 
     // Byte strobes, each register of the new blocks and a limit map of bank 1
