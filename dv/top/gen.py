@@ -354,7 +354,8 @@ class Inputs:
                 for d in decisions:
                     handle.write(f"{int(d['class'])} {int(d['score'])} {int(d['code'])} "
                                  f"{int(d['pass'])} {int(d['bank'])} "
-                                 + " ".join(str(int(s)) for s in d["scores"]) + "\n")
+                                 + " ".join(str(int(s)) for s in d["scores"])
+                                 + f" {int(d['limited'])} {int(d['matched'])}\n")
             self.manifest[f"variant_{v}_image"] = image
             self.manifest[f"variant_{v}_config"] = config
             self.manifest[f"variant_{v}_bank"] = bank

@@ -579,9 +579,13 @@ def limit_full_rate(g, inputs, count_a=700, count_fence=120, count_b=450):
         raise SystemExit("gen: a decision of region 2 class 3 is limited")
     if not decisions["limited"][storm_rows].any():
         raise SystemExit("gen: the storm is never limited")
+    # Every bucket limits at the full size. The coverage run takes the same plan at fewer lanes,
+    # whose scores differ, and there only reports a bucket that limits nothing.
     for b in range(limit.NUM_BUCKETS):
         if plan.limits.count_at(b, e.base + e.end) == 0:
-            raise SystemExit(f"gen: bucket {b} limits nothing")
+            if lanes == model.MAX_LANES:
+                raise SystemExit(f"gen: bucket {b} limits nothing")
+            print(f"gen: bucket {b} limits nothing at {lanes} lanes")
     inputs.manifest["limit_swap_seq"] = swap_index
     inputs.manifest["limit_killer_decisions"] = int(killer.sum())
     g.progress(f"limit_full_rate: {len(e.units)} events, swap at {swap_index}, storm "
