@@ -257,6 +257,15 @@ def follow_cores(cores, path, stop):
             cores.resize(total)
 
 
+def c_flags_of(args, bench):
+    """C++ flags of a bench's model: its own from --bench-c-flags, else --c-flags."""
+    for item in args.bench_c_flags:
+        name, _, flags = item.partition(":")
+        if name == bench:
+            return flags
+    return args.c_flags
+
+
 def build_jobs_of(args, bench):
     count = args.top_build_jobs if bench == "top" and args.top_build_jobs else args.build_jobs
     return max(1, min(args.jobs, count))
@@ -278,9 +287,10 @@ def run_all(args, runs, models, config, times):
         count = build_jobs_of(args, bench)
         cores.take(ticket, count)
         try:
-            progress(f"build {bench} lanes={lanes}, {count} compilers")
+            progress(f"build {bench} lanes={lanes}, {count} compilers, {c_flags_of(args, bench)}")
             start = time.monotonic()
-            failure = build_model(bench, lanes, args.build, args.timeout, args.c_flags, count, config)
+            failure = build_model(bench, lanes, args.build, args.timeout, c_flags_of(args, bench), count,
+                              config)
             return failure, time.monotonic() - start
         finally:
             cores.give(count)
@@ -606,6 +616,8 @@ def main():
                         help="lane counts of a bench's models; its other tests run at the first")
     parser.add_argument("--timeout", type=int, default=1800, help="seconds for each build or run")
     parser.add_argument("--c-flags", default="-O0", help="C++ flags of the models, for a short compile")
+    parser.add_argument("--bench-c-flags", action="append", default=[], metavar="BENCH:FLAGS",
+                        help="C++ flags of one bench's models, for a bench whose runs outlast its build")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--report-only", action="store_true", help="merge and report the last runs again")
     args = parser.parse_args()

@@ -309,13 +309,15 @@ pnr:
 # because the other lane counts reach no line or branch that these models miss. Builds and runs
 # share COVERAGE_JOBS cores, the top-level model with COVERAGE_TOP_BUILD_JOBS compilers and each
 # other with COVERAGE_BUILD_JOBS. A number in the file COVERAGE_JOBS_FILE replaces the core count
-# while the step runs.
+# while the step runs. Models compile without optimization, for a short build, except those of
+# the benches in COVERAGE_BENCH_C_FLAGS, whose runs take longer than an optimized build.
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_WAIVERS := dv/coverage_waivers.txt
 COVERAGE_JOBS ?= $(shell nproc)
 COVERAGE_BUILD_JOBS ?= 2
 COVERAGE_TOP_BUILD_JOBS ?= $(COVERAGE_JOBS)
 COVERAGE_JOBS_FILE ?=
+COVERAGE_BENCH_C_FLAGS ?= hist:-O1 formal:-O1
 COVERAGE_LANES ?= top:2
 COVERAGE_TIMEOUT ?= 3600
 
@@ -327,4 +329,5 @@ coverage:
 		--waivers $(COVERAGE_WAIVERS) --jobs $(COVERAGE_JOBS) --build-jobs $(COVERAGE_BUILD_JOBS) \
 		--top-build-jobs $(COVERAGE_TOP_BUILD_JOBS) --timeout $(COVERAGE_TIMEOUT) \
 		$(if $(COVERAGE_JOBS_FILE),--jobs-file $(COVERAGE_JOBS_FILE)) \
+		$(addprefix --bench-c-flags ,$(COVERAGE_BENCH_C_FLAGS)) \
 		$(addprefix --lanes ,$(COVERAGE_LANES))
