@@ -458,3 +458,15 @@ specification of version 1.4.
        event per 8 cycles, less 8 for each record of a burst beyond that
        rate.
      - ``ch2_edges`` (leads 246 and 247), ``ch2_full_rate`` (32 lanes)
+
+The reviews also checked and found sound the spacing of decisions (at least 8
+cycles, 16 at half rate) against a bucket's read and update, the limiter's
+stage within the latency limit (``L`` of 74 against 80), a one-cycle period
+counter, token count and 8-to-1 bucket select at 575 MHz, a period of 0, a
+burst of 0 and a full bucket, triggers, records and histograms untouched by
+record sink stalls, the match budget (compare, oldest select, read and
+staging write before the level 0 copy at the tenth cycle after a first beat
+or later), the channel's staging writes against the previous event's copy on
+the same engine at full and half rate, overruns skipping the match, the
+engine choice under fencing, one record read per event from a 1R1W RAM, and
+reset clearing.

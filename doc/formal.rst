@@ -45,10 +45,14 @@ any task fails, ends with an error, is left undecided or runs out of time (600
 or 900 seconds per task), or if any simulation test fails.
 
 The table gives the wall time of each unit's tasks, added up, and of its
-longest task, from the log of ``make formal`` in a run of ``.ci/run`` on a
-fresh clone of the final RTL. The proofs ran on two jobs of the 8-core
-machine, beside the coverage step on two more. Every task stays well within a
-third of its limit, and the whole step took 205 s with its simulation runs.
+longest task, from the log of ``make formal`` in a run of ``.ci/run`` of
+version 1.4, on two jobs of the 8-core machine beside the coverage step. In
+version 1.6 the proofs of the changed and new units were run one by one on a
+shared machine, not as a whole ``make formal``: decide (prove 9 s, cover
+6 s), ingest (3 s and 10 s), merge (124 s and 80 s), limit (27 s and 3 s),
+pair (30 s, prove only) and the register block's new tasks ``prove_limit``
+(18 s) and ``cover_limit`` (14 s). Those rows of the table are therefore
+the new figures, and the others are those of version 1.4.
 
 .. list-table::
    :header-rows: 1
@@ -64,23 +68,24 @@ third of its limit, and the whole step took 205 s with its simulation runs.
    * - ``merge``
      - 2
      - 900 s
-     - 106 s (55 s)
+     - 204 s (124 s)
    * - ``ingest``
      - 2
      - 600 s
-     - 4 s (3 s)
+     - 13 s (10 s)
    * - ``decide``
      - 2
      - 600 s
-     - 4 s (4 s)
+     - 15 s (9 s)
    * - ``rec``
      - 2
      - 900 s
      - 1 s (1 s)
    * - ``csr``
-     - 12
+     - 14
      - 900 s
-     - 62 s (12 s)
+     - 62 s (12 s) for the 12 tasks of version 1.4, and 32 s (18 s) for
+       the two new ones
    * - ``load``
      - 2
      - 900 s
@@ -105,6 +110,14 @@ third of its limit, and the whole step took 205 s with its simulation runs.
      - 1
      - 900 s
      - 3 s (3 s)
+   * - ``limit``
+     - 2
+     - 900 s
+     - 30 s (27 s)
+   * - ``pair``
+     - 1
+     - 900 s
+     - 30 s (30 s)
 
 The register block's proof was one bench of all its register modules, which
 took 652 s of its 900 s limit on a loaded machine. It is now one wrapper whose

@@ -2,7 +2,7 @@ Mutation testing
 ================
 
 The mutation run checks that the tests notice a broken design. It plants at
-least 30 one-line faults in the RTL (67 at present), one at a time, each in a
+least 30 one-line faults in the RTL (86 at present), one at a time, each in a
 copy of the project, and runs the one test that is expected to catch it. A
 fault that makes its test fail is killed. A fault that lets its test pass has
 survived, and it either gets a test that kills it or is shown to change
@@ -1000,6 +1000,32 @@ so the fault would have no automatic request to act on. Its test is
 ``fence_limits``, which checks which banks an automatic request counts. Both
 were run with ``run.py --only M106,M107`` on the final RTL and killed, and
 again with the whole table in ``.ci/run``.
+
+Trigger limits and the second channel
+-------------------------------------
+
+The limiter and the record buffer joined the draw as the units ``limit``
+(``rtl/oph_limit.sv``, default test ``limit_unit_random``) and ``pair``
+(``rtl/oph_pair.sv``, default test ``pair_unit_random``), and the register
+block's new files ``oph_csr_limit.sv`` and ``oph_csr_ch2.sv`` joined the unit
+``csr``. The changes moved 28 rows to new lines of the same text, and no row
+left. Four control and four data rows were drawn from each new unit, on the
+lines changed since commit ``116c459``, the last before this work:
+
+.. code-block:: shell
+
+   python3 dv/mutants/draw.py --add --changed-since 116c459 --unit limit --per-class 39
+   python3 dv/mutants/draw.py --add --changed-since 116c459 --unit pair --per-class 43
+
+This added M108 to M115 on the limiter (the take, the idle flag, the limited
+flag, the counter's enable, the token due flag, the level step and its
+compare) and M116 to M123 on the record buffer (the drop count, the framing
+of a second beat, the arrival order, the outcome of a match, the age count,
+the window compare and the window's upper bound). The table then holds 43
+control and 43 data rows. All 16 were run with ``run.py --only`` on the final
+RTL and killed, by the unit benches' checkers against their own models and by
+the record buffer's assertions, and again with the whole table in
+``.ci/run``.
 
 Results
 -------
