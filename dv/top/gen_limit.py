@@ -464,8 +464,9 @@ def limit_full_rate(g, inputs, count_a=700, count_fence=120, count_b=450):
     shadow_at = 340
     first_beat = 500
     load_quiet = (shadow_at - 30, shadow_at + 200)
-    tail_from = shadow_at + 20000
-    tail_to = shadow_at + 29000
+    # The background load ends within the quiet tail, whose start follows the image length
+    tail_from = shadow_at + model.padded_image_beats(lanes) - 432
+    tail_to = tail_from + 9000
     fence_at = 5200
     count_late = (tail_to + 200 - first_beat) // EVENT_CYCLES
     total = count_a + count_fence + count_late + count_b + 400
