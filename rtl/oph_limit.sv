@@ -34,9 +34,7 @@ module oph_limit
   limit_burst_t [NUM_BUCKETS-1:0] burst_r;
 
   // Period counters
-  // left_r counts the cycles up to and including the one in which the next token is due, so
-  // it is 1 in that cycle, and due_r is its registered "1 in this cycle" flag. running_r is
-  // 0 while no token is scheduled: bucket disabled or period 0.
+  // left_r is 1 in the cycle a token is due, and due_r flags that cycle a cycle early.
   bucket_mask_t running_r;
   bucket_mask_t due_r;
   limit_period_t [NUM_BUCKETS-1:0] left_r;
@@ -106,10 +104,8 @@ module oph_limit
 
   // Schedule the next token of each bucket
   // A rewrite moves the next token to the nearer of the one scheduled and one new period
-  // away. The nearer is found by comparing the cycles left with the new period directly,
-  // which keeps a single 32-bit compare ahead of the counter's select. A disabled bucket is
-  // never running, so an enable loads the new period through the same select, and each
-  // register drives only the select terms, not the 32 bits of the count.
+  // away. One compare of the cycles left with the new period picks it, to keep the counter's
+  // select short.
   always_comb begin
     for (int b = 0; b < NUM_BUCKETS; b++) begin
       left_less[b] = left_r[b] - 1'b1;
@@ -151,9 +147,12 @@ module oph_limit
     end
   end
 
-  // The count is read only while running_r is set
   always_ff @(posedge i_clk) begin
-    left_r <= left_nxt;
+    if (!i_rst_n) begin
+      left_r <= '0;
+    end else begin
+      left_r <= left_nxt;
+    end
   end
 
   // Move each level by at most one and clamp it to the burst of the next cycle

@@ -5,38 +5,38 @@ module oph_pair
 #(
   parameter int NUM_ENTRIES = CH2_ENTRIES
 ) (
-  input  logic                             i_clk,
-  input  logic                             i_rst_n,
-  input  logic                             i_ch2_tvalid,
-  output logic                             o_ch2_tready,
-  input  logic           [AXIS_DATA_W-1:0] i_ch2_tdata,
+  input  logic                                    i_clk,
+  input  logic                                    i_rst_n,
+  input  logic                                    i_ch2_tvalid,
+  output logic                                    o_ch2_tready,
+  input  logic           [       AXIS_DATA_W-1:0] i_ch2_tdata,
   /* verilator lint_off UNUSEDSIGNAL */
   // The region bits of a record are ignored.
-  input  logic           [FEAT_USER_W-1:0] i_ch2_tuser,
+  input  logic           [       FEAT_USER_W-1:0] i_ch2_tuser,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                             i_ch2_tlast,
-  input  logic [CH2_SETTING_COPIES-1:0]    i_enable,
-  input  logic           [     BEAT_W-1:0] i_beat,
-  input  ch2_tolerance_t                   i_tol_x,
-  input  ch2_tolerance_t                   i_tol_y,
-  input  ch2_age_t [CH2_SETTING_COPIES-1:0] i_age,
-  input  logic                             i_match_start,
-  input  logic                             i_match_engine,
-  input  coord_t                           i_match_coord,
-  input  logic                             i_outcome_accepted,
-  input  logic                             i_outcome_rejected,
-  input  logic                             i_outcome_framing,
-  output logic                             o_matched,
-  output logic           [NUM_ENGINES-1:0] o_stage_we,
-  output logic           [     BEAT_W-1:0] o_stage_beat,
-  output ch2_features_t                    o_stage_features,
-  output ch2_count_t                       o_entries,
-  output logic                             o_count_matched,
-  output logic                             o_count_missed,
-  output ch2_count_t                       o_count_expired,
-  output logic                             o_count_discarded,
-  output logic                             o_count_dropped,
-  output logic                             o_count_framing
+  input  logic                                    i_ch2_tlast,
+  input  logic           [CH2_SETTING_COPIES-1:0] i_enable,
+  input  logic           [            BEAT_W-1:0] i_beat,
+  input  ch2_tolerance_t                          i_tol_x,
+  input  ch2_tolerance_t                          i_tol_y,
+  input  ch2_age_t       [CH2_SETTING_COPIES-1:0] i_age,
+  input  logic                                    i_match_start,
+  input  logic                                    i_match_engine,
+  input  coord_t                                  i_match_coord,
+  input  logic                                    i_outcome_accepted,
+  input  logic                                    i_outcome_rejected,
+  input  logic                                    i_outcome_framing,
+  output logic                                    o_matched,
+  output logic           [       NUM_ENGINES-1:0] o_stage_we,
+  output logic           [            BEAT_W-1:0] o_stage_beat,
+  output ch2_features_t                           o_stage_features,
+  output ch2_count_t                              o_entries,
+  output logic                                    o_count_matched,
+  output logic                                    o_count_missed,
+  output ch2_count_t                              o_count_expired,
+  output logic                                    o_count_discarded,
+  output logic                                    o_count_dropped,
+  output logic                                    o_count_framing
 );
 
   localparam int ENTRY_W = (NUM_ENTRIES > 1) ? $clog2(NUM_ENTRIES) : 1;
@@ -200,6 +200,7 @@ module oph_pair
   logic [CANDIDATE_COPIES-1:0] select_stage_r;
   logic found_r;
   logic [FOUND_COPIES-1:0] found_copy_r;
+  logic [FOUND_COPIES-1:0] word_load_r;
   entry_index_t read_index;
   logic read;
   word_t read_low;
@@ -333,7 +334,9 @@ module oph_pair
   end
 
   always_ff @(posedge i_clk) begin
-    if (first_take) begin
+    if (!i_rst_n) begin
+      arriving_index_r <= '0;
+    end else if (first_take) begin
       arriving_index_r <= free_index;
     end
   end
@@ -427,7 +430,13 @@ module oph_pair
   always_ff @(posedge i_clk) begin
     window_x_r <= {BOUND_COPIES{window_x}};
     window_y_r <= {BOUND_COPIES{window_y}};
-    if (i_match_start) begin
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      event_engine_r <= 1'b0;
+      event_beat_r   <= '0;
+    end else if (i_match_start) begin
       event_engine_r <= i_match_engine;
       event_beat_r   <= beat_r;
     end
@@ -471,6 +480,14 @@ module oph_pair
 
   always_ff @(posedge i_clk) begin
     found_copy_r <= {FOUND_COPIES{found_r}};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      word_load_r <= '0;
+    end else begin
+      word_load_r <= {FOUND_COPIES{match_r[MATCH_STAGES-1]}};
+    end
   end
 
   // F + 4: read the reserved record's two beats
@@ -523,8 +540,8 @@ module oph_pair
   );
 
   // F + 5: form the staging word, all invalid and zero when no record was found
-  // The word and the copies of the found flag are taken in every cycle. The read data hold
-  // between reads, so the word stays fixed from F + 6 until the next match's F + 5.
+  // The word is taken only in F + 5, under copies of its load flag, and holds until the next
+  // match, so nothing relies on the register file keeping its output after the read cycle.
   always_comb begin
     features_nxt = {
       read_high[AXIS_DATA_W+:FEATURES_PER_BEAT],
@@ -541,8 +558,12 @@ module oph_pair
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    features_r <= features_nxt;
+  for (genvar b = 0; b < FEATURES_W; b++) begin : gen_word
+    always_ff @(posedge i_clk) begin
+      if (word_load_r[b/MAX_LOADS]) begin
+        features_r[b] <= features_nxt[b];
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -723,7 +744,8 @@ module oph_pair
   copies_a :
   assert property (select_stage_r == {CANDIDATE_COPIES{match_r[2]}}
                    && candidate_r === {CANDIDATE_COPIES{candidate_r[0]}}
-                   && found_copy_r === {FOUND_COPIES{found_before_r}})
+                   && found_copy_r === {FOUND_COPIES{found_before_r}}
+                   && word_load_r == {FOUND_COPIES{match_r[MATCH_STAGES]}})
   else $error("oph_pair: register copies differ");
 
   one_outcome_a :

@@ -25,11 +25,13 @@ module fakeregfile_32x46 (
   end
 
   // Read, old word on a same-address write
+  // The output is unknown after a cycle without a read, as in the platform's own model, so a
+  // design that relies on it holding fails in simulation.
   always @(posedge rclk) begin
-    if ($isunknown(ren_in)) begin
-      rdata_out <= 'x;
-    end else if (ren_in) begin
+    if (ren_in === 1'b1) begin
       rdata_out <= memory[raddr_in];
+    end else begin
+      rdata_out <= 'x;
     end
   end
 
