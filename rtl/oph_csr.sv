@@ -109,24 +109,24 @@ module oph_csr
   output limit_maps_t                                                   o_limit_map,
 
   // Trigger limits and the second channel
-  output bucket_mask_t                     o_limit_enable,
-  output limit_period_t  [NUM_BUCKETS-1:0] o_limit_period,
-  output bucket_mask_t                     o_limit_period_write,
-  output limit_burst_t   [NUM_BUCKETS-1:0] o_limit_burst,
-  input  limit_burst_t   [NUM_BUCKETS-1:0] i_limit_level,
-  input  bucket_mask_t                     i_count_limited,
-  output logic  [CH2_SETTING_COPIES-1:0]   o_ch2_enable,
-  output logic           [     BEAT_W-1:0] o_ch2_beat,
-  output ch2_tolerance_t                   o_ch2_tol_x,
-  output ch2_tolerance_t                   o_ch2_tol_y,
-  output ch2_age_t [CH2_SETTING_COPIES-1:0] o_ch2_age,
-  input  ch2_count_t                       i_ch2_entries,
-  input  logic                             i_count_ch2_matched,
-  input  logic                             i_count_ch2_missed,
-  input  ch2_count_t                       i_count_ch2_expired,
-  input  logic                             i_count_ch2_discarded,
-  input  logic                             i_count_ch2_dropped,
-  input  logic                             i_count_ch2_framing
+  output bucket_mask_t                            o_limit_enable,
+  output limit_period_t  [       NUM_BUCKETS-1:0] o_limit_period,
+  output bucket_mask_t                            o_limit_period_write,
+  output limit_burst_t   [       NUM_BUCKETS-1:0] o_limit_burst,
+  input  limit_burst_t   [       NUM_BUCKETS-1:0] i_limit_level,
+  input  bucket_mask_t                            i_count_limited,
+  output logic           [CH2_SETTING_COPIES-1:0] o_ch2_enable,
+  output logic           [            BEAT_W-1:0] o_ch2_beat,
+  output ch2_tolerance_t                          o_ch2_tol_x,
+  output ch2_tolerance_t                          o_ch2_tol_y,
+  output ch2_age_t       [CH2_SETTING_COPIES-1:0] o_ch2_age,
+  input  ch2_count_t                              i_ch2_entries,
+  input  logic                                    i_count_ch2_matched,
+  input  logic                                    i_count_ch2_missed,
+  input  ch2_count_t                              i_count_ch2_expired,
+  input  logic                                    i_count_ch2_discarded,
+  input  logic                                    i_count_ch2_dropped,
+  input  logic                                    i_count_ch2_framing
 );
 
   // Committed write, seen by every register group
@@ -468,17 +468,17 @@ module oph_csr
   command_pulse_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       commands != '0 |-> o_csr_bvalid && !bvalid_r && $onehot(
-      commands
+    commands
   ))
   else $error("oph_csr: request %b outside its write response", commands);
 
   // Only mapped registers read other than 0
   read_groups_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {read_control != '0, read_decision != '0, read_counters != '0, read_logs != '0,
+    {read_control != '0, read_decision != '0, read_counters != '0, read_logs != '0,
                 read_scrub != '0, read_limit != '0, read_ch2 != '0}
   ) || !$past(
-      read
+    read
   ))
   else $error("oph_csr: two register groups answered one read");
 
@@ -492,26 +492,26 @@ module oph_csr
   scrub_steps_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       count_steps[COUNT_SCRUB_CE] == count_step_t'($countones(
-      i_scrub_count_ce
+    i_scrub_count_ce
   )) && count_steps[COUNT_SCRUB_UE] == count_step_t'($countones(
-      i_scrub_count_ue
+    i_scrub_count_ue
   )))
   else $error("oph_csr: scrub step differs from its pulses");
 
   // Settings of the limiter and the second channel change only after a commit
   settings_kept_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !write |=> $stable(
-      {
-        o_limit_map,
-        o_limit_enable,
-        o_limit_period,
-        o_limit_burst,
-        o_ch2_enable,
-        o_ch2_beat,
-        o_ch2_tol_x,
-        o_ch2_tol_y,
-        o_ch2_age
-      }
+    {
+      o_limit_map,
+      o_limit_enable,
+      o_limit_period,
+      o_limit_burst,
+      o_ch2_enable,
+      o_ch2_beat,
+      o_ch2_tol_x,
+      o_ch2_tol_y,
+      o_ch2_age
+    }
   ))
   else $error("oph_csr: limit or second channel setting changed without a write");
 

@@ -4,21 +4,21 @@ module oph_csr_ch2
   import oph_pkg::*;
   import oph_csr_pkg::*;
 (
-  input  logic                        i_clk,
-  input  logic                        i_rst_n,
-  input  logic                        i_write,
-  input  csr_addr_t                   i_write_address,
-  input  csr_data_t                   i_write_data,
-  input  csr_strb_t                   i_write_strobe,
-  input  csr_slices_t                 i_read,
-  input  csr_addr_t                   i_read_address,
-  output csr_data_t                   o_read_data,
+  input  logic                                    i_clk,
+  input  logic                                    i_rst_n,
+  input  logic                                    i_write,
+  input  csr_addr_t                               i_write_address,
+  input  csr_data_t                               i_write_data,
+  input  csr_strb_t                               i_write_strobe,
+  input  csr_slices_t                             i_read,
+  input  csr_addr_t                               i_read_address,
+  output csr_data_t                               o_read_data,
   output logic           [CH2_SETTING_COPIES-1:0] o_enable,
   output logic           [            BEAT_W-1:0] o_beat,
   output ch2_tolerance_t                          o_tol_x,
   output ch2_tolerance_t                          o_tol_y,
   output ch2_age_t       [CH2_SETTING_COPIES-1:0] o_age,
-  input  ch2_count_t                  i_entries
+  input  ch2_count_t                              i_entries
 );
 
   // Write selects
@@ -127,7 +127,7 @@ module oph_csr_ch2
 
   one_select_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {select_ctrl, select_tol_x, select_tol_y, select_age}
+    {select_ctrl, select_tol_x, select_tol_y, select_age}
   ))
   else $error("oph_csr_ch2: one write selects two registers");
 
@@ -140,26 +140,26 @@ module oph_csr_ch2
   tol_x_bytes_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && select_tol_x |=> o_tol_x == $past(
-      ch2_tolerance_t'(merge_bytes(csr_data_t'(o_tol_x), i_write_data, i_write_strobe))
+    ch2_tolerance_t'(merge_bytes(csr_data_t'(o_tol_x), i_write_data, i_write_strobe))
   ))
   else $error("oph_csr_ch2: CH2_TOL_X written wrong");
 
   tol_y_bytes_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && select_tol_y |=> o_tol_y == $past(
-      ch2_tolerance_t'(merge_bytes(csr_data_t'(o_tol_y), i_write_data, i_write_strobe))
+    ch2_tolerance_t'(merge_bytes(csr_data_t'(o_tol_y), i_write_data, i_write_strobe))
   ))
   else $error("oph_csr_ch2: CH2_TOL_Y written wrong");
 
   age_bytes_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && select_age |=> o_age[0] == $past(
-      ch2_age_t'(merge_bytes(csr_data_t'(o_age[0]), i_write_data, i_write_strobe))
+    ch2_age_t'(merge_bytes(csr_data_t'(o_age[0]), i_write_data, i_write_strobe))
   ))
   else $error("oph_csr_ch2: CH2_AGE written wrong");
 
   kept_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !i_write |=> $stable(
-      {o_enable, o_beat, o_tol_x, o_tol_y, o_age}
+    {o_enable, o_beat, o_tol_x, o_tol_y, o_age}
   ))
   else $error("oph_csr_ch2: register changed without a write");
 

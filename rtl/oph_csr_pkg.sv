@@ -387,7 +387,7 @@ package oph_csr_pkg;
       is_ecc = 1'b1;
       default:
       is_ecc = is_engine_word(address, OFFSET_SCRUB_POSITION) ||
-          is_engine_word(address, OFFSET_SCRUB_SWEEPS);
+        is_engine_word(address, OFFSET_SCRUB_SWEEPS);
     endcase
   endfunction
 
@@ -400,9 +400,9 @@ package oph_csr_pkg;
   // Decode the trigger limit block: the enables, and a word per bucket in each array
   function automatic logic is_limit(input csr_addr_t address);
     return (address == OFFSET_LIMIT_CTRL) ||
-        is_array_word(address, OFFSET_LIMIT_PERIOD, NUM_BUCKETS) ||
-        is_array_word(address, OFFSET_LIMIT_BURST, NUM_BUCKETS) ||
-        is_array_word(address, OFFSET_LIMIT_LEVEL, NUM_BUCKETS);
+      is_array_word(address, OFFSET_LIMIT_PERIOD, NUM_BUCKETS) ||
+      is_array_word(address, OFFSET_LIMIT_BURST, NUM_BUCKETS) ||
+      is_array_word(address, OFFSET_LIMIT_LEVEL, NUM_BUCKETS);
   endfunction
 
   // Decode the second channel block
@@ -428,9 +428,9 @@ package oph_csr_pkg;
     hist_word_t word;
     word = word_address[WORD_LSB+:HIST_REG_ADDR_W];
     return is_hist(
-        word_address
+      word_address
     ) && (word < hist_word_t'(HIST_SETTINGS_WORDS)) && (word != HIST_WORD_STATUS) &&
-        (word != HIST_WORD_EVENTS);
+      (word != HIST_WORD_EVENTS);
   endfunction
 
   // Decode the decision registers of either bank, by 16-byte row
@@ -460,7 +460,7 @@ package oph_csr_pkg;
       BLOCK_CH2: is_mapped = is_ch2(address);
       default:
       is_mapped = is_hist(address[CSR_ADDR_W-1:WORD_LSB]) ||
-          is_decision(address[CSR_ADDR_W-1:ROW_LSB]);
+        is_decision(address[CSR_ADDR_W-1:ROW_LSB]);
     endcase
   endfunction
 

@@ -258,7 +258,7 @@ module oph_ingest
 
   // Mark the two beats whose features the second channel replaces
   // The first beat checks the register itself, later beats the mask taken with it.
-  assign ch2_first_mask = i_ch2_enable ? (BEATS_PER_EVENT'(2'b11) << i_ch2_beat) : '0;
+  assign ch2_first_mask = i_ch2_enable ? (BEATS_PER_EVENT'({CH2_BEATS{1'b1}}) << i_ch2_beat) : '0;
   assign stage_masked = first_beat ? ch2_first_mask[0] : ch2_mask_r[beat_index_r];
 
   // Frame events and decide outcomes
