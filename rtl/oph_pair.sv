@@ -46,14 +46,17 @@ module oph_pair
 
   // Register copies. Each copy of the window bounds feeds the compares of eight entries, each
   // copy of the candidates and of the select stage the oldest select of half the entries,
-  // each copy of the found flag 32 bits of the staging word, and each load enable copy of a
-  // coordinate ten bits.
+  // each copy of the found flag 32 bits of the staging word, each copy of its load flag 16
+  // bits, because synthesis may take an enable at two pins of a bit, and each load enable
+  // copy of a coordinate ten bits.
   localparam int MAX_LOADS = 32;
   localparam int ENTRIES_PER_BOUND = 8;
   localparam int BOUND_COPIES = (NUM_ENTRIES + ENTRIES_PER_BOUND - 1) / ENTRIES_PER_BOUND;
   localparam int CANDIDATE_COPIES = 2;
   localparam int ENTRIES_PER_CANDIDATE = (NUM_ENTRIES + CANDIDATE_COPIES - 1) / CANDIDATE_COPIES;
   localparam int FOUND_COPIES = (FEATURES_W + MAX_LOADS - 1) / MAX_LOADS;
+  localparam int WORD_LOAD_BITS = MAX_LOADS / 2;
+  localparam int WORD_LOAD_COPIES = (FEATURES_W + WORD_LOAD_BITS - 1) / WORD_LOAD_BITS;
   localparam int COORD_SLICE = 10;
   localparam int ENTRIES_PER_SETTING = (NUM_ENTRIES + CH2_SETTING_COPIES - 1) / CH2_SETTING_COPIES;
 
@@ -200,7 +203,7 @@ module oph_pair
   logic [CANDIDATE_COPIES-1:0] select_stage_r;
   logic found_r;
   logic [FOUND_COPIES-1:0] found_copy_r;
-  logic [FOUND_COPIES-1:0] word_load_r;
+  logic [WORD_LOAD_COPIES-1:0] word_load_r;
   entry_index_t read_index;
   logic read;
   word_t read_low;
@@ -486,7 +489,7 @@ module oph_pair
     if (!i_rst_n) begin
       word_load_r <= '0;
     end else begin
-      word_load_r <= {FOUND_COPIES{match_r[MATCH_STAGES-1]}};
+      word_load_r <= {WORD_LOAD_COPIES{match_r[MATCH_STAGES-1]}};
     end
   end
 
@@ -560,7 +563,7 @@ module oph_pair
 
   for (genvar b = 0; b < FEATURES_W; b++) begin : gen_word
     always_ff @(posedge i_clk) begin
-      if (word_load_r[b/MAX_LOADS]) begin
+      if (word_load_r[b/WORD_LOAD_BITS]) begin
         features_r[b] <= features_nxt[b];
       end
     end
@@ -745,7 +748,7 @@ module oph_pair
   assert property (select_stage_r == {CANDIDATE_COPIES{match_r[2]}}
                    && candidate_r === {CANDIDATE_COPIES{candidate_r[0]}}
                    && found_copy_r === {FOUND_COPIES{found_before_r}}
-                   && word_load_r == {FOUND_COPIES{match_r[MATCH_STAGES]}})
+                   && word_load_r == {WORD_LOAD_COPIES{match_r[MATCH_STAGES]}})
   else $error("oph_pair: register copies differ");
 
   one_outcome_a :
