@@ -40,6 +40,9 @@ STATUS_ENTRIES_MASK = 0x3F
 
 # Counters and interrupt cause
 COUNTER_BASE = 0x080
+COUNT_CLEAR = 0x060
+COUNTER_MAX = 0xFFFFFFFF
+COUNTER_WRAPS = ("matched",)
 COUNTER_INDEX = {"matched": 18, "missed": 19, "expired": 20, "discarded": 21, "dropped": 22,
                  "framing": 23}
 COUNTER_NAMES = ("matched", "missed", "expired", "discarded", "dropped", "framing")
@@ -382,6 +385,40 @@ def counters_at(result, cycle):
     """Counters 18 to 23 as software reads them in a cycle, by name."""
     return {name: sum(1 for c in result["counts"][name] if c + COUNT_DELAY <= cycle)
             for name in COUNTER_NAMES}
+
+
+def counter_step(name, value, count=1):
+    """A counter after count increments in one cycle: CH2_MATCHED wraps, the others
+    saturate."""
+    if name in COUNTER_WRAPS:
+        return (value + count) & COUNTER_MAX
+    return min(value + count, COUNTER_MAX)
+
+
+def clear_cycles(writes, name):
+    """BVALID cycles of the COUNT_CLEAR writes that clear one counter."""
+    bit = 1 << COUNTER_INDEX[name]
+    return sorted({w.cycle for w in writes
+                   if register_address(w.address) & ~0x3 == COUNT_CLEAR
+                   and Registers.merge(0, w.data, w.strobe) & bit})
+
+
+def counter_value(result, name, cycle, start=0, since=None, writes=()):
+    """A counter as a read sees it in a cycle, from the value start that it held in cycle
+    since, with the COUNT_CLEAR writes among writes. An increment shows COUNT_DELAY cycles
+    after the cycle in which it happens, and one that shows in the BVALID cycle of a clear
+    is kept, so the counter reads 1 afterwards."""
+    low = float("-inf") if since is None else since
+    steps = collections.Counter(c + COUNT_DELAY for c in result["counts"][name]
+                                if low < c + COUNT_DELAY <= cycle)
+    clears = {c for c in clear_cycles(writes, name) if low < c <= cycle}
+    value = start
+    for t in sorted(set(steps) | clears):
+        if t in clears:
+            value = 0
+        if t in steps:
+            value = counter_step(name, value, steps[t])
+    return value
 
 
 def final_counters(result):

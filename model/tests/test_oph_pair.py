@@ -232,6 +232,68 @@ def test_counters_visible_two_cycles_after():
     assert pair.counters_at(result, 110)["matched"] == 1
 
 
+def clear(cycle, name, strobe=0xF):
+    return pair.make_write(cycle, pair.COUNT_CLEAR, 1 << pair.COUNTER_INDEX[name], strobe)
+
+
+def test_matched_wraps_and_the_others_saturate():
+    limit = pair.COUNTER_MAX
+    assert pair.counter_step("matched", limit - 1) == limit
+    assert pair.counter_step("matched", limit) == 0
+    assert pair.counter_step("matched", limit, 3) == 2
+    for name in pair.COUNTER_NAMES[1:]:
+        assert pair.counter_step(name, limit - 1) == limit
+        assert pair.counter_step(name, limit) == limit
+        assert pair.counter_step(name, limit - 3, 5) == limit
+
+
+def test_counter_from_a_deposit_past_its_limit():
+    events = [event(100 + 40 * k, pair.make_coord(100 * k, 0)) for k in range(3)]
+    records = [record(60 + 40 * k, pair.make_coord(100 * k, 0)) for k in range(3)]
+    result = pair.pair(events, records, enable())
+    start = pair.COUNTER_MAX - 1
+    values = [pair.counter_value(result, "matched", 110 + 40 * k, start, since=50)
+              for k in range(3)]
+    assert values == [pair.COUNTER_MAX, 0, 1]
+    assert pair.counter_value(result, "matched", 109, start, since=50) == start
+
+    # Counts that showed before the deposit are not added again
+    assert pair.counter_value(result, "matched", 200, start, since=150) == pair.COUNTER_MAX
+
+
+def test_several_expiries_in_one_cycle_saturate():
+    records = [record(11 + 2 * k, pair.make_coord(100 * k, 0)) for k in range(5)]
+    writes = enable(age=1000) + [pair.make_write(60, "CH2_CTRL", 0)]
+    result = pair.pair([], records, writes)
+    assert result["counts"]["expired"] == [60] * 5
+    start = pair.COUNTER_MAX - 2
+    assert pair.counter_value(result, "expired", 61, start, since=0) == start
+    assert pair.counter_value(result, "expired", 62, start, since=0) == pair.COUNTER_MAX
+
+
+@pytest.mark.parametrize("offset,after", [(-1, 1), (0, 1), (1, 0)])
+def test_clear_at_the_limit_around_an_increment(offset, after):
+    # The increment happens at D + 1 = 108 and shows at 110
+    result = pair.pair([event(100)], [record(60)], enable())
+    assert result["counts"]["matched"] == [108]
+    writes = [clear(110 + offset, "matched"), clear(110 + offset, "missed")]
+    value = pair.counter_value(result, "matched", 120, pair.COUNTER_MAX, since=50, writes=writes)
+    assert value == after
+    assert pair.counter_value(result, "missed", 120, pair.COUNTER_MAX, since=50,
+                              writes=writes) == 0
+
+
+def test_clear_takes_its_own_bit_and_byte():
+    result = pair.pair([event(100)], [record(60)], enable())
+    limit = pair.COUNTER_MAX
+    assert pair.counter_value(result, "matched", 120, limit, 50, [clear(105, "missed")]) == 0
+    assert pair.counter_value(result, "matched", 120, limit, 50,
+                              [clear(105, "matched", strobe=0xB)]) == 0
+    assert pair.counter_value(result, "matched", 120, 7, 50,
+                              [clear(105, "matched", strobe=0xB)]) == 8
+    assert pair.counter_value(result, "matched", 120, 7, 50, [clear(105, "matched")]) == 1
+
+
 # ---------------------------------------------------------------------------
 # Merge, file and command line
 
