@@ -31,6 +31,19 @@ PIECE_TAIL = 24
 EVENT_BEATS = model.BEATS_PER_EVENT
 SPACING = model.EVENT_SLOT_CYCLES
 
+# Longest lead with one record and one event per slot. A record of a burst at one per 2
+# cycles arrives 6 cycles ahead of the sustained rate, and in the model the lead the buffer
+# holds drops by as much. The specification gives 8 cycles per such record, which the
+# tests hold to as well.
+ENTRY_BOUND = 246
+BURST_STEP = SPACING - pair.CH2_BEATS
+SPEC_BURST_STEP = 8
+
+# Counters: the clear register, the limit and CH2_AGE of the counter test
+COUNT_CLEAR = pair.COUNT_CLEAR
+COUNTER_MAX = pair.COUNTER_MAX
+COUNTER_AGE = 40
+
 # Sites: coordinates far enough apart that no window of a test reaches a neighbour
 SITE_X0 = 40000
 SITE_Y0 = 900000
@@ -73,6 +86,7 @@ class Piece:
         self.offset = None
         self.length = 0
         self.epoch = 0
+        self.deposits = {}
 
 
 class Plan:
@@ -95,6 +109,8 @@ class Plan:
         self.epoch = 0
         self.merged = None
         self.matched = None
+        self.count_checks = []
+        self.end_checks = []
 
     # Pieces
     def piece(self, setup=SETUP_NONE, first_cycle=False):
@@ -188,6 +204,29 @@ class Plan:
     def reset(self, at):
         self.current.reset_at = int(at)
         self.epoch += 1
+
+    def deposit(self, values):
+        """Counter values that the bench deposits before the piece, by name."""
+        for name, value in values.items():
+            if name not in pair.COUNTER_NAMES or not 0 <= value <= COUNTER_MAX:
+                raise SystemExit(f"gen: no deposit of {value} in counter {name}")
+        self.current.deposits.update(values)
+
+    def clear(self, at, names, slack=0):
+        """A COUNT_CLEAR write of some CH2 counters whose BVALID rises in cycle at."""
+        value = 0
+        for name in names:
+            value |= 1 << pair.COUNTER_INDEX[name]
+        self.write(at, COUNT_CLEAR, value, slack=slack)
+
+    def expect_count(self, name, shows):
+        """The model must count one increment of a counter that shows in cycle shows of the
+        piece, and no other within 3 cycles of it."""
+        self.count_checks.append((self.current.index, name, int(shows)))
+
+    def expect_end(self, record, end):
+        """The model must end a record as the specification says."""
+        self.end_checks.append((record, end))
 
     def setup_registers(self, at, tol_x, tol_y, age, enable=True, beat=0):
         """The four registers at planned cycles; returns the cycle after the last write."""
@@ -351,7 +390,10 @@ class Plan:
             r["played"] = reset_cycle is None or r["cycles"][0] + self.pieces[r["piece"]].offset \
                 < reset_cycle
 
-        # Pieces end once every record and counter has settled
+        # Pieces end once every record and counter has settled. Counters start from zero at
+        # reset, from a deposit, or from where the piece before left them.
+        values = {name: 0 for name in pair.COUNTER_NAMES}
+        since = None
         for piece in pieces:
             base = piece.offset
             last = [0] + [u["cycles"][-1] for u in piece.main] + \
@@ -366,7 +408,16 @@ class Plan:
             piece.length = max(last) + PIECE_TAIL
             if piece.reset_at is not None:
                 piece.length = piece.reset_at
-            piece.expect = pair.counters_at(outcome, base + piece.length)
+            start = dict(values)
+            start.update(piece.deposits)
+
+            def counters(cycle, start=start, since=since):
+                return {name: pair.counter_value(outcome, name, cycle, start[name], since, writes)
+                        for name in pair.COUNTER_NAMES}
+
+            piece.expect = counters(base + piece.length)
+            values = piece.expect
+            since = base + piece.length
             piece.cause = int(pair.cause_at(outcome, base + piece.length))
             piece.entries = pair.entries_read(outcome, base + piece.length)
             if piece.reset_at is None and piece.entries:
@@ -377,7 +428,29 @@ class Plan:
                 raise SystemExit(f"gen: counters of piece {piece.index} move after its end")
             piece.registers = registers_at(writes, base + piece.length)
             for read in piece.reads:
-                read["value"] = read_value(outcome, writes, base + read["at"], read["address"])
+                read["value"] = read_value(outcome, writes, base + read["at"], read["address"],
+                                           counters)
+
+        # Increments and record ends that the plan is built around
+        epoch_records = {r["index"]: k for k, r in enumerate(ch2_units)}
+        for piece_index, name, shows in self.count_checks:
+            piece = self.pieces[piece_index]
+            if piece.epoch != epoch:
+                continue
+            cycle = piece.offset + shows
+            near = [c + pair.COUNT_DELAY for c in outcome["counts"][name]
+                    if abs(c + pair.COUNT_DELAY - cycle) <= 3]
+            if near != [cycle]:
+                seen = [c - piece.offset for c in near]
+                raise SystemExit(f"gen: piece {piece_index} plans a {name} increment showing in "
+                                 f"cycle {shows}, the model shows {seen}")
+        for record, end in self.end_checks:
+            if record in epoch_records:
+                got = outcome["records"][epoch_records[record]]["end"]
+                if got != end:
+                    seen = "never" if got is None else pair.END_NAMES[got]
+                    raise SystemExit(f"gen: record {record} ends {seen} in the model, the plan "
+                                     f"needs {pair.END_NAMES[end]}")
 
         # Writes with slack: the pairs and record ends must not depend on their cycle
         for k, write in enumerate(writes):
@@ -447,6 +520,10 @@ class Plan:
                 for name in ("at", "address", "mask", "value"):
                     m[f"{key}_read_{j}_{name}"] = r[name]
             m[f"{key}_check"] = int(piece.reset_at is None)
+            m[f"{key}_deposits"] = len(piece.deposits)
+            for j, name in enumerate(sorted(piece.deposits, key=pair.COUNTER_NAMES.index)):
+                m[f"{key}_deposit_{j}_index"] = pair.COUNTER_INDEX[name]
+                m[f"{key}_deposit_{j}_value"] = piece.deposits[name]
             for name in pair.COUNTER_NAMES:
                 m[f"{key}_count_{name}"] = piece.expect[name]
             m[f"{key}_cause"] = piece.cause
@@ -479,8 +556,9 @@ def registers_at(writes, cycle):
             "age": registers.age}
 
 
-def read_value(result, writes, handshake, address):
-    """The value of a read whose address handshake is in the cycle given."""
+def read_value(result, writes, handshake, address, counters):
+    """The value of a read whose address handshake is in the cycle given. Counters are
+    not read within 2 cycles of their clear, whose cycle of effect on a read is not set."""
     cycle = handshake + 1
     if address == pair.CH2_STATUS:
         return pair.entries_read(result, handshake)
@@ -488,7 +566,10 @@ def read_value(result, writes, handshake, address):
         return pair.IRQ_CH2 if pair.cause_at(result, cycle) else 0
     for name in pair.COUNTER_NAMES:
         if address == pair.counter_address(name):
-            return pair.counters_at(result, cycle)[name]
+            if any(abs(c - cycle) <= 2 for c in pair.clear_cycles(writes, name)):
+                raise SystemExit(f"gen: a read of the {name} counter at model cycle {handshake} "
+                                 "meets its clear")
+            return counters(cycle)[name]
     names = {pair.CH2_CTRL: "ctrl", pair.CH2_TOL_X: "tol_x", pair.CH2_TOL_Y: "tol_y",
              pair.CH2_AGE: "age"}
     if address in names:
@@ -632,14 +713,77 @@ def test_full_rate(g, inputs, count):
 
 
 # ---------------------------------------------------------------------------
-# Edges of the window, timing, framing, outcomes, entries, loads
+# Entry bound and bursts beyond the sustained rate
 
 
-def edges_cases(plan, at, beat):
-    """Missing, late, duplicated, out-of-window and framing cases at sites of their own."""
+def burst_records(plan, first, count, lead, site_of, beat, burst_at, extra):
+    """Events one per slot from cycle first, each led by its record by lead cycles, except
+    the records of the extra events after event burst_at, which follow its record at one
+    per 2 cycles."""
+    events = []
+    for k in range(count):
+        f = first + SPACING * k
+        start = f - lead - 1
+        if burst_at < k <= burst_at + extra:
+            start = first + SPACING * burst_at - lead - 1 + pair.CH2_BEATS * (k - burst_at)
+        plan.record(start, site_of(k), beat=beat)
+        events.append((f, site_of(k)))
+    for f, coord in events:
+        plan.event(f, coord)
+    return first + SPACING * count
+
+
+def bound_pieces(plan, beat):
+    """Pieces at the entry bound and one cycle past it, steady and with bursts; returns the
+    piece of each with its lead, its extra records and whether it is past the bound."""
+    bounds = []
+
+    # Full rate at the bound and one cycle past it
+    for lead in (ENTRY_BOUND, ENTRY_BOUND + 1):
+        piece = plan.piece()
+        at = plan.setup_registers(8, 2, 2, lead + 20, beat=beat)
+        lead_records(plan, at + lead + 8, 100, lead, lambda n, dx=0, dy=0: site(600 + n, dx, dy),
+                     2, 2, beat)
+        bounds.append((piece.index, lead, 0, lead > ENTRY_BOUND))
+
+    # Bursts of extra records at one per 2 cycles, at the lead the specification promises, at
+    # the model's bound and one cycle past it
+    for extra in (1, 4):
+        bound = ENTRY_BOUND - BURST_STEP * extra
+        for lead in (ENTRY_BOUND - SPEC_BURST_STEP * extra, bound, bound + 1):
+            piece = plan.piece()
+            at = plan.setup_registers(8, 2, 2, lead + SPACING * extra + 20, beat=beat)
+            burst_records(plan, at + lead + SPACING * (extra + 1), 80, lead,
+                          lambda n: site(700 + n), beat, 40, extra)
+            bounds.append((piece.index, lead, extra, lead > bound))
+    return bounds
+
+
+def check_bounds(plan, bounds):
+    """Every event matched with no drop within the bound, and past it a dropped record whose
+    event finds none."""
+    for index, lead, extra, over in bounds:
+        units = [u for u in plan.units if u["piece"] == index]
+        records = [r for r in plan.records if r["piece"] == index]
+        drops = sum(1 for r in records if r["end"] == pair.END_DROPPED)
+        matched = sum(u["matched"] for u in units)
+        plan.g.progress(f"ch2 bound: lead {lead}, {extra} extra, {drops} dropped, {matched} of "
+                        f"{len(units)} matched")
+        if over and (drops == 0 or matched != len(units) - drops):
+            raise SystemExit(f"gen: lead {lead} with {extra} extra records drops none")
+        if not over and (drops or matched != len(units)):
+            raise SystemExit(f"gen: lead {lead} with {extra} extra records drops {drops}, "
+                             f"matches {matched} of {len(units)}")
+
+
+# ---------------------------------------------------------------------------
+# Window and match timing
+
+
+def window_cases(plan, at, beat):
+    """Missing, late, duplicated, out-of-window and axis-end cases at sites of their own."""
     tol = 4
     k = 0
-    cases = 0
 
     def next_site():
         nonlocal k
@@ -659,7 +803,6 @@ def edges_cases(plan, at, beat):
         plan.event(at + 10, site(s))
         plan.record(at + 10 + late - 1, site(s), beat=beat)
         at += 60
-        cases += 1
 
     # Duplicates: the oldest is taken, the next one by a later event at the same site
     s = next_site()
@@ -677,6 +820,36 @@ def edges_cases(plan, at, beat):
     plan.event(at + 83, site(s))
     at += 120
 
+    # Two events within the window of one record, the second a slot after the first and
+    # later, and an event out of the window before one within it
+    for gap in (SPACING, 30):
+        s = next_site()
+        plan.record(at, site(s, 1, 0), beat=beat)
+        plan.event(at + 30, site(s))
+        plan.event(at + 30 + gap, site(s, 3, -2))
+        at += 100
+    s = next_site()
+    plan.record(at, site(s), beat=beat)
+    plan.event(at + 30, site(s, tol + 1, 0))
+    plan.event(at + 30 + SPACING, site(s, -tol, 0))
+    at += 100
+
+    # Oldest by first beat after entries are freed and taken again out of order
+    target = next_site()
+    fill = [next_site() for _ in range(3)]
+    for j, s in enumerate(fill):
+        plan.record(at + 4 * j, site(s), beat=beat)
+    plan.record(at + 12, site(target, 1, 0), beat=beat)
+    plan.event(at + 30, site(fill[0]))
+    plan.event(at + 40, site(fill[1]))
+    plan.record(at + 60, site(target, -1, 1), beat=beat)
+    plan.record(at + 64, site(target, 2, -2), beat=beat)
+    plan.event(at + 90, site(target))
+    plan.event(at + 100, site(target))
+    plan.event(at + 110, site(fill[2]))
+    plan.event(at + 120, site(target))
+    at += 160
+
     # Window edges in X and Y: at the tolerance and one past, both sides
     for dx, dy in ((tol, 0), (-tol, 0), (tol + 1, 0), (-tol - 1, 0), (0, tol), (0, -tol),
                    (0, tol + 1), (0, -tol - 1), (tol, tol), (tol + 1, tol), (tol, -tol - 1)):
@@ -684,7 +857,6 @@ def edges_cases(plan, at, beat):
         plan.record(at, site(s, dx, dy), beat=beat)
         plan.event(at + 20, site(s))
         at += 40
-        cases += 1
 
     # No wrap at the ends of X and Y
     for event_x, record_x in ((1, pair.AXIS_MASK), (pair.AXIS_MASK - 1, pair.AXIS_MASK),
@@ -697,13 +869,49 @@ def edges_cases(plan, at, beat):
         plan.event(at + 20, pair.make_coord(5, event_y))
         at += 40
 
-    # Framing errors: TLAST on the first beat, none on the second, and a long record
-    for beats, pauses in ((1, None), (3, None), (5, {2: 3}), (2, {1: 4})):
-        s = next_site()
-        plan.record(at, site(s), beats=beats, pauses=pauses, beat=beat)
-        plan.event(at + 20, site(s))
-        at += 50
+    # Both axes at 0 and at the top, each case at a coordinate of its own
+    top = pair.AXIS_MASK
+    for (event_x, event_y), (record_x, record_y) in (
+            ((0, 0), (0, 0)), ((top, top), (top, top)), ((0, top), (tol, top - tol)),
+            ((top, 0), (top - tol - 1, 0)), ((20000, 0), (20000, top)),
+            ((30000, top), (30000, 0)), ((40000, 0), (40000, tol)),
+            ((50000, 1), (50000, top - 2)), ((0, 60000), (top - 2, 60000))):
+        plan.record(at, pair.make_coord(record_x, record_y), beat=beat)
+        plan.event(at + 20, pair.make_coord(event_x, event_y))
+        at += 40
     return at
+
+
+def window_pieces(plan, beat):
+    plan.piece()
+    at = plan.setup_registers(8, 4, 4, 300, beat=beat)
+    at = window_cases(plan, at + 20, beat)
+    plan.write(at + 400, "CH2_CTRL", ctrl_value(False, beat))
+
+    # A window of 0: the same coordinate only
+    plan.piece()
+    at = plan.setup_registers(8, 0, 0, 300, beat=beat) + 20
+    for j, (dx, dy) in enumerate(((0, 0), (1, 0), (0, 1), (-1, 0), (0, -1), (1, 1))):
+        plan.record(at, site(900 + j, dx, dy), beat=beat)
+        plan.event(at + 20, site(900 + j))
+        at += 40
+    plan.write(at + 400, "CH2_CTRL", ctrl_value(False, beat))
+
+    # The full axis in both: any two coordinates match
+    plan.piece()
+    top = pair.AXIS_MASK
+    at = plan.setup_registers(8, top, top, 300, beat=beat) + 20
+    for (event_x, event_y), (record_x, record_y) in (((0, 0), (top, top)), ((top, 0), (0, top)),
+                                                     ((12345, 678), (12345, 678)),
+                                                     ((top, top), (0, 0))):
+        plan.record(at, pair.make_coord(record_x, record_y), beat=beat)
+        plan.event(at + 20, pair.make_coord(event_x, event_y))
+        at += 40
+    plan.write(at + 40, "CH2_CTRL", ctrl_value(False, beat))
+
+
+# ---------------------------------------------------------------------------
+# Outcomes: short events, overruns, rejections, framing, expiry and freed entries
 
 
 def outcome_cases(plan, at, beat):
@@ -725,6 +933,16 @@ def outcome_cases(plan, at, beat):
         plan.event(at + 8 * j + 20, site(200 + j), beats=1)
     at += 8 * runts + 60
 
+    # Overruns run no match: a runt, then an event fewer than 8 cycles after it in the window
+    # of a record, which the next event takes. At 8 cycles the second event takes it.
+    for gap in (1, 3, 7, 8):
+        k += 1
+        plan.record(at, site(k), beat=beat)
+        plan.event(at + 20, site(k + 50), beats=1)
+        plan.event(at + 20 + gap, site(k))
+        plan.event(at + 60, site(k))
+        at += 100
+
     # HOLD from each cycle of an event's pipeline to after its eighth beat
     for offset in range(-1, 10):
         k += 1
@@ -735,6 +953,14 @@ def outcome_cases(plan, at, beat):
         plan.write(f + 20, CTRL, 0)
         at += 60
 
+    # Framing errors on records: TLAST on the first beat, none on the second, and a long
+    # record; a paused record is none
+    for beats, pauses in ((1, None), (3, None), (5, {2: 3}), (2, {1: 4})):
+        k += 1
+        plan.record(at, site(k), beats=beats, pauses=pauses, beat=beat)
+        plan.event(at + 20, site(k))
+        at += 50
+
     # A at X = 100 with a framing error, B at X = 103 in a window of 4: B takes its own record
     a = pair.make_coord(100, 4242)
     b = pair.make_coord(103, 4242)
@@ -743,42 +969,63 @@ def outcome_cases(plan, at, beat):
     plan.event(at + 20, a, beats=4)
     plan.event(at + 40, b)
     at += 80
+
+    # The same with B right after A, and A a runt, without TLAST on its eighth beat, or
+    # rejected under HOLD
+    for j, (beats, hold) in enumerate(((4, False), (1, False), (10, False), (8, True))):
+        y = 4300 + 50 * j
+        a = pair.make_coord(100, y)
+        b = pair.make_coord(103, y)
+        plan.record(at, a, beat=beat)
+        plan.record(at + 4, b, beat=beat)
+        first = at + 20
+        plan.event(first, a, beats=beats)
+        if hold:
+            plan.write(first + 2, CTRL, CTRL_HOLD)
+            plan.write(first + EVENT_BEATS, CTRL, 0)
+            plan.event(first + EVENT_BEATS + 2, b)
+        else:
+            plan.event(first + max(beats, SPACING), b)
+        at += 80
     return at
 
 
-def test_edges(g, inputs):
-    rng = inputs.rng
-    ens = inputs.ensemble()
-    plan = Plan(g, inputs, ens)
-    beat = int(rng.integers(0, pair.BEAT_MAX + 1))
-
-    # Edges of the window and of timing, then outcomes
-    plan.piece()
-    at = plan.setup_registers(8, 4, 4, 300, beat=beat)
-    at = edges_cases(plan, at + 20, beat)
-    plan.write(at + 400, "CH2_CTRL", ctrl_value(False, beat))
+def outcome_pieces(plan, beat):
     plan.piece()
     at = plan.setup_registers(8, 4, 4, 300, beat=beat)
     at = outcome_cases(plan, at + 20, beat)
     plan.write(at + 400, "CH2_CTRL", ctrl_value(False, beat))
 
-    # Over the entry limit: a burst of 34 records at one per 2 cycles, then events, and a
-    # record into the entry that a stretched event frees
+    # A full buffer: a burst of 34 records at one per 2 cycles drops two, and records
+    # arrive into the entries that events free
     plan.piece()
     at = plan.setup_registers(8, 4, 4, 3000, beat=beat)
     burst = 34
+    first = len(plan.records)
     for j in range(burst):
         plan.record(at + 2 * j, site(300 + j), beat=beat)
+    for j in range(pair.CH2_ENTRIES, burst):
+        plan.expect_end(first + j, pair.END_DROPPED)
     plan.read(at + 2 * burst + 10, pair.CH2_STATUS)
     plan.read(at + 2 * burst + 18, pair.counter_address("dropped"))
+
+    # A stretched event frees its record's entry at D + 1: a record starting then is
+    # dropped and one starting 2 cycles later takes the entry
     f = at + 2 * burst + 40
     plan.event(f, site(300), pauses={3: 20, 6: 17})
     end = f + 7 + 37 + 1
-    plan.record(end, site(400), beat=beat)
-    plan.record(end + 2, site(401), beat=beat)
+    plan.expect_end(plan.record(end, site(400), beat=beat), pair.END_DROPPED)
+    plan.expect_end(plan.record(end + 2, site(401), beat=beat), pair.END_MATCHED)
+
+    # An event frees an entry at F + 8: a record starting in the next cycle takes it and
+    # the one after is dropped
+    freed = end + 40 + SPACING
     plan.event(end + 40, site(401))
+    plan.expect_end(plan.record(freed + 1, site(402), beat=beat), pair.END_MATCHED)
+    plan.expect_end(plan.record(freed + 3, site(403), beat=beat), pair.END_DROPPED)
     plan.event(end + 60, site(301))
-    plan.read(end + 80, pair.CH2_STATUS)
+    plan.event(end + 80, site(402))
+    plan.read(end + 100, pair.CH2_STATUS)
     plan.write(end + 200, "CH2_CTRL", ctrl_value(False, beat))
 
     # Leads at, one below and one above CH2_AGE, events stretched by pauses
@@ -800,16 +1047,9 @@ def test_edges(g, inputs):
         plan.event(f, site(500 + j), pauses=pauses)
     plan.write(at + 1800, "CH2_CTRL", ctrl_value(False, beat))
 
-    # The entry bound: full rate at a lead of 246, then 247
-    for lead in (246, 247):
-        plan.piece()
-        at = plan.setup_registers(8, 2, 2, lead + 20, beat=beat)
-        lead_records(plan, at + lead + 8, 100, lead, lambda n, dx=0, dy=0: site(600 + n, dx, dy),
-                     2, 2, beat)
-
-    # Direct loads under both streams, started from the first beat of an event through its
-    # match pipeline
-    for k, offset in enumerate((0, 1, 2, 5)):
+    # Direct loads under both streams, their requests from the cycle before an event's first
+    # beat through every cycle of its match pipeline
+    for k, offset in enumerate(range(-1, 10)):
         plan.piece()
         at = plan.setup_registers(8, 4, 4, 64, beat=beat)
         first = at + 80
@@ -822,12 +1062,27 @@ def test_edges(g, inputs):
         for j in range(30):
             plan.record(first - 20 + 10 * count + 12 * j, site(760 + 100 * k + j), beat=beat)
 
-    # Traffic after the load
+    # Traffic after the loads
     plan.piece()
     at = plan.setup_registers(8, 4, 4, 200, beat=beat)
-    lead_records(plan, at + 60, 40, 50, lambda n, dx=0, dy=0: site(1200 + n, dx, dy), 4, 4, beat,
+    lead_records(plan, at + 60, 40, 50, lambda n, dx=0, dy=0: site(2200 + n, dx, dy), 4, 4, beat,
                  spacing=12, skip=(5, 17))
+
+
+def edge_plan(g, inputs, parts):
+    rng = inputs.rng
+    ens = inputs.ensemble()
+    plan = Plan(g, inputs, ens)
+    beat = int(rng.integers(0, pair.BEAT_MAX + 1))
+    bounds = []
+    if "window" in parts:
+        window_pieces(plan, beat)
+    if "outcomes" in parts:
+        outcome_pieces(plan, beat)
+    if "bound" in parts:
+        bounds = bound_pieces(plan, beat)
     use_plan(g, inputs, plan, None)
+    check_bounds(plan, bounds)
 
 
 # ---------------------------------------------------------------------------
@@ -835,6 +1090,7 @@ def test_edges(g, inputs):
 
 
 def test_ctrl(g, inputs):
+    rng = inputs.rng
     ens = inputs.ensemble()
     plan = Plan(g, inputs, ens)
     beat = 5
@@ -863,6 +1119,17 @@ def test_ctrl(g, inputs):
         plan.event(f, site(s))
         plan.write(f + offset, "CH2_CTRL", ctrl_value(True, new))
         at += 80
+
+    # ENABLE set at every cycle around an event's first beat, its record arriving in the
+    # cycle after the write
+    for offset in range(-3, 10):
+        s = 160 + offset
+        plan.write(at, "CH2_CTRL", ctrl_value(False, beat))
+        f = at + 40
+        plan.write(f + offset, "CH2_CTRL", ctrl_value(True, beat))
+        plan.record(f + offset + 1, site(s), beat=beat)
+        plan.event(f, site(s))
+        at += 80
     plan.write(at, "CH2_CTRL", ctrl_value(False, beat))
     at += 20
 
@@ -881,8 +1148,8 @@ def test_ctrl(g, inputs):
         plan.event(at + 60, site(s))
         at += 100
 
-    # The window written around an event's first beat: 2 to 10 with the record 6 away
-    for offset in range(-3, 4):
+    # The window written at every cycle of an event: 2 to 10 with the record 6 away
+    for offset in range(-3, 10):
         s = 80 + offset
         plan.write(at, "CH2_TOL_X", 2)
         plan.record(at + 10, site(s, 6, 0), beat=beat)
@@ -890,14 +1157,30 @@ def test_ctrl(g, inputs):
         plan.event(f, site(s))
         plan.write(f + offset, "CH2_TOL_X", 10)
         at += 80
-    for offset in range(-2, 3):
-        s = 90 + offset
+    for offset in range(-3, 10):
+        s = 95 + offset
         plan.write(at, "CH2_TOL_Y", 3)
         plan.record(at + 10, site(s, 0, -5), beat=beat)
         f = at + 40
         plan.event(f, site(s))
         plan.write(f + offset, "CH2_TOL_Y", 0x1005)
         at += 80
+
+    # The window written at every cycle of an arriving record, beats 5 cycles apart
+    for offset in range(-2, 9):
+        s = 180 + offset
+        plan.write(at, "CH2_TOL_X", 2)
+        plan.record(at + 10, site(s, 6, 0), pauses={1: 4}, beat=beat)
+        plan.write(at + 10 + offset, "CH2_TOL_X", 10)
+        plan.event(at + 40, site(s))
+        at += 70
+    for offset in range(-2, 9):
+        s = 195 + offset
+        plan.write(at, "CH2_TOL_Y", 3)
+        plan.record(at + 10, site(s, 0, -5), pauses={1: 4}, beat=beat)
+        plan.write(at + 10 + offset, "CH2_TOL_Y", 5)
+        plan.event(at + 40, site(s))
+        at += 70
     plan.write(at, "CH2_TOL_Y", 3)
     plan.write(at + 10, "CH2_TOL_X", 3)
     at += 30
@@ -937,7 +1220,46 @@ def test_ctrl(g, inputs):
     plan.write(at + 60, "CH2_AGE", 50)
     plan.record(at + 70, site(141), beat=beat)
     plan.event(at + 120, site(141))
-    plan.write(at + 160, "CH2_CTRL", ctrl_value(False, beat))
+    at += 160
+
+    # CH2_AGE lowered at every cycle of an event: its record is taken when the write comes
+    # after F, and a bystander expires at the write or after the match's hold
+    for offset in range(-3, 10):
+        s = 210 + offset
+        plan.write(at, "CH2_AGE", 1000)
+        plan.record(at + 6, site(s), beat=beat)
+        plan.record(at + 10, site(s + 300), beat=beat)
+        f = at + 40
+        plan.event(f, site(s), pauses={5: 2} if offset % 3 == 0 else None)
+        plan.write(f + offset, "CH2_AGE", 20)
+        at += 80
+
+    # CH2_AGE written at every cycle of an arriving record, beats 5 cycles apart: lowered to 3
+    # the record expires before its event, raised from 3 before its fourth cycle it waits
+    for lower in (True, False):
+        for offset in range(-2, 11):
+            s = 230 + offset + (0 if lower else 20)
+            plan.write(at, "CH2_AGE", 1000 if lower else 3)
+            plan.record(at + 10, site(s), pauses={1: 4}, beat=beat)
+            plan.write(at + 10 + offset, "CH2_AGE", 3 if lower else 1000)
+            plan.event(at + 40, site(s))
+            at += 70
+    plan.write(at + 20, "CH2_CTRL", ctrl_value(False, beat))
+
+    # ENABLE cleared and set again under full-rate traffic on both streams
+    plan.piece()
+    lead = 60
+    at = plan.setup_registers(8, 3, 3, lead + 8, beat=beat)
+    first = at + lead + 8
+    count = 150
+    lead_records(plan, first, count, lead, lambda n, dx=0, dy=0: site(1000 + n, dx, dy), 3, 3,
+                 beat)
+    for off, on in ((30, 34), (80, 95)):
+        plan.write(first + SPACING * off + int(rng.integers(0, SPACING)), "CH2_CTRL",
+                   ctrl_value(False, beat))
+        plan.write(first + SPACING * on + int(rng.integers(0, SPACING)), "CH2_CTRL",
+                   ctrl_value(True, beat))
+    plan.write(first + SPACING * count + 40, "CH2_CTRL", ctrl_value(False, beat))
     use_plan(g, inputs, plan, None)
 
 
@@ -1018,7 +1340,10 @@ def test_reset(g, inputs):
     count = 120
     first = at + lead + 8
     lead_records(plan, first, count, lead, site, 3, 3, beat)
-    plan.reset(first + 8 * (count // 2) + int(rng.integers(0, 8)))
+    reset_at = first + SPACING * (count // 2) + int(rng.integers(0, SPACING))
+    plan.reset(reset_at)
+    held = [k for k in range(count)
+            if first + SPACING * k - lead - 1 < reset_at < first + SPACING * k]
 
     # A beat on each stream, a write and a read in the first cycle after reset
     plan.piece(first_cycle=True)
@@ -1026,22 +1351,166 @@ def test_reset(g, inputs):
     plan.record(0, site(500), beat=beat)
     plan.write(WRITE_LATENCY, "CH2_TOL_X", 3, slack=4)
     plan.read(0, pair.CH2_AGE)
+    plan.read(8, pair.CH2_CTRL)
+    plan.read(14, pair.CH2_STATUS)
     plan.read(20, pair.counter_address("dropped"))
 
-    # The model loaded again, then full rate with the channel
+    # The model loaded again, events at the sites of the records that the reset emptied out
+    # of the buffer, then full rate with the channel
     plan.piece(setup=SETUP_LOAD)
     at = plan.setup_registers(8, 3, 3, 200, beat=beat)
+    for j, k in enumerate(held):
+        plan.event(at + 20 + SPACING * j, site(k))
+    at += 20 + SPACING * len(held)
     lead_records(plan, at + lead + 8, 80, lead, lambda n, dx=0, dy=0: site(600 + n, dx, dy), 3,
                  3, beat)
     use_plan(g, inputs, plan, None)
+    missed = [u for u in plan.units if u["piece"] == 2][:len(held)]
+    if len(held) < 4 or any(u["matched"] or not u["pair"]["missed"] for u in missed):
+        raise SystemExit(f"gen: {len(held)} records held at the reset, not all their events "
+                         "missed after it")
+    g.progress(f"ch2_reset: {len(held)} records held at the reset, their events missed after it")
+
+
+# ---------------------------------------------------------------------------
+# CH2 counters deposited near their limit, taken past it and cleared around an increment
+
+
+def count_once(plan, at, name, k, beat):
+    """Traffic at site k that increments one counter once; returns the cycle of the piece in
+    which the increment shows and the cycle after the traffic."""
+    if name == "matched":
+        plan.record(at, site(k), beat=beat)
+        plan.event(at + 20, site(k))
+        return at + 20 + SPACING + pair.COUNT_DELAY, at + 50
+    if name == "missed":
+        plan.event(at, site(k))
+        return at + EVENT_BEATS - 1 + pair.COUNT_DELAY, at + 30
+    if name == "discarded":
+        plan.record(at, site(k), beat=beat)
+        plan.event(at + 20, site(k), beats=4)
+        return at + 20 + pair.END_EARLIEST + pair.COUNT_DELAY, at + 50
+    if name == "framing":
+        plan.record(at, site(k), beats=1, beat=beat)
+        return at + pair.COUNT_DELAY, at + 20
+    if name == "dropped":
+        plan.write(at, "CH2_CTRL", ctrl_value(False, beat))
+        plan.record(at + 10, site(k), beat=beat)
+        plan.write(at + 24, "CH2_CTRL", ctrl_value(True, beat))
+        return at + 10 + pair.COUNT_DELAY, at + 40
+    plan.record(at, site(k), beat=beat)
+    return at + 1 + 1 + COUNTER_AGE + pair.COUNT_DELAY, at + COUNTER_AGE + 30
+
+
+def counter_limit_piece(plan, beat):
+    """Every counter read at its deposit and after each increment past its limit, with
+    several expiries in one cycle."""
+    plan.piece()
+    deposits = {name: COUNTER_MAX - 1 for name in pair.COUNTER_NAMES}
+    deposits["expired"] = COUNTER_MAX - 3
+    plan.deposit(deposits)
+    at = plan.setup_registers(8, 2, 2, COUNTER_AGE, beat=beat)
+    for j, name in enumerate(pair.COUNTER_NAMES):
+        plan.read(at + READ_SPACING * j, pair.counter_address(name))
+    at += READ_SPACING * len(pair.COUNTER_NAMES) + 10
+    k = 0
+    for name in pair.COUNTER_NAMES:
+        steps = 3
+        if name == "expired":
+            steps = 1
+        for _ in range(steps):
+            k += 1
+            shows, at = count_once(plan, at, name, k, beat)
+            plan.expect_count(name, shows)
+            plan.read(shows + 3, pair.counter_address(name))
+            at = max(at, shows + 10)
+
+    # Five expiries in one cycle, when ENABLE is cleared, take expired past its limit
+    burst = 5
+    for j in range(burst):
+        plan.record(at + pair.CH2_BEATS * j, site(100 + j), beat=beat)
+    disable = at + 20
+    plan.write(disable, "CH2_CTRL", ctrl_value(False, beat))
+    plan.read(disable + 3, pair.counter_address("expired"))
+    plan.write(disable + 10, "CH2_CTRL", ctrl_value(True, beat))
+    at = disable + 30
+    k += 1
+    shows, at = count_once(plan, at, "expired", k, beat)
+    plan.expect_count("expired", shows)
+    plan.read(shows + 3, pair.counter_address("expired"))
+    plan.write(at + 20, "CH2_CTRL", ctrl_value(False, beat))
+    return disable
+
+
+def counter_clear_piece(plan, beat, offset):
+    """Every counter at its limit, cleared offset cycles from the cycle in which an
+    increment shows."""
+    plan.piece()
+    plan.deposit({name: COUNTER_MAX for name in pair.COUNTER_NAMES})
+    at = plan.setup_registers(8, 2, 2, COUNTER_AGE, beat=beat) + 20
+    for j, name in enumerate(pair.COUNTER_NAMES):
+        shows, at = count_once(plan, at, name, 200 + j, beat)
+        plan.expect_count(name, shows)
+        plan.clear(shows + offset, [name])
+        plan.read(shows + 8, pair.counter_address(name))
+        at = max(at, shows + 20)
+    plan.write(at + 20, "CH2_CTRL", ctrl_value(False, beat))
+
+
+def test_counters(g, inputs):
+    rng = inputs.rng
+    ens = inputs.ensemble()
+    plan = Plan(g, inputs, ens)
+    beat = int(rng.integers(0, pair.BEAT_MAX + 1))
+    disable = counter_limit_piece(plan, beat)
+    for offset in (-1, 0, 1):
+        counter_clear_piece(plan, beat, offset)
+
+    # Every CH2 counter cleared at once, then counting from zero
+    plan.piece()
+    at = plan.setup_registers(8, 2, 2, COUNTER_AGE, beat=beat)
+    plan.clear(at, pair.COUNTER_NAMES)
+    at += 20
+    for j, name in enumerate(pair.COUNTER_NAMES):
+        shows, at = count_once(plan, at, name, 300 + j, beat)
+        plan.read(shows + 3, pair.counter_address(name))
+    plan.write(at + 20, "CH2_CTRL", ctrl_value(False, beat))
+    use_plan(g, inputs, plan, None)
+
+    # The values the specification gives, which the model must agree with
+    limit = plan.pieces[0]
+    if pair.counter_value(plan.results[0]["result"], "expired", limit.offset + disable + 4,
+                          COUNTER_MAX - 3, limit.offset) != COUNTER_MAX:
+        raise SystemExit("gen: five expiries from 0xFFFFFFFD do not stop at the limit")
+    for piece in plan.pieces:
+        g.progress(f"ch2_counters: piece {piece.index} deposits "
+                   + ", ".join(f"{name} 0x{value:08x}" for name, value in piece.deposits.items())
+                   + " ends " + ", ".join(f"{name} 0x{value:08x}"
+                                          for name, value in piece.expect.items()))
+    ends = plan.pieces[0].expect
+    want = {name: COUNTER_MAX for name in pair.COUNTER_NAMES}
+    want["matched"] = 1
+    if ends != want:
+        raise SystemExit(f"gen: the counters end the limit piece at {ends}, not {want}")
+    for piece, offset in zip(plan.pieces[1:4], (-1, 0, 1)):
+        value = 1 if offset <= 0 else 0
+        if piece.expect != {name: value for name in pair.COUNTER_NAMES}:
+            raise SystemExit(f"gen: a clear {offset} cycles from the increment leaves "
+                             f"{piece.expect}, not {value}")
+    if plan.pieces[4].expect != {name: 1 for name in pair.COUNTER_NAMES}:
+        raise SystemExit(f"gen: counting from a clear gives {plan.pieces[4].expect}")
 
 
 def tests(g):
     """Tests to add to the generator's table, given the generator module."""
     return {
         "ch2_full_rate": lambda inputs: test_full_rate(g, inputs, 2000),
-        "ch2_edges": lambda inputs: test_edges(g, inputs),
+        "ch2_bound": lambda inputs: edge_plan(g, inputs, ("bound",)),
+        "ch2_window": lambda inputs: edge_plan(g, inputs, ("window",)),
+        "ch2_outcomes": lambda inputs: edge_plan(g, inputs, ("outcomes",)),
+        "ch2_edges": lambda inputs: edge_plan(g, inputs, ("window", "outcomes", "bound")),
         "ch2_ctrl": lambda inputs: test_ctrl(g, inputs),
         "ch2_back_to_back": lambda inputs: test_back_to_back(g, inputs),
         "ch2_reset": lambda inputs: test_reset(g, inputs),
+        "ch2_counters": lambda inputs: test_counters(g, inputs),
     }

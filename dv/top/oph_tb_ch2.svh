@@ -180,6 +180,17 @@
       program_config(0);
       load(0);
     end
+
+    // Deposit the counter values the piece starts from
+    for (int j = 0; j < ch2_arg(piece, "deposits"); j++) begin
+      int index;
+      logic [31:0] value;
+      index = int'(ch2_arg(piece, $sformatf("deposit_%0d_index", j)));
+      value = 32'(ch2_arg(piece, $sformatf("deposit_%0d_value", j)));
+      counter_deposit(index, value);
+      ch2_expect($sformatf("%s deposit", what), reg_address("COUNTER", index), value);
+      $display("tb: %s: counter %0d deposited at 0x%08h", what, index, value);
+    end
     if (ch2_arg(piece, "first_cycle") != 0) begin
       base = ch2_first_after_reset;
       if (cycle >= base) fail($sformatf("%s: the first cycle after reset has passed", what));
@@ -307,7 +318,7 @@
     if (irq !== 1'b0) fail("o_irq high after the CH2 cause was cleared");
   endtask
 
-  task automatic test_ch2();
+  task automatic ch2_start();
     bringup();
     program_config(0);
     load(0);
@@ -321,6 +332,10 @@
     // Every outcome and the engine of every event come from the model
     u_sb.model_outcomes = 1;
     u_ch2_stream.open_file({directory, "/ch2.txt"});
+  endtask
+
+  task automatic test_ch2();
+    ch2_start();
     for (int p = 0; p < mf("ch2_pieces"); p++) begin
       ch2_piece(p);
       if (ch2_arg(p, "reset_at") >= 0) compare_generator_totals = 0;
@@ -336,10 +351,27 @@
     final_checks();
   endtask
 
+  // CH2 counters deposited near their limit before each piece, then taken past it and
+  // cleared by the piece's own traffic and writes. The record ends no longer add up to the
+  // records seen, so only the planned values are checked.
+  task automatic test_ch2_counters();
+    ch2_start();
+    for (int p = 0; p < mf("ch2_pieces"); p++) begin
+      if (p == 0 && ch2_arg(p, "deposits") == 0) $fatal(1, "tb: the plan deposits no counter");
+      ch2_piece(p);
+    end
+    ch2_check_units();
+    ch2_check_irq();
+    final_checks();
+  endtask
+
   task automatic run_ch2_test(input string name, output bit found);
     found = 1;
     case (name)
-      "ch2_full_rate", "ch2_edges", "ch2_ctrl", "ch2_back_to_back", "ch2_reset": test_ch2();
+      "ch2_full_rate", "ch2_edges", "ch2_bound", "ch2_window", "ch2_outcomes", "ch2_ctrl",
+      "ch2_back_to_back", "ch2_reset":
+        test_ch2();
+      "ch2_counters": test_ch2_counters();
       default: found = 0;
     endcase
   endtask
