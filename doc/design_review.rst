@@ -418,7 +418,7 @@ specification of version 1.4.
      - high
      - A selected record never ages, expires or is removed until its event's
        outcome, and no record expires while a match is in progress.
-     - ``ch2_edges``, ``pair_unit_expiry``, ``formal_pair``
+     - ``ch2_outcomes``, ``pair_unit_expiry``, ``formal_pair``
    * - DR31
      - A one-beat event is a framing error decided at its first beat, but
        its record was reserved later and never released, so runt events
@@ -427,7 +427,7 @@ specification of version 1.4.
      - medium
      - A selected record ends at the later of a fixed stage after the select
        and the cycle after its event's deciding beat, whatever the outcome.
-     - ``ch2_edges``, ``pair_unit_outcomes``, ``formal_pair``
+     - ``ch2_outcomes``, ``pair_unit_outcomes``, ``formal_pair``
    * - DR32
      - Events A (X = 100) and B (X = 103) within a window of 4. A had a
        framing error and its record was released, so B took A's older
@@ -436,7 +436,7 @@ specification of version 1.4.
      - medium
      - A selected record ends with its event's outcome whatever it is,
        counted as matched or as discarded (``CH2_DISCARDED``).
-     - ``ch2_edges``, ``pair_unit_outcomes``
+     - ``ch2_outcomes``, ``pair_unit_outcomes``
    * - DR33
      - ``ENABLE`` cleared during an event removed its selected record and
        then used the main stream's beats over its features while the event
@@ -457,7 +457,7 @@ specification of version 1.4.
      - The specification states the bound: 246 cycles at one record and one
        event per 8 cycles, less 8 for each record of a burst beyond that
        rate.
-     - ``ch2_edges`` (leads 246 and 247), ``ch2_full_rate`` (32 lanes)
+     - ``ch2_bound`` (leads 246 and 247, and bursts), ``ch2_full_rate`` (32 lanes)
 
 The reviews also checked and found sound the spacing of decisions (at least 8
 cycles, 16 at half rate) against a bucket's read and update, the limiter's
