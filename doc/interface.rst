@@ -1424,7 +1424,9 @@ Writes take effect as follows, for a write in cycle w:
   every P' cycles from there. A period of 0 stops the tokens. A write of a
   period other than 0 to a bucket whose period was 0 makes the first token
   due in cycle w + P'. Rewriting the same period therefore never delays a
-  token.
+  token. A write with only some byte strobes set is a write of the merged
+  period and restarts the count in the same way. A write with no byte strobe
+  set changes nothing.
 * A write of ``LIMIT_BURST`` is in effect from cycle w + 1, so ``LEVEL(w+1)`` is
   clamped to it and ``add(w)`` still compares with the old burst. A burst
   below ``LEVEL`` lowers ``LEVEL`` to it.
@@ -1573,8 +1575,9 @@ first beat) plus 10 cycles. With one record and one event every 8 cycles and
 a fixed lead D, a new record finds a free entry as long as D is at most 246
 cycles. At a lead of 247 one record in 33 is dropped and its event finds no
 record. A burst of records faster than one per 8 cycles takes one more entry
-for each record beyond that rate, which lowers the lead the buffer can hold by
-8 cycles per such record. ``CH2_AGE`` must be at least the lead. Records may
+for each record beyond that rate. With k such records the buffer holds a lead
+of 246 - 8k cycles whatever their spacing, and of 246 - 6k cycles when they
+come one every 2 cycles. ``CH2_AGE`` must be at least the lead. Records may
 arrive at up to one every 2 cycles.
 
 Loads, fences and swaps
