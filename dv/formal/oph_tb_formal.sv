@@ -301,6 +301,8 @@ module oph_tb_formal
   engine_mask_t csr_fenced;
   engine_mask_t csr_engine_busy;
   logic csr_fence_refused;
+  logic csr_refused_clear_due;
+  logic csr_refusal_turn;
   logic csr_fence_auto_done;
   logic csr_fence_auto_engine;
   engine_banks_t csr_copy_valid;
@@ -810,6 +812,17 @@ module oph_tb_formal
     end
     csr_engine_busy = engine_mask_t'($urandom());
     csr_fence_refused = chance(2);
+
+    // Refuse a fence at every other clear of REFUSED, in the cycle the clear commits
+    // At 2 percent alone a refusal meets such a clear about once a run. The turn takes no
+    // random draw, so every other input keeps its random stream.
+    csr_refused_clear_due = u_csr.write_waiting && !u_csr.write_held &&
+        u_csr.write_address == oph_csr_pkg::OFFSET_FENCE_STATUS &&
+        u_csr.write_bits[oph_csr_pkg::FENCE_STATUS_REFUSED];
+    if (csr_refused_clear_due) begin
+      csr_fence_refused = csr_fence_refused || csr_refusal_turn;
+      csr_refusal_turn = !csr_refusal_turn;
+    end
     csr_fence_auto_done = chance(2);
     csr_fence_auto_engine = 1'($urandom());
     if (chance(2)) begin
@@ -1509,6 +1522,7 @@ module oph_tb_formal
   int seen_background_write;
   int seen_held_write;
   int seen_fence_request;
+  int seen_refused_clear;
   int seen_hist_read;
   int seen_csr_hist_held;
   int seen_inject_start;
@@ -1577,6 +1591,9 @@ module oph_tb_formal
       seen_background_write += int'(u_load.load_we && u_load.shadow_r);
       seen_held_write += int'(u_csr.held_r && u_csr.write_waiting && !u_csr.write_held);
       seen_fence_request += int'(u_csr.fence_write);
+      seen_refused_clear += int'(csr_fence_refused && u_csr.commit &&
+                                 u_csr.write_address == oph_csr_pkg::OFFSET_FENCE_STATUS &&
+                                 u_csr.write_bits[oph_csr_pkg::FENCE_STATUS_REFUSED]);
       seen_hist_read += int'(csr_rvalid && csr_rready && u_csr.read_hist_r);
       seen_csr_hist_held += int'(u_csr.hist_hold_r && u_csr.hist_write);
       seen_inject_start += int'(u_csr.inject_start != '0);
@@ -1727,6 +1744,7 @@ module oph_tb_formal
     load_swap_armed = 1'b0;
     load_fenced = '0;
     csr_fenced = '0;
+    csr_refusal_turn = 1'b1;
     csr_copy_valid = '1;
     csr_readback_failed = '0;
     banks_fence_wait = 0;
@@ -1843,6 +1861,7 @@ module oph_tb_formal
       expect_seen("write response", seen_write, 300);
       expect_seen("held write answered", seen_held_write, 10);
       expect_seen("fence request", seen_fence_request, 20);
+      expect_seen("refused fence in the cycle of its clear", seen_refused_clear, 5);
       expect_seen("histogram read answered", seen_hist_read, 50);
       expect_seen("histogram write answered after a hold", seen_csr_hist_held, 20);
       expect_seen("counter increment at the limit", u_csr.limits_seen, 1000);
