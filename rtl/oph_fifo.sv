@@ -88,12 +88,6 @@ module oph_fifo #(
       .i_data        (words),
       .o_data        (o_data)
     );
-
-    // Tie the copies to the pointer for the proofs, whose induction needs the link
-`ifdef FORMAL
-    select_copies_p :
-    assert property (@(posedge i_clk) !i_rst_n || u_head.select_r == {SELECT_COPIES{read_addr_r}});
-`endif
   end else begin : gen_head
     assign o_data = storage_r[read_addr_r];
   end

@@ -18,6 +18,10 @@ module oph_formal_fifo #(
   localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int COUNT_W = $clog2(DEPTH + 1);
 
+  // Copies of the read pointer that the FIFO keeps past 16 bits of width
+  localparam int SELECT_SLICE = 16;
+  localparam int SELECT_COPIES = (WIDTH + SELECT_SLICE - 1) / SELECT_SLICE;
+
   logic [WIDTH-1:0] data;
   logic push;
   logic pop;
@@ -143,6 +147,13 @@ module oph_formal_fifo #(
 
   count_range_p :
   assert property (@(posedge i_clk) !i_rst_n || 32'(count_r) <= DEPTH);
+
+  // Tie the head word's select copies to the read pointer on a wide FIFO
+  if (SELECT_COPIES > 1 && DEPTH > 1) begin : gen_select
+    select_copies_p :
+    assert property (@(posedge i_clk) !i_rst_n ||
+                     u_fifo.gen_head.u_head.select_r == {SELECT_COPIES{u_fifo.read_addr_r}});
+  end
 
   // A flush leaves the queue empty with its pointers at the start
   logic flush_r = 1'b0;

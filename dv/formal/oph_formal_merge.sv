@@ -21,6 +21,7 @@ module oph_formal_merge
   localparam int COUNT_W = $clog2(META_QUEUE_DEPTH + 1);
   localparam int QUEUE_ADDR_W = $clog2(META_QUEUE_DEPTH);
   localparam int META_W = $bits(event_meta_t);
+  localparam int QUEUE_SELECTS = (META_W + 15) / 16;
   localparam int SINCE_W = $clog2(EVENT_SLOT_CYCLES + 1);
   localparam logic [SINCE_W-1:0] SINCE_FULL = SINCE_W'(EVENT_SLOT_CYCLES);
   // Engine fencing, one event slot between any two results and two between one engine's
@@ -547,6 +548,14 @@ module oph_formal_merge
   assert property (@(posedge i_clk) !i_rst_n ||
                    u_merge.u_meta_queue.write_addr_r == QUEUE_ADDR_W'(
                    32'(u_merge.u_meta_queue.read_addr_r) + 32'(u_merge.u_meta_queue.count_r)));
+
+  // Tie the queue's head select copies to its read pointer, one per 16 bits of an entry
+  if (QUEUE_SELECTS > 1) begin : gen_queue_select
+    queue_select_p :
+    assert property (@(posedge i_clk) !i_rst_n ||
+                     u_merge.u_meta_queue.gen_head.u_head.select_r ==
+                     {QUEUE_SELECTS{u_merge.u_meta_queue.read_addr_r}});
+  end
 
   queue_order_p :
   assert property (@(posedge i_clk) !i_rst_n || queue_ordered_now);

@@ -49,6 +49,10 @@ module oph_formal_writeback
     leaf_word_t  word;
   } leaf_entry_t;
 
+  // Copies of each queue's read pointer, one per 16 bits of an entry
+  localparam int NODE_SELECTS = ($bits(node_entry_t) + 15) / 16;
+  localparam int LEAF_SELECTS = ($bits(leaf_entry_t) + 15) / 16;
+
   // Reference decoder, written from the code table
   function automatic ecc_check_t check_bits(input ecc_data_t data);
     ecc_check_t check;
@@ -766,6 +770,20 @@ module oph_formal_writeback
                            slot_of(32'(u_leaf.gen_bank[b].u_queue.read_addr_r), i) *
                            $bits(leaf_entry_t)+:$bits(leaf_entry_t)]) ==
                        leaf_queue_r[b][32'(leaf_writeback[b]) + i]);
+    end
+  end
+
+  // Tie each queue's head select copies to its read pointer
+  // The name matches none of the task patterns, so every task keeps it, as every task keeps
+  // the head word checks of both queues.
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_queue
+    if (NODE_SELECTS > 1 && LEAF_SELECTS > 1) begin : gen_select
+      queue_select_s :
+      assert property (@(posedge i_clk) !i_rst_n ||
+                       (u_lane.gen_scrub[b].u_queue.gen_head.u_head.select_r ==
+                        {NODE_SELECTS{u_lane.gen_scrub[b].u_queue.read_addr_r}} &&
+                        u_leaf.gen_bank[b].u_queue.gen_head.u_head.select_r ==
+                        {LEAF_SELECTS{u_leaf.gen_bank[b].u_queue.read_addr_r}}));
     end
   end
 
