@@ -45,14 +45,14 @@ any task fails, ends with an error, is left undecided or runs out of time (600
 or 900 seconds per task), or if any simulation test fails.
 
 The table gives the wall time of each unit's tasks, added up, and of its
-longest task, from the log of ``make formal`` in a run of ``.ci/run`` of
-version 1.4, on two jobs of the 8-core machine beside the coverage step. In
-version 1.6 the proofs of the changed and new units were run one by one on a
-shared machine, not as a whole ``make formal``: decide (prove 9 s, cover
-6 s), ingest (3 s and 10 s), merge (124 s and 80 s), limit (27 s and 3 s),
-pair (30 s, prove only) and the register block's new tasks ``prove_limit``
-(18 s) and ``cover_limit`` (14 s). Those rows of the table are therefore
-the new figures, and the others are those of version 1.4.
+longest task, from the logs of one run of ``make -k -j2 formal`` of version
+1.6. All 44 tasks passed, and so did every simulation test. The run took
+1,063 s on the 8-core machine, which other jobs shared at a load average of 17
+to 30, so these times are two to three times those of a quiet machine. The
+merge proof took 325 s here and 124 s when it ran alone. The limit of a task is
+wall time, so a starved task can run out of time without a fault. In an earlier
+attempt at a load average near 49, ``csr`` task ``prove_logs`` and ``merge``
+task ``cover`` did so at 900 s, with only 106 s of process time for the first.
 
 .. list-table::
    :header-rows: 1
@@ -61,63 +61,77 @@ the new figures, and the others are those of version 1.4.
      - Tasks
      - Limit per task
      - Wall time, all tasks (longest task)
+     - Result
    * - ``fifo``
      - 4
      - 600 s
-     - 0 s (each task under 1 s)
+     - 5 s (2 s)
+     - all passed
    * - ``merge``
      - 2
      - 900 s
-     - 204 s (124 s)
+     - 513 s (325 s)
+     - all passed
    * - ``ingest``
      - 2
      - 600 s
-     - 13 s (10 s)
+     - 17 s (14 s)
+     - all passed
    * - ``decide``
      - 2
      - 600 s
-     - 15 s (9 s)
+     - 24 s (17 s)
+     - all passed
    * - ``rec``
      - 2
      - 900 s
-     - 1 s (1 s)
+     - 6 s (4 s)
+     - all passed
    * - ``csr``
      - 14
      - 900 s
-     - 62 s (12 s) for the 12 tasks of version 1.4, and 32 s (18 s) for
-       the two new ones
+     - 666 s (161 s)
+     - all passed
    * - ``load``
      - 2
      - 900 s
-     - 92 s (90 s)
+     - 303 s (295 s)
+     - all passed
    * - ``inflight``
      - 2
      - 600 s
-     - 20 s (17 s)
+     - 47 s (41 s)
+     - all passed
    * - ``banks``
      - 2
      - 900 s
-     - 20 s (17 s)
+     - 47 s (40 s)
+     - all passed
    * - ``scrub``
      - 4
      - 600 s
-     - 6 s (3 s)
+     - 21 s (10 s)
+     - all passed
    * - ``writeback``
      - 4
      - 900 s
-     - 42 s (16 s)
+     - 155 s (55 s)
+     - all passed
    * - ``hist``
      - 1
      - 900 s
-     - 3 s (3 s)
+     - 10 s (10 s)
+     - passed
    * - ``limit``
      - 2
      - 900 s
-     - 30 s (27 s)
+     - 34 s (30 s)
+     - all passed
    * - ``pair``
      - 1
      - 900 s
-     - 30 s (30 s)
+     - 40 s (40 s)
+     - passed
 
 The register block's proof was one bench of all its register modules, which
 took 652 s of its 900 s limit on a loaded machine. It is now one wrapper whose
@@ -151,6 +165,12 @@ checked event and prints ``TEST PASSED``. The units' own assertions are active
 in these runs as well. Every run lasts 60,000 cycles, except ``formal_banks``,
 which lasts 240,000 cycles because a load at 2 lanes takes about 5,000.
 
+A fence refusal comes at random in 2 percent of the cycles of ``formal_csr``,
+so it meets a committing clear of ``FENCE_STATUS.REFUSED`` only about once a
+run. The testbench therefore also refuses a fence at every other such clear, in
+the cycle the clear commits, and the run requires at least 5 of these cycles.
+The rule takes no random draw, so the other inputs keep their random streams.
+
 The strengthening assertions and the queue checks read registers inside the
 unit by hierarchical name. The storage arrays of ``oph_fifo`` are read through
 ``oph_formal_storage``, which is bound into every ``oph_fifo`` and flattens the
@@ -160,10 +180,17 @@ own concurrent assertions, and they use a two-state copy of the record
 register file (``oph_formal_regfile.sv``), because the simulation model of
 that macro checks its enables for unknown values. The strengthening
 assertions are proved like the others, so none of them is assumed.
-``oph_fifo``, ``oph_csr_bus`` and ``oph_crc32`` keep registered copies of an
-enable or pointer to bound its fan-out, and each asserts under ``FORMAL``
-that every copy equals its original, so the proofs of the FIFO, the register
-block and the loader prove that as well.
+``oph_csr_bus`` and ``oph_crc32`` keep registered copies of an enable or
+pointer to bound its fan-out, and each asserts under ``FORMAL`` that every copy
+equals its original, so the proofs of the register block and the loader prove
+that as well. ``oph_fifo`` reads a head word wider than 16 bits through
+``oph_slice_mux``, which keeps one copy of the read pointer per 16 bits. The
+FIFO holds no proof assertion on that child's register. Each wrapper that holds
+such a FIFO ties the copies to the read pointer among its strengthening
+assertions instead: ``select_copies_p`` of ``oph_formal_fifo`` (34-bit task
+only), ``queue_select_p`` of ``oph_formal_merge`` and ``queue_select_s`` of
+``oph_formal_writeback``. Without the tie the FIFO's ``head_word_p`` fails the
+induction step in the merge and write-back proofs.
 
 Bank ownership bench
 ~~~~~~~~~~~~~~~~~~~~
@@ -513,7 +540,8 @@ earlier beats it does not see.
      - proved, depths 3 and 4
    * - ``oph_fifo``
      - ``select_copies_p``
-     - Every copy of the read pointer equals the pointer.
+     - Every copy of the read pointer in the head word's select equals the
+       pointer. It is a strengthening assertion of the wrapper.
      - 4
      - proved, depth 3 with 34-bit entries
    * - ``oph_merge``
