@@ -59,7 +59,7 @@ def plan_runs(tests, lanes_plan):
 
 def read_times(path):
     times = {}
-    if os.path.isfile(path):
+    if path and os.path.isfile(path):
         with open(path) as listing:
             for text in listing:
                 words = text.split()
@@ -618,6 +618,8 @@ def main():
     parser.add_argument("--c-flags", default="-O0", help="C++ flags of the models, for a short compile")
     parser.add_argument("--bench-c-flags", action="append", default=[], metavar="BENCH:FLAGS",
                         help="C++ flags of one bench's models, for a bench whose runs outlast its build")
+    parser.add_argument("--times-seed", help="times of builds and runs to order them by when the build "
+                        "folder has none from a last run")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--report-only", action="store_true", help="merge and report the last runs again")
     args = parser.parse_args()
@@ -649,14 +651,19 @@ def main():
     runs = plan_runs(tests, parse_lanes(args.lanes))
     os.makedirs(args.build, exist_ok=True)
     times_path = os.path.join(args.build, "times.txt")
-    times = read_times(times_path)
+    times = read_times(times_path if os.path.isfile(times_path) else args.times_seed or "")
     failures = []
 
-    # Build the top-level model first, then the longest builds by the last run's times, else
-    # the most lanes first
+    # Build the top-level model first, because its build is the longest and its tests the most,
+    # then the others by the time from the start of the build to the end of the longest test on
+    # the model, by the last run's times (or the seed's), else the most lanes first
+    def finish(model):
+        longest = max((times.get(f"test:{run['bench']}/{run['name']}", 0.0) for run in runs
+                       if (run["bench"], run["lanes"]) == model), default=0.0)
+        return times.get(f"build:{model[0]}_{model[1]}", 0.0) + longest
+
     models = sorted({(run["bench"], run["lanes"]) for run in runs},
-                    key=lambda model: (model[0] != "top", -times.get(f"build:{model[0]}_{model[1]}", 0.0),
-                                       -int(model[1]), model[0]))
+                    key=lambda model: (model[0] != "top", -finish(model), -int(model[1]), model[0]))
 
     if not args.report_only:
         progress(f"{len(models)} models ({' '.join(f'{bench}_{lanes}' for bench, lanes in models)}), "

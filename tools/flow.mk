@@ -56,10 +56,21 @@ $(addprefix elab-,$(SHIPPED_LANES)): elab-%:
 	status=$${PIPESTATUS[0]}; \
 	python3 tools/run_record.py $(ELAB_DIR)/lanes_$*.json $$status "elab NUM_LANES=$*"
 
-# Run the registered tests in Poppy
+# Run the registered tests in Poppy, TEST_JOBS at a time, each on TEST_THREADS threads
+# Compiled designs are kept in TEST_CACHE for the tests that share a bench and lane count; set it
+# empty to keep none. The longest tests start first, by the times of the last run in the build
+# folder, else by those of tools/test_times.txt. TEST_RESULTS names a file that collects each
+# test's result.
+TEST_JOBS ?= 4
+TEST_THREADS ?= 1
+TEST_CACHE ?= $(BUILD)/test/cache
+TEST_RESULTS ?=
+
 simulation:
 	python3 tools/run_tests.py --list $(TEST_LIST) --seed $(SEED) --build $(BUILD)/test \
-		$(addprefix --test ,$(TEST))
+		--jobs $(TEST_JOBS) --threads $(TEST_THREADS) $(if $(TEST_CACHE),--cache $(TEST_CACHE)) \
+		--times $(BUILD)/test/times.txt --times tools/test_times.txt \
+		$(if $(TEST_RESULTS),--results $(TEST_RESULTS)) $(addprefix --test ,$(TEST))
 
 # Synthesize the full-size design at the slow corner
 synth:
@@ -305,20 +316,25 @@ pnr:
 	exit $$status
 
 # Measure line, branch and cover point coverage of the RTL with the CI tests in Verilator
-# The top-level bench is built at 2 lanes only, and its tests of other lane counts run there,
-# because the other lane counts reach no line or branch that these models miss. Builds and runs
-# share COVERAGE_JOBS cores, the top-level model with COVERAGE_TOP_BUILD_JOBS compilers and each
-# other with COVERAGE_BUILD_JOBS. A number in the file COVERAGE_JOBS_FILE replaces the core count
-# while the step runs. Models compile without optimization, for a short build, except those of
-# the benches in COVERAGE_BENCH_C_FLAGS, whose runs take longer than an optimized build.
+# COVERAGE_LANES gives the lane counts that a bench's models are built at; its tests of other
+# lane counts run on the first. The models left out (top at 1, 5, 17 and 32 lanes, engine at 3,
+# 5, 17 and 32, load at 32, scrub at 32) hold no line, branch or cover point that the others
+# lack, and their tests reach none there that the others miss: check that again when a generate
+# block starts to depend on the lane count. Builds and runs share COVERAGE_JOBS cores, the
+# top-level model with COVERAGE_TOP_BUILD_JOBS compilers and each other with
+# COVERAGE_BUILD_JOBS. A number in the file COVERAGE_JOBS_FILE replaces the core count while the
+# step runs. Models compile without optimization, for a short build, except those of the benches
+# in COVERAGE_BENCH_C_FLAGS, whose runs take longer than an optimized build; the counts do not
+# depend on it. The builds and runs are ordered by the times of the last run in the build folder,
+# else by those of tools/coverage_times.txt.
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_WAIVERS := dv/coverage_waivers.txt
 COVERAGE_JOBS ?= $(shell nproc)
 COVERAGE_BUILD_JOBS ?= 2
 COVERAGE_TOP_BUILD_JOBS ?= $(COVERAGE_JOBS)
 COVERAGE_JOBS_FILE ?=
-COVERAGE_BENCH_C_FLAGS ?= hist:-O1 formal:-O1
-COVERAGE_LANES ?= top:2
+COVERAGE_BENCH_C_FLAGS ?= hist:-O1 formal:-O1 limit:-O1 pair:-O1
+COVERAGE_LANES ?= top:2 engine:2 load:2,6 scrub:2
 COVERAGE_TIMEOUT ?= 3600
 
 .PHONY: coverage
@@ -330,4 +346,4 @@ coverage:
 		--top-build-jobs $(COVERAGE_TOP_BUILD_JOBS) --timeout $(COVERAGE_TIMEOUT) \
 		$(if $(COVERAGE_JOBS_FILE),--jobs-file $(COVERAGE_JOBS_FILE)) \
 		$(addprefix --bench-c-flags ,$(COVERAGE_BENCH_C_FLAGS)) \
-		$(addprefix --lanes ,$(COVERAGE_LANES))
+		$(addprefix --lanes ,$(COVERAGE_LANES)) --times-seed tools/coverage_times.txt

@@ -87,7 +87,22 @@ def simulation_timeout(timeout, events, lanes):
     return max(timeout, int(budget))
 
 
-def run_test(test, seed, build, timeout, echo=False):
+def poppy_options(threads, cache):
+    """Options that bound a simulation to its cores and keep compiled designs in the cache.
+
+    Poppy simulates and builds on several threads unless told, so that jobs run side by side
+    would take several cores each; --threads and --build-threads cap both. The cache holds one
+    compiled design for each set of compile options (sources, defines, parameters), and Poppy
+    compiles again when a source or an included file behind it has changed; a design that imports
+    C functions is never cached.
+    """
+    options = ["--threads", str(threads), "--build-threads", str(threads)]
+    if cache:
+        options += ["--cache", cache]
+    return options
+
+
+def run_test(test, seed, build, timeout, echo=False, options=()):
     bench = test["bench"]
     bench_dir = os.path.join("dv", bench)
     out_dir = os.path.join(build, bench, f"{test['name']}_{seed}")
@@ -109,7 +124,7 @@ def run_test(test, seed, build, timeout, echo=False):
     sim_log = os.path.join(out_dir, "sim.log")
     command = ["poppy", "sim", "-f", file_list, *sorted(glob.glob(os.path.join(bench_dir, "*.c"))),
                "--top", f"oph_tb_{bench}", "--seed", str(seed), "-G", f"NUM_LANES={test['lanes']}",
-               f"+TEST={test['name']}", f"+SEED={seed}", f"+DIR={out_dir}"]
+               f"+TEST={test['name']}", f"+SEED={seed}", f"+DIR={out_dir}", *options]
     sim_timeout = simulation_timeout(timeout, manifest_events(out_dir), test["lanes"])
     if sim_timeout > timeout:
         print(f"      {test['name']}: {manifest_events(out_dir)} events, simulator limit "
@@ -128,6 +143,50 @@ def run_test(test, seed, build, timeout, echo=False):
     return None
 
 
+def read_times(path):
+    times = {}
+    with open(path) as listing:
+        for line in listing:
+            words = line.split()
+            if len(words) == 2:
+                try:
+                    times[words[0]] = float(words[1])
+                except ValueError:
+                    pass
+    return times
+
+
+def write_times(path, times):
+    os.makedirs(os.path.dirname(path) or ".", exist_ok=True)
+    with open(path, "w") as listing:
+        for name in sorted(times):
+            listing.write(f"{name} {times[name]:.0f}\n")
+
+
+def read_results(path):
+    """Results of earlier runs by test name, lanes and seed: PASS or FAIL."""
+    results = {}
+    if os.path.isfile(path):
+        with open(path) as listing:
+            for line in listing:
+                words = line.split()
+                if len(words) >= 4:
+                    results[tuple(words[:3])] = words[3]
+    return results
+
+
+def write_results(path, results, seed):
+    """Add this run's results to the file, replacing earlier ones of the same test."""
+    recorded = read_results(path)
+    for name, (test, status, seconds) in results.items():
+        recorded[(name, test["lanes"], str(seed))] = status
+    os.makedirs(os.path.dirname(path) or ".", exist_ok=True)
+    with open(path + ".tmp", "w") as listing:
+        for key in sorted(recorded):
+            listing.write(" ".join(key) + f" {recorded[key]}\n")
+    os.replace(path + ".tmp", path)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--list", default="dv/tests.list")
@@ -138,7 +197,20 @@ def main():
     parser.add_argument("--timeout", type=int, default=1200, help="seconds for each step of a test; a long test's simulation gets its own budget by event count")
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("TEST_JOBS", "4")),
                         help="tests run at a time")
+    parser.add_argument("--threads", type=int, default=int(os.environ.get("TEST_THREADS", "1")),
+                        help="simulator threads of each test, so that --jobs counts cores")
+    parser.add_argument("--cache", default="",
+                        help="folder where the simulator keeps the compiled designs that tests share")
+    parser.add_argument("--times", action="append", default=[],
+                        help="file of seconds per test from an earlier run, for longest-first order; "
+                             "the first that exists is read, and the run writes its own to the first")
+    parser.add_argument("--results", help="file to add each test's result to, by name, lanes and seed")
     args = parser.parse_args()
+    if args.threads < 1:
+        sys.exit(f"FAIL  --threads {args.threads}: at least 1")
+    if args.cache:
+        os.makedirs(args.cache, exist_ok=True)
+    options = poppy_options(args.threads, args.cache)
 
     tests = read_registry(args.list)
     if args.test:
@@ -151,9 +223,16 @@ def main():
         if not selected:
             sys.exit(f"FAIL  no test in {args.list} is marked for CI")
 
-    # Run the longest benches first, so that they overlap the many short tests
-    selected.sort(key=lambda test: -int(test["lanes"]))
+    # Run the longest tests first by an earlier run's times, else the most lanes first, so that
+    # the many short tests fill the cores at the end
+    times = {}
+    for path in args.times:
+        if os.path.isfile(path):
+            times = read_times(path)
+            break
+    selected.sort(key=lambda test: (-times.get(test["name"], 0.0), -int(test["lanes"])))
     failures = []
+    results = {}
     lock = threading.Lock()
 
     def run_one(test):
@@ -161,9 +240,11 @@ def main():
         with lock:
             print(f"RUN   {label}", flush=True)
         start = time.monotonic()
-        failure = run_test(test, args.seed, args.build, args.timeout, echo=len(args.test) == 1)
+        failure = run_test(test, args.seed, args.build, args.timeout, echo=len(args.test) == 1,
+                           options=options)
         seconds = time.monotonic() - start
         with lock:
+            results[test["name"]] = (test, "FAIL" if failure else "PASS", seconds)
             if failure:
                 failures.append(label)
                 print(f"FAIL  {label} ({seconds:.0f} s): {failure}", flush=True)
@@ -172,6 +253,12 @@ def main():
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         list(pool.map(run_one, selected))
+
+    if args.times:
+        times.update({name: seconds for name, (test, status, seconds) in results.items()})
+        write_times(args.times[0], times)
+    if args.results:
+        write_results(args.results, results, args.seed)
 
     print(f"{len(selected) - len(failures)} of {len(selected)} tests passed")
     for label in failures:
