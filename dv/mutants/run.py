@@ -17,7 +17,7 @@ import time
 ROOT = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "waiver"]
 MAX_WAIVERS = 2
-MAX_JOBS = 4
+MAX_JOBS = 8
 LEFT_OUT = {"build", ".git"}
 TEMPORARY = shutil.ignore_patterns(".*.tmp", ".*.swp", "*~")
 
@@ -119,7 +119,8 @@ def clean_environment():
 
 def run_make(copy, test, seed, timeout, log_path):
     """Run one test in a copy; return the exit code, or None on a wall-clock time-out."""
-    command = ["make", "test", f"TEST={test}", f"SEED={seed}"]
+    # Each copy runs once, so it keeps no compiled designs for later runs
+    command = ["make", "test", f"TEST={test}", f"SEED={seed}", "TEST_CACHE="]
     with open(log_path, "w") as log:
         log.write("$ " + " ".join(command) + "\n")
         log.flush()
@@ -176,6 +177,40 @@ def run_baseline(tests, seed, timeout, build, jobs):
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         return dict(pool.map(one, tests))
+
+
+def read_baseline(path, tests, seed):
+    """Results of the named tests from a test run of the same tree, by name and seed."""
+    lanes = {}
+    with open(os.path.join(ROOT, "dv", "tests.list")) as handle:
+        for line in handle:
+            words = line.split("#", 1)[0].split()
+            if len(words) == 4:
+                lanes[words[0]] = words[2]
+    found = {}
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if len(words) == 4 and words[0] in tests and words[1:3] == [lanes.get(words[0]), str(seed)]:
+                found[words[0]] = {"PASS": "passed", "FAIL": "failed"}.get(words[3], "failed")
+    return found
+
+
+def read_times(paths):
+    """Seconds per test of an earlier test run: the first of the files that exists."""
+    for path in paths:
+        if os.path.isfile(path):
+            times = {}
+            with open(path) as handle:
+                for line in handle:
+                    words = line.split()
+                    if len(words) == 2:
+                        try:
+                            times[words[0]] = float(words[1])
+                        except ValueError:
+                            pass
+            return times
+    return {}
 
 
 def file_list(root):
@@ -543,6 +578,12 @@ def main():
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per mutant")
     parser.add_argument("--no-baseline", action="store_true",
                         help="skip the check that every named test passes without a fault")
+    parser.add_argument("--baseline-results",
+                        help="results file of a test run of the same tree, whose passes and failures "
+                             "of the named tests stand for their baseline runs")
+    parser.add_argument("--times", action="append", default=[],
+                        help="seconds per test of an earlier run, for longest-first order; the "
+                             "first file that exists is read")
     args = parser.parse_args()
     signal.signal(signal.SIGTERM, stop)
     signal.signal(signal.SIGINT, stop)
@@ -569,7 +610,16 @@ def main():
     tests = sorted({row["test"] for row in rows} & registered)
     baseline = {test: "not run" for test in tests}
     if not args.no_baseline:
-        baseline = run_baseline(tests, args.seed, args.timeout, args.build, jobs)
+        known = {}
+        if args.baseline_results:
+            if not os.path.isfile(args.baseline_results):
+                sys.exit(f"run: no results file {args.baseline_results}")
+            known = read_baseline(args.baseline_results, tests, args.seed)
+            for test in sorted(known):
+                say(f"baseline  {test:24} {known[test]} in {args.baseline_results}")
+        baseline = run_baseline([test for test in tests if test not in known], args.seed,
+                                args.timeout, args.build, jobs)
+        baseline.update(known)
     for test in sorted({row["test"] for row in rows} - registered):
         say(f"baseline  {test:24} not in dv/tests.list")
         baseline[test] = "unregistered"
@@ -592,8 +642,11 @@ def main():
             f"{row['file']}:{row['line']}  {detail}")
         return row["id"], outcome
 
+    # Start the mutants of the longest tests first, so that the short ones fill the end
+    times = read_times(args.times)
+    ordered = sorted(rows, key=lambda row: -times.get(row["test"], 0.0))
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for mutant, outcome in pool.map(one, rows):
+        for mutant, outcome in pool.map(one, ordered):
             results[mutant] = outcome
 
     # Record and summarise
