@@ -187,6 +187,11 @@ module oph_cover_pair
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     i_select_stage && (i_select & (i_pending | i_due)) != '0);
 
+  // A record selected in the cycle it falls due, which would otherwise be its expiry
+  c_selected_when_due :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_select_stage && (i_select & i_due & ~i_pending) != '0);
+
 endmodule
 
 bind oph_pair oph_cover_pair #(

@@ -1,0 +1,1 @@
+dv/cover/oph_cover_limit.sv
