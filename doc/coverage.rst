@@ -51,7 +51,18 @@ model exits with 0 and its log holds ``TEST PASSED`` and no ``TEST FAILED``.
      - Builds and tests run at a time
    * - ``COVERAGE_BUILD_JOBS``
      - 2
-     - Compiler jobs of each model build
+     - Compiler jobs of each model build other than the top-level model
+   * - ``COVERAGE_TOP_BUILD_JOBS``
+     - ``COVERAGE_JOBS``
+     - Compiler jobs of the top-level model build
+   * - ``COVERAGE_JOBS_FILE``
+     - empty
+     - A file whose number, when set, replaces ``COVERAGE_JOBS`` while the
+       step runs, so that the step can take the cores of the other CI steps
+       as they end
+   * - ``COVERAGE_BENCH_C_FLAGS``
+     - ``hist:-O1 formal:-O1``
+     - C++ flags of one bench's models, as ``BENCH:FLAGS``
    * - ``COVERAGE_LANES``
      - ``top:2``
      - Lane counts of a bench's models, as ``BENCH:L1,L2``. The bench's tests
@@ -61,13 +72,16 @@ model exits with 0 and its log holds ``TEST PASSED`` and no ``TEST FAILED``.
      - Seconds for each model build and each test. A build or test that runs
        longer is stopped with every compiler job that it started
 
-The models are compiled at ``-O0``. The top-level testbench becomes one very
-large C++ function. At ``-O0`` it compiled in 1,268 s in the run below, on a
-shared machine, and an earlier version of it had not finished after 17 minutes
-at ``-O1``, while the tests themselves run in seconds. The top-level model is started first, because it
-and its tests are the longest path of the run. Verilator keeps each model's
-objects in ``build/coverage/model``, so a model whose sources have not changed
-since the last run is rebuilt in about a second.
+The models are compiled at ``-O0``, except those of the histogram and formal
+benches, which are compiled at ``-O1`` because their runs take longer than an
+optimized build. The top-level testbench becomes one very large C++
+function. At ``-O0`` it compiled in 1,268 s in the run below, on a shared
+machine, and an earlier version of it had not finished after 17 minutes at
+``-O1``, while the tests themselves run in seconds. The top-level model is
+started first, because it and its tests are the longest path of the run.
+Verilator keeps each model's objects in ``build/coverage/model``, so a model
+whose sources have not changed since the last run is rebuilt in about a
+second.
 
 Models and lane counts
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -95,6 +109,15 @@ Models and lane counts
      - 2
      - As registered
    * - ``ecc``
+     - 2
+     - As registered
+   * - ``hist``
+     - 2
+     - As registered
+   * - ``limit``
+     - 2
+     - As registered
+   * - ``pair``
      - 2
      - As registered
 
@@ -371,24 +394,31 @@ and two coverage jobs, in 2,630 s. No test is left out
 
 Every missed point of the RAM wrappers lies in their simulation-only backdoor,
 which the testbenches use to read, write and flip words of the memories. No
-CI test calls the backdoor of ``oph_ram_1r1w`` (the record buffer) or
-``backdoor_write`` of ``oph_ram_sp``. A test that flips or reads a record
-buffer word through the backdoor would reach the first, and a test that
-preloads a model memory through the backdoor would reach the second.
+CI test calls the backdoor of ``oph_ram_1r1w`` (the record FIFO and the ch2
+record buffer) or ``backdoor_write`` of ``oph_ram_sp``. A test that flips or
+reads a record word through the backdoor would reach the first, and a test
+that preloads a model memory through the backdoor would reach the second.
 
-Verilator 5.052 places no counter in an ``if`` arm that ends in ``return``, so
-such an arm reads as missed even when it runs. The one missed line and branch
-of ``oph_hist.sv`` (lines 577 and 578, the bin of a negative difference in the
-rule that its assertion checks) are such an arm. This is also the case for
-the case items at lines 150 to 153 of ``oph_ram_sp.sv`` (the backdoor read,
-which the engine and top-level tests run through ``backdoor_read`` and
+Verilator 5.052 places no counter in an ``if`` arm or a case item that ends
+in ``return``, so such an arm reads as missed even when it runs. This is the
+case for the case items at lines 150 to 153 of ``oph_ram_sp.sv`` (the backdoor
+read, which the engine and top-level tests run through ``backdoor_read`` and
 ``backdoor_flip``). These points are left in the figures as missed and are not
 waived.
 
-The missed line of ``oph_reduce.sv`` (line 158) is the body of a loop that
-copies the flags through stages past the adder tree. With ``STAGES`` equal to
-``TREE_LEVELS + 2`` the loop has no pass, so the line is dead code. It is
-left in the figures as missed and listed in the README's known issues.
+The ``default`` arm of the read select at line 118 of ``oph_csr_limit.sv`` is
+dead code. The array field of an address in the limit block has two bits, and
+the four arrays (``LIMIT_CTRL``, ``LIMIT_PERIOD``, ``LIMIT_BURST`` and
+``LIMIT_LEVEL``) name all four values, so ``dv/coverage_waivers.txt`` waives
+it.
+
+The ``else`` branch at line 346 of ``oph_pair.sv`` holds a record's age at its
+largest value, 65,535. It is taken only by a record that is still held 65,535
+cycles after its last beat: one that is not selected while ``CH2_AGE`` is
+65,535 (its reset value), or one selected by an event whose deciding beat
+comes that late. No CI test keeps a record that long. A record buffer unit
+test that leaves one record for 65,536 cycles with ``CH2_AGE`` at its reset
+value would reach it.
 
 Every line and branch of the scrubber, the injection, the lanes' scrub reads
 and write-back queues, the register block's scrub and injection registers and
@@ -482,13 +512,15 @@ Each cover point of the test plan is a labelled ``cover property`` in a bind
 module under ``dv/cover/``. A bind module watches the ports of one unit and a
 few of its named registers, and it is bound to every instance of that unit.
 The benches list the bind modules in their file lists (``dv/cover/top.f``,
-``engine.f`` and ``load.f``), so the simulator of ``make test`` compiles and
-runs them too, and Verilator counts them with ``--coverage-user``. A bench
-whose file list does not name ``dv/cover/BENCH.f`` gets that list added to its
-coverage model. This brings ``oph_cover_scrub`` into the scrubber's own
-testbench (``scrub.f``) and the lane and leaf bind modules into the formal
-bench (``formal.f``), which holds a lane and its leaf in ``formal_writeback``.
-The two saturation covers of ``oph_reduce`` itself are counted the same way.
+``engine.f`` and ``load.f``, and ``oph_cover_pair.sv`` in the record buffer's
+bench), so the simulator of ``make test`` compiles and runs them too, and
+Verilator counts them with ``--coverage-user``. A bench whose file list does
+not name ``dv/cover/BENCH.f`` gets that list added to its coverage model. This
+brings ``oph_cover_scrub`` into the scrubber's own testbench (``scrub.f``),
+``oph_cover_limit`` into the limiter's (``limit.f``), and the lane and leaf
+bind modules into the formal bench (``formal.f``), which holds a lane and its
+leaf in ``formal_writeback``. The two saturation covers of ``oph_reduce``
+itself are counted the same way.
 
 The swap points of the model banks are in ``oph_cover_bank``, which is bound
 to ``oph_ingest`` beside ``oph_cover_ingest``, because the ingest checks the
@@ -500,11 +532,31 @@ covered twice: per memory where the walk's decoder of a level or of the leaf
 classifies a word that the walk read, three cycles after the read, and as
 node or leaf reports where they leave the engine for the logs.
 
+The trigger limit points are in ``oph_cover_limit``, bound to ``oph_limit``. It
+reads the decision, the settings from the register block, and the settings in
+effect, the level, the period counter's flags and the add and take of each
+bucket. A ``LIMIT_BURST`` or ``LIMIT_PERIOD`` write is seen in the cycle in
+which the new value reaches the limiter and differs from the value in effect,
+or with the period write pulse. A limit across a swap is found by
+``oph_cover_top``, bound to ``oph_top``, which keeps the bank of the decision
+that took each bucket's last token. Only a swap puts decisions of both banks in
+the decided stream, so a decision limited by an empty bucket whose last token
+the other bank took is such a limit. The point is not on the limiter, because
+the limiter's own bench sends decisions of random banks and would hit it
+without a swap. The ``LIMIT_MAP`` write held for the inactive bank is seen in
+the register block, by ``oph_cover_csr_decision`` bound to
+``oph_csr_decision``. The second channel's points are in ``oph_cover_pair``,
+bound to ``oph_pair``, which reads the record framing, the entry masks of the
+expiry and the stages of the match.
+
 A cover property counts every clock cycle in which it matches, outside reset
 unless it watches the reset. Verilator adds up the counts of one label over
 every instance and every run: a label in a generate loop or in an arrayed
 instance gets one count. ``make coverage`` therefore reports each label once,
-with the sum.
+with the sum. A case that must be hit once per instance, such as a limited
+decision of each of the eight buckets, has one label per instance
+(``c_limited_bucket_0`` to ``c_limited_bucket_7``), as the bank 1 points have
+one per engine.
 
 The properties use plain expressions, ``##1`` and consecutive repetition
 (``[*N]``). With Verilator 5.052 on this machine, a small check counted such
@@ -515,7 +567,15 @@ not check them.
 
 The hit counts below are from the run of the final RTL (Figures), in which
 every one of the 151 cover points was hit. ``make coverage`` writes them to
-``build/coverage/covers.txt``.
+``build/coverage/covers.txt``. The rows of the trigger limits and the second
+channel (``oph_cover_limit``, ``oph_cover_pair``, ``oph_cover_csr_decision``,
+``oph_cover_top`` and the three ``LIMIT_PERIOD`` and ch2 rows of
+``oph_cover_csr``) give the hits of a separate run with seed 1: every CI test
+of the limiter and record buffer benches, and ``limit_full_rate``,
+``limit_writes``, ``limit_reset``, ``ch2_edges``, ``ch2_ctrl``, ``ch2_reset``
+and ``ch2_full_rate`` on the 2-lane top-level model. Other top-level tests add to
+some of these counts in a full run. The window points count the waiting
+records in the cycle of a compare.
 
 .. list-table:: Cover points and their hits, seed 1
    :header-rows: 1
@@ -676,6 +736,22 @@ every one of the 151 cover points was hit. ``make coverage`` writes them to
      - A read of the histogram window waits for the unit's answer
      - 107,780
      - ``hist_control``, ``fence_random``, ``hist_swap``
+   * - ``oph_cover_csr.c_limit_period_rewrite``
+     - A ``LIMIT_PERIOD`` write of the value it holds, which is still reported to the limiter
+     - 68
+     - ``limit_writes``
+   * - ``oph_cover_csr.c_ch2_beat_clamped``
+     - A ``CH2_CTRL`` write of ``BEAT`` 7, stored as 6
+     - 1
+     - ``ch2_ctrl``
+   * - ``oph_cover_csr.c_ch2_expired_several``
+     - Several ch2 records expire in one cycle, counted at once
+     - 12
+     - ``ch2_ctrl``, ``ch2_edges``
+   * - ``oph_cover_csr_decision.c_limit_map_held_inactive``
+     - A ``LIMIT_MAP`` write to the inactive bank held while events of that bank are in flight
+     - 64
+     - ``limit_writes``
    * - ``oph_cover_decide.c_trigger_pass``
      - A decision that passes its threshold
      - 36,825
@@ -976,6 +1052,118 @@ every one of the 151 cover points was hit. ``make coverage`` writes them to
      - A flush drops queued leaf write-backs
      - 9
      - ``formal_writeback``
+   * - ``oph_cover_limit.c_limited_bucket_0``
+     - A decision limited by bucket 0
+     - 3,067
+     - ``limit_unit_random``, ``formal_limit``, ``limit_reset``
+   * - ``oph_cover_limit.c_limited_bucket_1``
+     - A decision limited by bucket 1
+     - 2,792
+     - ``limit_unit_random``, ``formal_limit``, ``limit_writes``
+   * - ``oph_cover_limit.c_limited_bucket_2``
+     - A decision limited by bucket 2
+     - 2,657
+     - ``limit_unit_random``, ``formal_limit``, ``limit_writes``
+   * - ``oph_cover_limit.c_limited_bucket_3``
+     - A decision limited by bucket 3
+     - 3,349
+     - ``limit_unit_random``, ``formal_limit``, ``limit_full_rate``
+   * - ``oph_cover_limit.c_limited_bucket_4``
+     - A decision limited by bucket 4
+     - 2,437
+     - ``limit_unit_random``, ``formal_limit``, ``limit_full_rate``
+   * - ``oph_cover_limit.c_limited_bucket_5``
+     - A decision limited by bucket 5
+     - 2,850
+     - ``limit_unit_random``, ``formal_limit``, ``limit_full_rate``
+   * - ``oph_cover_limit.c_limited_bucket_6``
+     - A decision limited by bucket 6
+     - 2,386
+     - ``limit_unit_random``, ``formal_limit``, ``limit_unit_edges``
+   * - ``oph_cover_limit.c_limited_bucket_7``
+     - A decision limited by bucket 7
+     - 2,618
+     - ``limit_unit_random``, ``formal_limit``, ``limit_full_rate``
+   * - ``oph_cover_limit.c_map_none``
+     - A passing decision whose ``LIMIT_MAP`` entry names no bucket
+     - 8,293
+     - ``limit_unit_random``, ``formal_limit``, ``limit_full_rate``
+   * - ``oph_cover_limit.c_not_passed``
+     - A decision that does not pass, mapped to an enabled bucket
+     - 12,569
+     - ``limit_unit_random``, ``formal_limit``, ``limit_full_rate``
+   * - ``oph_cover_limit.c_take_and_add``
+     - A take and a token add of one bucket in one cycle
+     - 1,345
+     - ``formal_limit``, ``limit_unit_random``, ``limit_unit_edges``
+   * - ``oph_cover_limit.c_token_full``
+     - A token due to a full bucket
+     - 483,951
+     - ``limit_unit_random``, ``formal_limit``, ``limit_unit_edges``
+   * - ``oph_cover_limit.c_burst_add_below``
+     - A new ``LIMIT_BURST`` below ``LEVEL`` takes effect in the cycle of a token add
+     - 181
+     - ``formal_limit``, ``limit_unit_random``, ``limit_unit_burst_offsets``
+   * - ``oph_cover_limit.c_burst_add_at``
+     - The same with the new burst equal to ``LEVEL``
+     - 28
+     - ``formal_limit``, ``limit_unit_burst_offsets``, ``limit_unit_random``
+   * - ``oph_cover_limit.c_burst_add_above``
+     - The same with the new burst above ``LEVEL``
+     - 134
+     - ``formal_limit``, ``limit_unit_random``, ``limit_unit_burst_offsets``
+   * - ``oph_cover_limit.c_burst_take_below``
+     - A new ``LIMIT_BURST`` below ``LEVEL`` takes effect in the cycle of a take
+     - 94
+     - ``formal_limit``, ``limit_unit_burst_offsets``, ``limit_unit_random``
+   * - ``oph_cover_limit.c_burst_take_at``
+     - The same with the new burst equal to ``LEVEL``
+     - 22
+     - ``limit_unit_burst_offsets``, ``formal_limit``
+   * - ``oph_cover_limit.c_burst_take_above``
+     - The same with the new burst above ``LEVEL``
+     - 136
+     - ``formal_limit``, ``limit_unit_burst_offsets``, ``limit_unit_random``
+   * - ``oph_cover_limit.c_period_rewrite``
+     - A ``LIMIT_PERIOD`` write to a running bucket that keeps its next token
+     - 7,982
+     - ``formal_limit``, ``limit_unit_random``, ``limit_unit_period_rewrite``
+   * - ``oph_cover_limit.c_period_nearer``
+     - A ``LIMIT_PERIOD`` write to a running bucket that brings its next token nearer
+     - 5,585
+     - ``formal_limit``, ``limit_unit_random``, ``limit_unit_long_period``
+   * - ``oph_cover_limit.c_period_from_zero``
+     - A ``LIMIT_PERIOD`` write that starts the count of an enabled bucket with period 0
+     - 842
+     - ``limit_unit_random``, ``formal_limit``, ``limit_unit_long_period``
+   * - ``oph_cover_limit.c_period_same_at_due``
+     - A ``LIMIT_PERIOD`` rewrite with the same value in the cycle a token is due
+     - 128
+     - ``limit_unit_random``, ``formal_limit``, ``limit_unit_period_rewrite``
+   * - ``oph_cover_limit.c_period_larger_at_due``
+     - A ``LIMIT_PERIOD`` rewrite with a larger value in the cycle a token is due
+     - 1,470
+     - ``limit_unit_random``, ``formal_limit``, ``limit_unit_edges``
+   * - ``oph_cover_limit.c_period_to_zero``
+     - A ``LIMIT_PERIOD`` write of 0 that stops a running count
+     - 776
+     - ``formal_limit``, ``limit_unit_random``, ``limit_unit_long_period``
+   * - ``oph_cover_limit.c_period_zero_take``
+     - A take from a bucket with period 0, whose tokens came from its enable
+     - 1,142
+     - ``limit_unit_random``, ``formal_limit``, ``limit_unit_edges``
+   * - ``oph_cover_limit.c_burst_zero_limited``
+     - A decision limited by an enabled bucket with burst 0
+     - 8,359
+     - ``limit_unit_random``, ``formal_limit``, ``limit_writes``
+   * - ``oph_cover_limit.c_enable_meets_decision``
+     - A bucket enabled in the cycle a decision reads it
+     - 55
+     - ``formal_limit``, ``limit_unit_random``, ``limit_unit_edges``
+   * - ``oph_cover_limit.c_disable_meets_decision``
+     - A bucket disabled in the cycle a decision reads it
+     - 51
+     - ``formal_limit``, ``limit_unit_random``, ``limit_unit_edges``
    * - ``oph_cover_load.c_load_done``
      - A load ends without error
      - 346
@@ -1052,6 +1240,134 @@ every one of the 151 cover points was hit. ``make coverage`` writes them to
      - Reset while a load runs
      - 3
      - ``swap_reset``, ``reset_short``, ``reset_load``
+   * - ``oph_cover_pair.c_end_matched``
+     - A record ends matched
+     - 4,241
+     - ``ch2_full_rate``, ``ch2_edges``, ``pair_unit_random``
+   * - ``oph_cover_pair.c_end_discarded``
+     - A record ends discarded
+     - 1,171
+     - ``ch2_edges``, ``formal_pair``, ``pair_unit_random``
+   * - ``oph_cover_pair.c_end_expired_age``
+     - A record expires by age
+     - 2,578
+     - ``formal_pair``, ``pair_unit_random``, ``ch2_edges``
+   * - ``oph_cover_pair.c_end_expired_disabled``
+     - A record expires because ``ENABLE`` is 0
+     - 350
+     - ``pair_unit_random``, ``formal_pair``, ``pair_unit_enable``
+   * - ``oph_cover_pair.c_end_expired_several``
+     - Several records expire in one cycle
+     - 491
+     - ``pair_unit_random``, ``formal_pair``, ``pair_unit_enable``
+   * - ``oph_cover_pair.c_end_dropped_disabled``
+     - A record dropped at its first beat because ``ENABLE`` is 0
+     - 3,015
+     - ``formal_pair``, ``pair_unit_random``, ``ch2_ctrl``
+   * - ``oph_cover_pair.c_end_dropped_full``
+     - A record dropped at its first beat because all 32 entries are held
+     - 2,428
+     - ``pair_unit_random``, ``formal_pair``, ``pair_unit_full``
+   * - ``oph_cover_pair.c_end_dropped_arriving``
+     - A record dropped after its first beat because ``ENABLE`` was cleared
+     - 92
+     - ``pair_unit_random``, ``formal_pair``, ``pair_unit_enable``
+   * - ``oph_cover_pair.c_end_framing_first``
+     - A framing error, ``TLAST`` on the first beat
+     - 6,570
+     - ``formal_pair``, ``pair_unit_random``, ``pair_unit_framing``
+   * - ``oph_cover_pair.c_end_framing_second``
+     - A framing error, no ``TLAST`` on the second beat
+     - 1,269
+     - ``formal_pair``, ``pair_unit_random``, ``pair_unit_framing``
+   * - ``oph_cover_pair.c_place_after_full``
+     - A record placed in the entry freed in the cycle after a drop on a full buffer
+     - 19
+     - ``formal_pair``, ``pair_unit_full``, ``pair_unit_expiry``
+   * - ``oph_cover_pair.c_oldest_of_several``
+     - The oldest of three or more candidates selected, not in the lowest of their entries
+     - 125
+     - ``pair_unit_random``, ``pair_unit_oldest``, ``formal_pair``
+   * - ``oph_cover_pair.c_window_x_on_low``
+     - A waiting record on the low bound of the X window
+     - 438
+     - ``pair_unit_window``, ``ch2_full_rate``, ``formal_pair``
+   * - ``oph_cover_pair.c_window_x_past_low``
+     - A waiting record one below the low bound of the X window
+     - 86
+     - ``formal_pair``, ``pair_unit_window``, ``ch2_edges``
+   * - ``oph_cover_pair.c_window_x_on_high``
+     - A waiting record on the high bound of the X window
+     - 483
+     - ``ch2_full_rate``, ``pair_unit_window``, ``ch2_edges``
+   * - ``oph_cover_pair.c_window_x_past_high``
+     - A waiting record one above the high bound of the X window
+     - 87
+     - ``formal_pair``, ``pair_unit_window``, ``ch2_edges``
+   * - ``oph_cover_pair.c_window_x_zero``
+     - A waiting record at X 0 with the low bound of the window at 0
+     - 8
+     - ``pair_unit_window``, ``ch2_edges``, ``formal_pair``
+   * - ``oph_cover_pair.c_window_x_top``
+     - A waiting record at the largest X with the high bound there
+     - 6
+     - ``pair_unit_window``, ``ch2_edges``
+   * - ``oph_cover_pair.c_window_x_below_zero``
+     - The X window reaching below 0, with a record inside it
+     - 304
+     - ``formal_pair``, ``pair_unit_window``, ``ch2_edges``
+   * - ``oph_cover_pair.c_window_x_above_top``
+     - The X window reaching above the largest X, with a record inside it
+     - 16
+     - ``pair_unit_window``, ``ch2_edges``
+   * - ``oph_cover_pair.c_window_y_on_low``
+     - A waiting record on the low bound of the Y window
+     - 579
+     - ``ch2_full_rate``, ``pair_unit_window``, ``formal_pair``
+   * - ``oph_cover_pair.c_window_y_past_low``
+     - A waiting record one below the low bound of the Y window
+     - 77
+     - ``formal_pair``, ``pair_unit_window``, ``pair_unit_random``
+   * - ``oph_cover_pair.c_window_y_on_high``
+     - A waiting record on the high bound of the Y window
+     - 590
+     - ``ch2_full_rate``, ``pair_unit_window``, ``formal_pair``
+   * - ``oph_cover_pair.c_window_y_past_high``
+     - A waiting record one above the high bound of the Y window
+     - 76
+     - ``formal_pair``, ``pair_unit_window``, ``pair_unit_random``
+   * - ``oph_cover_pair.c_window_y_zero``
+     - A waiting record at Y 0 with the low bound of the window at 0
+     - 10
+     - ``pair_unit_window``, ``formal_pair``, ``ch2_edges``
+   * - ``oph_cover_pair.c_window_y_top``
+     - A waiting record at the largest Y with the high bound there
+     - 7
+     - ``pair_unit_window``, ``ch2_edges``
+   * - ``oph_cover_pair.c_window_y_below_zero``
+     - The Y window reaching below 0, with a record inside it
+     - 319
+     - ``formal_pair``, ``pair_unit_window``, ``ch2_edges``
+   * - ``oph_cover_pair.c_window_y_above_top``
+     - The Y window reaching above the largest Y, with a record inside it
+     - 16
+     - ``pair_unit_window``, ``ch2_edges``
+   * - ``oph_cover_pair.c_due_at_compare``
+     - A record falls due in the cycle of a compare
+     - 377
+     - ``formal_pair``, ``pair_unit_random``, ``ch2_edges``
+   * - ``oph_cover_pair.c_pending_expired``
+     - A record kept pending over a match expires after it
+     - 494
+     - ``formal_pair``, ``pair_unit_random``, ``ch2_edges``
+   * - ``oph_cover_pair.c_pending_selected``
+     - A record selected while it is due or pending expiry
+     - 101
+     - ``formal_pair``, ``pair_unit_enable``, ``ch2_ctrl``
+   * - ``oph_cover_pair.c_selected_when_due``
+     - A record selected in the cycle it falls due, in which it would otherwise expire
+     - 34
+     - ``formal_pair``, ``pair_unit_random``, ``pair_unit_enable``
    * - ``oph_cover_rec.c_fifo_full``
      - The record FIFO holds 42 records with the sink stalled
      - 3,082
@@ -1120,6 +1436,10 @@ every one of the 151 cover points was hit. ``make coverage`` writes them to
      - An injection read waits for the bank's write-backs
      - 4,387
      - ``scrub_random``, ``formal_scrub``, ``scrub_inject_32``
+   * - ``oph_cover_top.c_limited_across_swap``
+     - A decision limited by an empty bucket whose last token a decision of the other bank took
+     - 20
+     - ``limit_full_rate``
    * - ``oph_reduce.c_saturate_high``
      - The same per class, in the RTL (``c_saturate_high``)
      - 5,866
@@ -1191,6 +1511,18 @@ Known issues
   once each, by ``fence_load`` and ``fence_limits``. If one of those tests
   stops reaching its case, ``make coverage`` fails on these points.
 - ``c_write_held_swap`` is hit by ``formal_csr`` and, at top level, only by
-  ``swap_write_hold`` in a single cycle. ``c_fence_refused_clear`` is hit by
-  ``formal_csr`` only, because no top-level test clears a refusal in the
-  cycle it is set.
+  ``swap_write_hold`` in a single cycle. ``c_fence_refused_clear`` was hit by
+  ``formal_csr`` only in version 1.5, because no top-level test clears a
+  refusal in the cycle it is set, and by no test in the coverage run of this
+  version's RTL. ``make coverage`` fails on it until a test reaches it again.
+- ``c_limited_across_swap`` is hit by ``limit_full_rate`` alone. The swap of
+  ``limit_writes`` meets bucket 0 with a burst of 0, so no decision of bank 0
+  takes a token before it, and ``limit_reset`` has no swap. In the coverage run
+  of this version's RTL, ``limit_full_rate`` failed at 2 lanes (its plan placed
+  the background load's end for 32 lanes), and ``make coverage`` fails on this
+  point whenever that test fails or stops reaching the case. A ``limit_writes``
+  epoch that lets bank 0 empty a bucket before the swap, with bank 1's map
+  sending a passing class to that bucket, would hit it too.
+- ``c_limit_map_held_inactive`` is hit by ``limit_writes`` alone, in its one
+  held ``LIMIT_MAP`` write after the swap. ``c_burst_take_at`` is hit by the
+  limiter's bench only (``limit_unit_burst_offsets`` and ``formal_limit``).
