@@ -443,6 +443,11 @@ STORM_REGION = 0
 STORM_CLASS = 3
 STORM_BIAS = 1 << 22
 
+# The background load starts here at the earliest, and its quiet tail starts this long after
+# the last planned write before the swap at the earliest
+SHADOW_EARLIEST = 340
+TAIL_AFTER_WRITES = 100
+
 
 def limit_full_rate(g, inputs, count_a=700, count_fence=120, count_b=450):
     rng = inputs.rng
@@ -461,13 +466,22 @@ def limit_full_rate(g, inputs, count_a=700, count_fence=120, count_b=450):
     # Timeline of the epoch, cycles from its anchor
     e_start = 40
     enable_at = 300
-    shadow_at = 340
     first_beat = 500
-    load_quiet = (shadow_at - 30, shadow_at + 200)
-    # The background load ends within the quiet tail, whose start follows the image length
-    tail_from = shadow_at + model.padded_image_beats(lanes) - 432
-    tail_to = tail_from + 9000
     fence_at = 5200
+    unfence_at = fence_at + 2 * EVENT_CYCLES * count_fence
+    mid = first_beat + (fence_at - first_beat) // 2
+    late_period_at = unfence_at + 3000
+
+    # The background load ends within the quiet tail, whose start follows the image length.
+    # Start a short image's load later, so that the load still spans the unfence and the last
+    # write under traffic and the tail comes after them.
+    load_floor = model.padded_image_beats(lanes) - 432
+    tail_from = max(SHADOW_EARLIEST + load_floor, late_period_at + TAIL_AFTER_WRITES)
+    shadow_at = tail_from - load_floor
+    tail_to = tail_from + 9000
+    load_quiet = (shadow_at - 30, shadow_at + 200)
+    g.progress(f"limit_full_rate: background load from cycle {shadow_at}, quiet tail from "
+               f"{tail_from} to {tail_to}")
     count_late = (tail_to + 200 - first_beat) // EVENT_CYCLES
     total = count_a + count_fence + count_late + count_b + 400
 
@@ -506,7 +520,6 @@ def limit_full_rate(g, inputs, count_a=700, count_fence=120, count_b=450):
     e.quiet = [load_quiet, (tail_from, tail_to)]
 
     # Traffic through the fence and the load up to the swap, then in bank 1
-    unfence_at = fence_at + 2 * EVENT_CYCLES * count_fence
     e.write(fence_at, FENCE_CTRL, FENCE_ENGINE_1)
     e.write(unfence_at, FENCE_CTRL, 0)
     e.add_traffic(events, first_beat)
@@ -537,12 +550,11 @@ def limit_full_rate(g, inputs, count_a=700, count_fence=120, count_b=450):
     e.write(enable_at, limit.LIMIT_CTRL, 0xFF)
 
     # Writes under traffic: a period and a burst changed, the cause cleared
-    mid = first_beat + (fence_at - first_beat) // 2
     e.write(mid, limit.period_address(5), periods[5] * 3 // 2)
     e.write(mid + 400, limit.burst_address(2), bursts[2] + 3)
     e.write(mid + 900, limit.period_address(STORM_CLASS), periods[STORM_CLASS] * 2)
     e.write(mid + 1300, IRQ_STATUS, IRQ_LIMIT_BIT)
-    e.write(unfence_at + 3000, limit.period_address(1), max(9, periods[1] - 37))
+    e.write(late_period_at, limit.period_address(1), max(9, periods[1] - 37))
 
     # Writes after the swap: another period, a burst, the cause cleared again
     after = e.firsts[swap_index] + 600
@@ -854,10 +866,70 @@ def limit_reset(g, inputs):
                f"{int(decisions['limited'].sum())} of {len(decisions)} limited after it")
 
 
+# ---------------------------------------------------------------------------
+# LIMIT_COUNT of every bucket at its limit, past it and cleared around an increment
+
+
+# Cases per bucket: two that time the increment, three past the limit, three clears
+COUNT_CASES = 8
+
+
+def limit_counters(g, inputs):
+    lanes = inputs.lanes
+    ens = inputs.ensemble()
+    image = inputs.add_ensemble_image(ens)
+    classes = [0, 1, 2, 3]
+    config = all_pass_config(classes, [1, 2, 3, 4])
+    config_index = inputs.add_config(config)
+    inputs.add_variant(image, config_index, 0)
+    identity = [limit.MAP_RESET] * model.NUM_REGIONS
+    plan = Plan(g, inputs, [(image, config_index), (image, config_index)], [identity, identity])
+
+    # Bucket b takes the passing decisions of region b mod 4, whose map the testbench writes
+    # before the bucket's cases
+    regions = [b % model.NUM_REGIONS for b in range(limit.NUM_BUCKETS) for _ in range(COUNT_CASES)]
+    maps = [limit.map_value([b] * model.NUM_CLASSES) for b in range(limit.NUM_BUCKETS)]
+    first_segment = plan.segment
+    indices = []
+    events = events_of_regions(inputs, ens, regions)
+    for k in range(len(regions)):
+        _, index = plan.add_unit(events[k:k + 1], [0] * model.BEATS_PER_EVENT, g.LIVE)
+        indices.append(index)
+
+    # Every bucket enabled with burst and period 0 limits every passing decision
+    decisions = model.decisions_from_scores(model.scores(ens, events, lanes), events, config)
+    triggers = [EPOCH_BEFORE * (k + 2) for k in range(len(indices))]
+    writes = [limit.Write(EPOCH_BEFORE // 2, limit.LIMIT_CTRL, limit.CTRL_ENABLE_MASK)]
+    for b in range(limit.NUM_BUCKETS):
+        writes.append(limit.Write(triggers[b * COUNT_CASES] - EPOCH_BEFORE // 2,
+                                  limit.map_address(0, b % model.NUM_REGIONS), maps[b]))
+    decisions, limits, _ = limit.limit_decisions(decisions, triggers, writes,
+                                                 limit.Limits(0), triggers[-1] + 1)
+    if not decisions["limited"].all():
+        raise SystemExit("gen: the model passes a decision of an empty bucket")
+    for index, d in zip(indices, decisions):
+        plan.expected[index] = d
+    plan.totals["decisions"] = len(decisions)
+    plan.totals["limited"] = int(decisions["limited"].sum())
+    counts = [limits.count_at(b, triggers[-1] + 1) for b in range(limit.NUM_BUCKETS)]
+    if counts != [COUNT_CASES] * limit.NUM_BUCKETS:
+        raise SystemExit(f"gen: the model counts {counts} limited decisions per bucket")
+
+    m = inputs.manifest
+    m["limit_counters_segment"] = first_segment
+    m["limit_counters_cases"] = COUNT_CASES
+    for b in range(limit.NUM_BUCKETS):
+        m[f"limit_counters_map_{b}"] = maps[b]
+    plan.write()
+    g.progress(f"limit_counters: {COUNT_CASES} limited decisions per bucket, segments "
+               f"{first_segment} to {plan.segment - 1}")
+
+
 def tests(g):
     """Tests to add to the generator's table, given the generator module."""
     return {
         "limit_full_rate": lambda inputs: limit_full_rate(g, inputs),
         "limit_writes": lambda inputs: limit_writes(g, inputs),
         "limit_reset": lambda inputs: limit_reset(g, inputs),
+        "limit_counters": lambda inputs: limit_counters(g, inputs),
     }

@@ -639,12 +639,201 @@
     limit_final();
   endtask
 
+  // -------------------------------------------------------------------------
+  // LIMIT_COUNT of every bucket at its limit
+
+  localparam logic [31:0] LIMIT_COUNT_MAX = 32'hFFFF_FFFF;
+
+  // LIMIT_COUNT after increments from a value, saturating at its limit
+  function automatic logic [31:0] limit_count_after(input logic [31:0] value, input int steps);
+    longint sum;
+    sum = longint'(value) + longint'(steps);
+    return (sum > longint'(LIMIT_COUNT_MAX)) ? LIMIT_COUNT_MAX : 32'(sum);
+  endfunction
+
+  function automatic int limit_counter_segment(input int bucket, input int case_index);
+    return int'(mf("limit_counters_segment")) + bucket * int'(mf("limit_counters_cases"))
+        + case_index;
+  endfunction
+
+  // Play one limited decision of a bucket with its first beat at a cycle, optionally with a
+  // LIMIT_COUNT read whose address handshake is at a cycle; returns the trigger cycle and the
+  // read data
+  task automatic limit_counter_case(input int bucket, input int case_index, input longint first,
+                                    input longint read_at, output longint trigger,
+                                    output logic [31:0] data);
+    int segment;
+    int seen;
+    longint ar_cycle;
+    longint rvalid_cycle;
+    segment = limit_counter_segment(bucket, case_index);
+    trigger = first + BEATS_PER_EVENT - 1 + SPEC_LATENCY;
+    data = 'x;
+    seen = limit_trig_cycle.size();
+    fork
+      u_stream.play_segment(segment, first);
+      if (read_at >= 0) begin
+        hist_read_at(limit_count_address(bucket), read_at, data, ar_cycle, rvalid_cycle);
+        if (ar_cycle != read_at) begin
+          fail($sformatf("LIMIT_COUNT[%0d] read handshake in cycle %0d, planned %0d", bucket,
+                         ar_cycle, read_at));
+        end
+      end
+    join
+    wait_decided();
+    wait_cycles(4);
+    if (u_sb.first_cycle_of(segment_first(segment)) != first) begin
+      fail($sformatf("bucket %0d case %0d: first beat in cycle %0d, planned %0d", bucket,
+                     case_index, u_sb.first_cycle_of(segment_first(segment)), first));
+    end
+    if (limit_trig_cycle.size() != seen + 1 || limit_trig_cycle[$] != trigger) begin
+      fail($sformatf("bucket %0d case %0d: %0d triggers, the last in cycle %0d, planned one in %0d",
+                     bucket, case_index, limit_trig_cycle.size() - seen, limit_trig_cycle[$],
+                     trigger));
+    end
+  endtask
+
+  task automatic limit_counter_expect(input string what, input int bucket,
+                                      input logic [31:0] value);
+    logic [31:0] data;
+    reg_read("COUNTER", data, LIMIT_COUNTER_FIRST + bucket);
+    $display("tb: LIMIT_COUNT[%0d] %s: 0x%08h", bucket, what, data);
+    if (data !== value) begin
+      fail($sformatf("LIMIT_COUNT[%0d] %s reads 0x%08h, expected 0x%08h", bucket, what, data,
+                     value));
+    end
+  endtask
+
+  // Every LIMIT_COUNT but one's reads 0
+  task automatic limit_counters_others(input string what, input int bucket);
+    logic [31:0] data;
+    int wrong;
+    wrong = 0;
+    for (int b = 0; b < LIMIT_BUCKETS; b++) begin
+      if (b == bucket) continue;
+      reg_read("COUNTER", data, LIMIT_COUNTER_FIRST + b);
+      if (data !== 0) begin
+        fail($sformatf("LIMIT_COUNT[%0d] %s of bucket %0d reads 0x%08h, expected 0", b, what,
+                       bucket, data));
+        wrong++;
+      end
+    end
+    $display("tb: the other LIMIT_COUNT %s of bucket %0d: %0d not 0", what, bucket, wrong);
+  endtask
+
+  task automatic test_limit_counters();
+    int latency;
+    int index;
+    int case_index;
+    longint first;
+    longint trigger;
+    longint target;
+    logic [31:0] data;
+    logic [31:0] expected;
+    limit_start();
+    program_config(0);
+    load(0);
+    u_host.max_delay = 0;
+    latency = limit_write_latency;
+
+    // Burst and period 0 after reset: every bucket empty once enabled
+    limit_write(LIMIT_CTRL_ADDRESS, 32'h0000_00FF);
+    for (int b = 0; b < LIMIT_BUCKETS; b++) limit_expect("enabled", limit_level_address(b), 0);
+
+    for (int bucket = 0; bucket < LIMIT_BUCKETS; bucket++) begin
+      index = LIMIT_COUNTER_FIRST + bucket;
+      limit_write(limit_map_address(0, bucket % NUM_REGIONS),
+                  32'(mf($sformatf("limit_counters_map_%0d", bucket))));
+
+      // Shown from the cycle after the trigger: a read of cycle T sees the old count, one of
+      // cycle T + 1 the new
+      case_index = 0;
+      wait_cycles(10);
+      first = cycle + 20;
+      limit_counter_case(bucket, case_index, first, first + BEATS_PER_EVENT - 2 + SPEC_LATENCY,
+                         trigger, data);
+      if (data !== 0) begin
+        fail($sformatf("LIMIT_COUNT[%0d] read in the trigger cycle %0d: 0x%08h, expected 0",
+                       bucket, trigger, data));
+      end
+      limit_counter_expect("after one limited decision", bucket, 1);
+      case_index++;
+      wait_cycles(10);
+      first = cycle + 20;
+      limit_counter_case(bucket, case_index, first, first + BEATS_PER_EVENT - 1 + SPEC_LATENCY,
+                         trigger, data);
+      if (data !== 2) begin
+        fail($sformatf("LIMIT_COUNT[%0d] read in the cycle after the trigger %0d: 0x%08h, expected 2",
+                       bucket, trigger, data));
+      end
+      case_index++;
+
+      // Up to the limit and past it
+      counter_deposit(index, LIMIT_COUNT_MAX - 1);
+      limit_counter_expect("deposited", bucket, LIMIT_COUNT_MAX - 1);
+      for (int step = 1; step <= 3; step++) begin
+        wait_cycles(10);
+        limit_counter_case(bucket, case_index, cycle + 20, -1, trigger, data);
+        case_index++;
+        limit_counter_expect($sformatf("after %0d limited decisions from 0xFFFFFFFE", step),
+                             bucket, limit_count_after(LIMIT_COUNT_MAX - 1, step));
+      end
+      limit_counters_others("beside the limit", bucket);
+
+      // Clear at the limit
+      counter_deposit(index, LIMIT_COUNT_MAX);
+      reg_write("COUNT_CLEAR", 32'h1 << index);
+      limit_counter_expect("cleared at the limit", bucket, 0);
+
+      // Clear at the limit one cycle before, in and after the first cycle that shows an
+      // increment. The increment survives a clear up to and including that cycle.
+      for (int offset = -1; offset <= 1; offset++) begin
+        counter_deposit(index, LIMIT_COUNT_MAX);
+        wait_cycles(10);
+        first = cycle + 20 + latency;
+        trigger = first + BEATS_PER_EVENT - 1 + SPEC_LATENCY;
+        target = trigger + 1 + offset;
+        fork
+          limit_counter_case(bucket, case_index, first, -1, trigger, data);
+          reg_write("COUNT_CLEAR", 32'h1 << index, -1, -1, target - latency);
+        join
+        case_index++;
+        if (last_bvalid != target) begin
+          fail($sformatf("COUNT_CLEAR BVALID at cycle %0d, planned %0d", last_bvalid, target));
+        end
+        expected = (offset <= 0) ? 32'd1 : 32'd0;
+        limit_counter_expect($sformatf("cleared %0d cycles from the first cycle of an increment",
+                                       offset), bucket, expected);
+      end
+      limit_counters_others("after the clears", bucket);
+      if (case_index != mf("limit_counters_cases")) begin
+        fail($sformatf("bucket %0d played %0d cases, the plan has %0d", bucket, case_index,
+                       mf("limit_counters_cases")));
+      end
+      $display("tb: LIMIT_COUNT[%0d] saturates at 0x%08h and clears around an increment", bucket,
+               LIMIT_COUNT_MAX);
+    end
+
+    // Nothing left in the buckets, the cause set by the limited decisions
+    for (int b = 0; b < LIMIT_BUCKETS; b++) limit_expect("at the end", limit_level_address(b), 0);
+    limit_irq_check(1);
+    $display("tb: %0d limited triggers seen, the model has %0d", limit_limited_seen,
+             mf("limit_limited"));
+    if (limit_limited_seen != mf("limit_limited")) begin
+      fail($sformatf("%0d limited triggers, the model has %0d", limit_limited_seen,
+                     mf("limit_limited")));
+    end
+    compare_generator_totals = 0;
+    final_checks();
+  endtask
+
   task automatic run_limit_test(input string name, output bit found);
     found = 1'b1;
     case (name)
       "limit_full_rate": test_limit_full_rate();
       "limit_writes": test_limit_writes();
       "limit_reset": test_limit_reset();
+      "limit_counters": test_limit_counters();
       default: found = 1'b0;
     endcase
   endtask
