@@ -10,6 +10,9 @@ module oph_tb_limit
 
   localparam int CLOCK_HIGH_PS = 870;
   localparam int CLOCK_LOW_PS = 869;
+  localparam longint CLOCK_PERIOD_PS = CLOCK_HIGH_PS + CLOCK_LOW_PS;
+  localparam longint IDLE_LONG = 65536;
+  localparam longint IDLE_SHORT = 256;
   localparam int INITIAL_RESET_CYCLES = 4;
   localparam int MAX_REPORTS = 30;
   localparam longint NO_TOKEN = -1;
@@ -277,14 +280,36 @@ module oph_tb_limit
     period_write   = '0;
   endtask
 
+  // End the driven cycle, then let the rest pass in a few delays with nothing driven. The
+  // driver then does not wake in each idle cycle, which matters over the 2^24 cycles of a
+  // long period, and the checkers still sample every edge. The delays are constants, so that
+  // the coverage model needs no zero-delay scheduling.
   task automatic wait_cycles(input longint count);
-    for (longint i = 0; i < count; i++) next_cycle();
+    longint target;
+    longint remaining;
+    if (count <= 0) return;
+    target = cycle + count;
+    next_cycle();
+    remaining = count - 1;
+    while (remaining >= IDLE_LONG) begin
+      #(IDLE_LONG * CLOCK_PERIOD_PS);
+      remaining -= IDLE_LONG;
+    end
+    while (remaining >= IDLE_SHORT) begin
+      #(IDLE_SHORT * CLOCK_PERIOD_PS);
+      remaining -= IDLE_SHORT;
+    end
+    while (remaining > 0) begin
+      #(CLOCK_PERIOD_PS);
+      remaining--;
+    end
+    if (cycle != target) fail($sformatf("idle cycles ended in cycle %0d, not %0d", cycle, target));
   endtask
 
   // Run to the start of cycle t
   task automatic wait_until(input longint t);
     if (cycle > t) fail($sformatf("stimulus wanted cycle %0d, already at %0d", t, cycle));
-    while (cycle < t) next_cycle();
+    wait_cycles(t - cycle);
   endtask
 
   function automatic decision_t random_decision(input int bucket, input bit pass, input bit none);
@@ -865,9 +890,10 @@ module oph_tb_limit
     $finish;
   end
 
-  // Watchdog
+  // Watchdog, asleep in long delays up to about the last cycle
   initial begin
     @(posedge clk);
+    while (cycle + IDLE_LONG < max_cycles) #(IDLE_LONG * CLOCK_PERIOD_PS);
     while (cycle < max_cycles) @(posedge clk);
     $fatal(1, "tb: watchdog expired at cycle %0d in test %s", cycle, test_name);
   end
