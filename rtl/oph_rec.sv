@@ -28,6 +28,8 @@ module oph_rec
   // Slices of the beat select, each steered by its own copy of the beat
   localparam int BEAT_WAYS = RECORD_BEATS;
   localparam int BEAT_SLICE = 12;
+  localparam int HOLD_BITS = 16;
+  localparam int HOLD_COPIES = AXIS_DATA_W / HOLD_BITS;
 
   typedef logic [FIFO_ADDR_W-1:0] fifo_addr_t;
   typedef logic [FILL_W-1:0] fill_t;
@@ -80,6 +82,9 @@ module oph_rec
   record_beat_e out_beat_nxt;
   fifo_addr_t read_pointer_r;
   logic [AXIS_DATA_W-1:0] read_data;
+  logic [HOLD_COPIES-1:0] fresh_r;
+  logic [AXIS_DATA_W-1:0] held_r;
+  logic [AXIS_DATA_W-1:0] out_data;
 
   // Occupancy
   fill_t reserved_r;
@@ -189,8 +194,7 @@ module oph_rec
   );
 
   // Record RAM
-  // Its read port holds the output beat, so TDATA comes straight from the RAM
-  // and a read is issued only when that beat is absent or taken.
+  // A read is issued only when the output beat is absent or taken.
   oph_ram_1r1w #(
     .WORDS(RECORD_FIFO_BEATS),
     .WIDTH(AXIS_DATA_W)
@@ -231,6 +235,26 @@ module oph_rec
         read_pointer_r <= read_pointer_r + 1'b1;
       end
     end
+  end
+
+  // Hold the output beat
+  // The register file's output is unknown after a cycle without a read, so the beat comes
+  // from the RAM in the cycle after its read and from a copy of itself while it waits. Each
+  // copy of the select drives 16 bits, inside the load bound.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fresh_r <= '0;
+    end else begin
+      fresh_r <= {HOLD_COPIES{read}};
+    end
+  end
+
+  for (genvar b = 0; b < AXIS_DATA_W; b++) begin : gen_hold
+    assign out_data[b] = fresh_r[b/HOLD_BITS] ? read_data[b] : held_r[b];
+  end
+
+  always_ff @(posedge i_clk) begin
+    held_r <= out_data;
   end
 
   // Track occupancy
@@ -274,7 +298,7 @@ module oph_rec
   end
 
   assign o_rec_tvalid = out_valid_r;
-  assign o_rec_tdata = read_data;
+  assign o_rec_tdata = out_data;
   assign o_rec_tlast = out_beat_r == BEAT_HIGH;
   assign o_count_sent = count_sent_r;
   assign o_count_dropped = count_dropped_r;
@@ -324,6 +348,10 @@ module oph_rec
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       out_beat_r != BEAT_HEAD |-> reserved_r != '0)
   else $error("oph_rec: partial record at the output");
+
+  hold_copies_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fresh_r == {HOLD_COPIES{fresh_r[0]}})
+  else $error("oph_rec: output hold select copies differ");
 
   // The beat select copies follow the write beat
   beat_select_a :
