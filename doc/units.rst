@@ -1594,7 +1594,12 @@ RAM wrappers
 ------------
 
 ``oph_ram_sp`` (one port) and ``oph_ram_1r1w`` (one read and one write port)
-hold every RAM. Reads take one cycle. An array of up to ``FLOP_LIMIT_BITS``
+hold every RAM. Reads take one cycle, and the read data are valid only in the
+cycle after the read: the macros' simulation models give unknown data after a
+cycle without a read, as the platform's own models do, so a unit that needs a
+word longer keeps it in flops. The record FIFO holds its output beat while the
+sink stalls, and the record buffer of the second channel takes its staging
+word in its read's data cycle. An array of up to ``FLOP_LIMIT_BITS``
 bits is built from flops (``oph_ram_flops``), and a larger one is tiled from
 ASAP7 macros. ``oph_ram_sp`` takes the first of ``fakeram7_256x32`` and
 ``fakeram7_2048x39`` that holds a word and the whole array in at most four

@@ -1204,6 +1204,7 @@ module oph_tb_formal
   localparam int WB_WARM_UP = 4 * LEVEL_STAGES * (DEPTH + 1);
 
   logic [DEPTH-1:0] wb_read_next;
+  logic [DEPTH-1:0] wb_walk_history[LEVEL_STAGES];
   bank_t [DEPTH-1:0] wb_read_bank;
   slot_t wb_issue_slot;
   feature_t [DEPTH-1:0] wb_feature;
@@ -1381,9 +1382,15 @@ module oph_tb_formal
           wb_read_next[k] = chance(wb_walk_percent) &&
               !(wb_claimed && wb_read_bank[k] == wb_claim_bank);
         end
+        // Walk a level only behind a walk of the level above, as the engine does, because the
+        // walk address comes from that read and a RAM output is unknown after an idle cycle
+        for (int k = 1; k < DEPTH; k++) begin
+          wb_read_next[k] = wb_read_next[k] && wb_walk_history[LEVEL_STAGES-1][k-1];
+        end
         wb_leaf_read_bank = chance(90) ? wb_walk_bank : !wb_walk_bank;
         wb_leaf_read_next = chance(wb_walk_percent) &&
-            !(wb_claimed && wb_leaf_read_bank == wb_claim_bank);
+            !(wb_claimed && wb_leaf_read_bank == wb_claim_bank) &&
+            wb_walk_history[LEVEL_STAGES-1][DEPTH-1];
         for (int b = 0; b < NUM_BANKS; b++) begin
           for (int k = 0; k < DEPTH; k++) begin
             wb_node_walked[k][b] = wb_read_next[k] && wb_read_bank[k] == bank_t'(b);
@@ -1474,6 +1481,12 @@ module oph_tb_formal
           end
         end
       end
+
+      // Shift the walk history, cleared in reset
+      for (int i = LEVEL_STAGES - 1; i > 0; i--) begin
+        wb_walk_history[i] = rst_n ? wb_walk_history[i-1] : '0;
+      end
+      wb_walk_history[0] = rst_n ? wb_read_next : '0;
     end
   end
 

@@ -12,6 +12,7 @@ module fakeram7_256x32 (
   logic [31:0] memory[256];
 
   // Read or write on the rising edge
+  // The output is unknown after a cycle without a read, as in the platform's own model.
   // An unknown enable spoils the read data and the addressed word, because the macro
   // may have done either.
   always @(posedge clk) begin
@@ -21,9 +22,12 @@ module fakeram7_256x32 (
     end else if (ce_in) begin
       if (we_in) begin
         memory[addr_in] <= wd_in;
+        rd_out <= 'x;
       end else begin
         rd_out <= memory[addr_in];
       end
+    end else begin
+      rd_out <= 'x;
     end
   end
 

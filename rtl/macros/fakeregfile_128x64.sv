@@ -30,6 +30,8 @@ module fakeregfile_128x64 (
       rdata_out <= 'x;
     end else if (ren_in) begin
       rdata_out <= memory[raddr_in];
+    end else begin
+      rdata_out <= 'x;
     end
   end
 
