@@ -538,12 +538,12 @@ effect, the level, the period counter's flags and the add and take of each
 bucket. A ``LIMIT_BURST`` or ``LIMIT_PERIOD`` write is seen in the cycle in
 which the new value reaches the limiter and differs from the value in effect,
 or with the period write pulse. A limit across a swap is found by
-``oph_cover_top``, bound to ``oph_top``, which keeps the bank of the decision
-that took each bucket's last token. Only a swap puts decisions of both banks in
-the decided stream, so a decision limited by an empty bucket whose last token
-the other bank took is such a limit. The point is not on the limiter, because
-the limiter's own bench sends decisions of random banks and would hit it
-without a swap. The ``LIMIT_MAP`` write held for the inactive bank is seen in
+``oph_cover_limit_swap``, which keeps the bank of the decision that took each
+bucket's last token. Only a swap puts decisions of both banks in the decided
+stream, so a decision limited by an empty bucket whose last token the other
+bank took is such a limit. The module is bound to ``oph_limit`` but listed in
+the top-level bench only, because the limiter's own bench sends decisions of
+random banks and would hit it without a swap. The ``LIMIT_MAP`` write held for the inactive bank is seen in
 the register block, by ``oph_cover_csr_decision`` bound to
 ``oph_csr_decision``. The second channel's points are in ``oph_cover_pair``,
 bound to ``oph_pair``, which reads the record framing, the entry masks of the
@@ -569,7 +569,7 @@ The hit counts below are from the run of the final RTL (Figures), in which
 every one of the 151 cover points was hit. ``make coverage`` writes them to
 ``build/coverage/covers.txt``. The rows of the trigger limits and the second
 channel (``oph_cover_limit``, ``oph_cover_pair``, ``oph_cover_csr_decision``,
-``oph_cover_top`` and the three ``LIMIT_PERIOD`` and ch2 rows of
+``oph_cover_limit_swap`` and the three ``LIMIT_PERIOD`` and ch2 rows of
 ``oph_cover_csr``) give the hits of a separate run with seed 1: every CI test
 of the limiter and record buffer benches, and ``limit_full_rate``,
 ``limit_writes``, ``limit_reset``, ``ch2_edges``, ``ch2_ctrl``, ``ch2_reset``
@@ -1436,7 +1436,7 @@ records in the cycle of a compare.
      - An injection read waits for the bank's write-backs
      - 4,387
      - ``scrub_random``, ``formal_scrub``, ``scrub_inject_32``
-   * - ``oph_cover_top.c_limited_across_swap``
+   * - ``oph_cover_limit_swap.c_limited_across_swap``
      - A decision limited by an empty bucket whose last token a decision of the other bank took
      - 20
      - ``limit_full_rate``

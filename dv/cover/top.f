@@ -10,4 +10,4 @@ dv/cover/oph_cover_counter.sv
 dv/cover/oph_cover_hist.sv
 dv/cover/oph_cover_limit.sv
 dv/cover/oph_cover_pair.sv
-dv/cover/oph_cover_top.sv
+dv/cover/oph_cover_limit_swap.sv

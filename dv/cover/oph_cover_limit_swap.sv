@@ -1,6 +1,6 @@
-// Top-level cover points
+// Limiter cover points of the top level
 
-module oph_cover_top
+module oph_cover_limit_swap
   import oph_pkg::*;
 (
   input logic                           i_clk,
@@ -38,8 +38,8 @@ module oph_cover_top
   end
 
   // Find a decision of one bank limited by a bucket that the other bank emptied
-  // Decisions of both banks meet in the decided stream only across a swap. The point sits
-  // here rather than on the limiter, whose own bench sends decisions of random banks.
+  // Decisions of both banks meet in the decided stream only across a swap. Only the top-level
+  // bench lists this module, because the limiter's own bench sends decisions of random banks.
   assign limited_across_swap = i_decision_valid && i_pass && !i_none && i_enabled[i_bucket]
       && (i_level[i_bucket] == '0) && taken_r[i_bucket] && (taker_bank_r[i_bucket] != i_bank);
 
@@ -48,15 +48,15 @@ module oph_cover_top
 
 endmodule
 
-bind oph_top oph_cover_top u_cover (
+bind oph_limit oph_cover_limit_swap u_cover_swap (
   .i_clk           (i_clk),
   .i_rst_n         (i_rst_n),
-  .i_decision_valid(decision_valid),
-  .i_pass          (decision.pass),
-  .i_none          (decision.target.none),
-  .i_bucket        (decision.target.bucket),
-  .i_bank          (decision.bank),
-  .i_enabled       (u_limit.enabled_r),
-  .i_take          (u_limit.take),
-  .i_level         (u_limit.level_r)
+  .i_decision_valid(i_decision_valid),
+  .i_pass          (i_decision.pass),
+  .i_none          (i_decision.target.none),
+  .i_bucket        (i_decision.target.bucket),
+  .i_bank          (i_decision.bank),
+  .i_enabled       (enabled_r),
+  .i_take          (take),
+  .i_level         (level_r)
 );
