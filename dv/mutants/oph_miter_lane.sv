@@ -26,6 +26,9 @@ module oph_miter_lane
   input inject_command_t                   i_inject
 );
 
+  // Copies of a write-back queue's read pointer, one per 16 bits of an entry
+  localparam int QUEUE_SELECTS = (LEVEL_W + NODE_ADDR_W + $bits(node_word_t) + 15) / 16;
+
   // Outputs of both copies
   feature_index_t [DEPTH-1:0] gold_index;
   model_addr_t gold_leaf_addr;
@@ -264,6 +267,13 @@ module oph_miter_lane
     `OPH_MITER_SAME(write_pointer, gen_scrub[b].u_queue.write_addr_r, 1'b1)
     `OPH_MITER_SAME(read_pointer, gen_scrub[b].u_queue.read_addr_r, 1'b1)
     `OPH_MITER_SAME(read_select, gen_scrub[b].u_queue.gen_head.u_head.select_r, 1'b1)
+
+    // Tie the head select copies to the read pointer, which the queue's head word needs in
+    // the induction
+    queue_select_p :
+    assert property (@(posedge i_clk) !i_rst_n ||
+                     u_gold.gen_scrub[b].u_queue.gen_head.u_head.select_r ==
+                     {QUEUE_SELECTS{u_gold.gen_scrub[b].u_queue.read_addr_r}});
 
     `OPH_MITER_SAME(entry, gen_scrub[b].u_queue.u_formal_view.flat, 1'b1)
   end

@@ -37,6 +37,9 @@ module oph_miter_leaf
   input logic               [NUM_BANKS-1:0] i_node_writeback_busy
 );
 
+  // Copies of a write-back queue's read pointer, one per 16 bits of an entry
+  localparam int QUEUE_SELECTS = ($bits(model_addr_t) + $bits(leaf_word_t) + 15) / 16;
+
   // Outputs of both copies
   lane_sums_t gold_sums;
   logic gold_uncorrectable;
@@ -282,6 +285,13 @@ module oph_miter_leaf
     `OPH_MITER_SAME(write_pointer, gen_bank[b].u_queue.write_addr_r, 1'b1)
     `OPH_MITER_SAME(read_pointer, gen_bank[b].u_queue.read_addr_r, 1'b1)
     `OPH_MITER_SAME(read_select, gen_bank[b].u_queue.gen_head.u_head.select_r, 1'b1)
+
+    // Tie the head select copies to the read pointer, which the queue's head word needs in
+    // the induction
+    queue_select_p :
+    assert property (@(posedge i_clk) !i_rst_n ||
+                     u_gold.gen_bank[b].u_queue.gen_head.u_head.select_r ==
+                     {QUEUE_SELECTS{u_gold.gen_bank[b].u_queue.read_addr_r}});
 
     `OPH_MITER_SAME(entry, gen_bank[b].u_queue.u_formal_view.flat, 1'b1)
 
