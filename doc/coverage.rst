@@ -61,10 +61,10 @@ model exits with 0 and its log holds ``TEST PASSED`` and no ``TEST FAILED``.
        step runs, so that the step can take the cores of the other CI steps
        as they end
    * - ``COVERAGE_BENCH_C_FLAGS``
-     - ``hist:-O1 formal:-O1``
+     - ``hist:-O1 formal:-O1 limit:-O1``
      - C++ flags of one bench's models, as ``BENCH:FLAGS``
    * - ``COVERAGE_LANES``
-     - ``top:2``
+     - ``top:2 engine:2 load:2,6 scrub:2``
      - Lane counts of a bench's models, as ``BENCH:L1,L2``. The bench's tests
        registered at another lane count run on the first model
    * - ``COVERAGE_TIMEOUT``
@@ -72,12 +72,14 @@ model exits with 0 and its log holds ``TEST PASSED`` and no ``TEST FAILED``.
      - Seconds for each model build and each test. A build or test that runs
        longer is stopped with every compiler job that it started
 
-The models are compiled at ``-O0``, except those of the histogram and formal
-benches, which are compiled at ``-O1`` because their runs take longer than an
-optimized build. The top-level testbench becomes one very large C++
-function. At ``-O0`` it compiled in 1,268 s in the run below, on a shared
-machine, and an earlier version of it had not finished after 17 minutes at
-``-O1``, while the tests themselves run in seconds. The top-level model is
+The models are compiled at ``-O0``, except those of the histogram, formal and
+limiter benches, which are compiled at ``-O1`` because their runs take longer
+than an optimized build. The counts do not depend on the flags. The record
+buffer's bench stays at ``-O0``: at ``-O1`` its model took 874 s to build in
+the run below, against 74 s at ``-O0`` and 315 s for its longest test. The
+top-level testbench becomes one very large C++ function. At ``-O0`` it compiled
+in 552 s with three compilers in the run below, and an earlier version of it
+had not finished after 17 minutes at ``-O1``, while most tests run in seconds. The top-level model is
 started first, because it and its tests are the longest path of the run.
 Verilator keeps each model's objects in ``build/coverage/model``, so a model
 whose sources have not changed since the last run is rebuilt in about a
@@ -97,14 +99,15 @@ Models and lane counts
      - Every top-level CI test, those registered at 1, 5, 17 and 32 lanes
        included
    * - ``engine``
-     - 2, 3, 5, 17 and 32
-     - As registered
+     - 2
+     - Every engine CI test, those registered at 3, 5, 17 and 32 lanes
+       included
    * - ``load``
-     - 2, 6 and 32
-     - As registered
+     - 2 and 6
+     - As registered, those at 32 lanes on the 2-lane model
    * - ``scrub``
-     - 2 and 32
-     - As registered
+     - 2
+     - Every scrubber CI test, those registered at 32 lanes included
    * - ``formal``
      - 2
      - As registered
@@ -121,14 +124,17 @@ Models and lane counts
      - 2
      - As registered
 
-The top-level tests that are registered at other lane counts run on the 2-lane
-model, with inputs generated for 2 lanes, and their runs at the registered lane
-counts stay in ``make test``. This choice was made for version 1.1 from one run
-with a top-level model for every registered lane count (1, 2, 5, 17 and 32),
-which reached no line or branch point that the 2-lane model missed. It was not
-repeated for version 1.2. The other benches run at their registered lane
-counts, so the engine's distribution and reduction trees are measured at 2, 3,
-5, 17 and 32 lanes.
+Tests registered at other lane counts run on the first model of their bench,
+with inputs generated for its lane count, and their runs at the registered lane
+counts stay in ``make test``. For the top-level bench this choice was made for
+version 1.1 from one run with a model for every registered lane count, which
+reached no line or branch point that the 2-lane model missed. For the engine,
+load and scrubber benches it was made for version 1.6 by comparing the merged
+data of the last run with models at every registered lane count against the
+same data without the models now left out: no line, branch or cover point was
+lost. A generate block that starts to depend on the lane count calls for that
+comparison again, because a line that exists only in a model left out is not
+counted at all rather than counted as missed.
 
 A few points are reached by one model only. Before the fan-out copies these
 were the lines of ``oph_top.sv`` and one register read with an empty log
@@ -183,8 +189,8 @@ Figures
 ~~~~~~~
 
 These figures were measured by ``make coverage`` with seed 1 over every CI
-test of the final RTL, in ``.ci/run`` on a fresh clone with an empty ``HOME``
-and two coverage jobs, in 2,630 s. No test is left out
+test of version 1.6, in ``.ci/run`` on a fresh clone with an empty ``HOME``
+and four coverage jobs, in 1,766 s. No test is left out
 (``dv/coverage_skips.txt`` is empty), and every cover point was hit.
 
 .. list-table:: Coverage per unit
@@ -211,7 +217,7 @@ and two coverage jobs, in 2,630 s. No test is left out
      - 6 / 6
      - 100.0
    * - ``oph_csr.sv``
-     - 5 / 5
+     - 25 / 25
      - 100.0
      - 2 / 2
      - 100.0
@@ -220,8 +226,13 @@ and two coverage jobs, in 2,630 s. No test is left out
      - 100.0
      - 30 / 30
      - 100.0
+   * - ``oph_csr_ch2.sv``
+     - 35 / 35
+     - 100.0
+     - 16 / 16
+     - 100.0
    * - ``oph_csr_control.sv``
-     - 139 / 139
+     - 140 / 140
      - 100.0
      - 28 / 28
      - 100.0
@@ -231,14 +242,19 @@ and two coverage jobs, in 2,630 s. No test is left out
      - 4 / 4
      - 100.0
    * - ``oph_csr_counters.sv``
-     - 27 / 27
+     - 11 / 11
      - 100.0
-     - 10 / 10
+     - 2 / 2
      - 100.0
    * - ``oph_csr_decision.sv``
-     - 38 / 38
+     - 46 / 46
      - 100.0
      - 12 / 12
+     - 100.0
+   * - ``oph_csr_limit.sv``
+     - 34 / 34
+     - 100.0
+     - 16 / 16
      - 100.0
    * - ``oph_csr_log.sv``
      - 15 / 15
@@ -246,17 +262,17 @@ and two coverage jobs, in 2,630 s. No test is left out
      - 6 / 6
      - 100.0
    * - ``oph_csr_logs.sv``
-     - 84 / 84
+     - 88 / 88
      - 100.0
      - 20 / 20
      - 100.0
    * - ``oph_csr_scrub.sv``
-     - 91 / 91
+     - 93 / 93
      - 100.0
      - 28 / 28
      - 100.0
    * - ``oph_decide.sv``
-     - 102 / 102
+     - 114 / 114
      - 100.0
      - 10 / 10
      - 100.0
@@ -271,9 +287,9 @@ and two coverage jobs, in 2,630 s. No test is left out
      - 20 / 20
      - 100.0
    * - ``oph_fbuf.sv``
-     - 35 / 35
+     - 53 / 53
      - 100.0
-     - 4 / 4
+     - 8 / 8
      - 100.0
    * - ``oph_fifo.sv``
      - 16 / 16
@@ -281,10 +297,10 @@ and two coverage jobs, in 2,630 s. No test is left out
      - 14 / 14
      - 100.0
    * - ``oph_hist.sv``
-     - 207 / 208
-     - 99.5
-     - 79 / 80
-     - 98.8
+     - 223 / 223
+     - 100.0
+     - 76 / 76
+     - 100.0
    * - ``oph_hist_bin.sv``
      - 15 / 15
      - 100.0
@@ -296,9 +312,9 @@ and two coverage jobs, in 2,630 s. No test is left out
      - 4 / 4
      - 100.0
    * - ``oph_ingest.sv``
-     - 216 / 216
+     - 228 / 228
      - 100.0
-     - 70 / 70
+     - 74 / 74
      - 100.0
    * - ``oph_lane.sv``
      - 156 / 156
@@ -309,6 +325,11 @@ and two coverage jobs, in 2,630 s. No test is left out
      - 174 / 174
      - 100.0
      - 42 / 42
+     - 100.0
+   * - ``oph_limit.sv``
+     - 99 / 99
+     - 100.0
+     - 14 / 14
      - 100.0
    * - ``oph_load.sv``
      - 166 / 166
@@ -330,6 +351,11 @@ and two coverage jobs, in 2,630 s. No test is left out
      - 100.0
      - 2 / 2
      - 100.0
+   * - ``oph_pair.sv``
+     - 206 / 206
+     - 100.0
+     - 67 / 68
+     - 98.5
    * - ``oph_ram_1r1w.sv``
      - 0 / 33
      - 0.0
@@ -351,13 +377,13 @@ and two coverage jobs, in 2,630 s. No test is left out
      - 22 / 22
      - 100.0
    * - ``oph_rec.sv``
-     - 82 / 82
+     - 93 / 93
      - 100.0
-     - 30 / 30
+     - 34 / 34
      - 100.0
    * - ``oph_reduce.sv``
-     - 68 / 69
-     - 98.6
+     - 67 / 67
+     - 100.0
      - 14 / 14
      - 100.0
    * - ``oph_scrub.sv``
@@ -371,9 +397,9 @@ and two coverage jobs, in 2,630 s. No test is left out
      - 2 / 2
      - 100.0
    * - ``oph_slice_mux.sv``
-     - 5 / 5
+     - 8 / 8
      - 100.0
-     - 2 / 2
+     - 4 / 4
      - 100.0
    * - ``oph_slice_reg.sv``
      - 8 / 8
@@ -386,10 +412,10 @@ and two coverage jobs, in 2,630 s. No test is left out
      - 2 / 2
      - 100.0
    * - Total
-     - 2,422 / 2,465
-     - 98.3
-     - 655 / 660
-     - 99.2
+     - 2,886 / 2,927
+     - 98.6
+     - 771 / 776
+     - 99.4
 
 
 Every missed point of the RAM wrappers lies in their simulation-only backdoor,
@@ -412,7 +438,7 @@ the four arrays (``LIMIT_CTRL``, ``LIMIT_PERIOD``, ``LIMIT_BURST`` and
 ``LIMIT_LEVEL``) name all four values, so ``dv/coverage_waivers.txt`` waives
 it.
 
-The ``else`` branch at line 346 of ``oph_pair.sv`` holds a record's age at its
+The ``else`` branch at line 352 of ``oph_pair.sv`` holds a record's age at its
 largest value, 65,535. It is taken only by a record that is still held 65,535
 cycles after its last beat: one that is not selected while ``CH2_AGE`` is
 65,535 (its reset value), or one selected by an event whose deciding beat
@@ -565,17 +591,10 @@ nothing, so no cover point is written as an implication. The sequence
 operators ``or``, ``within`` and ``[->N]`` are not used, because Verilator does
 not check them.
 
-The hit counts below are from the run of the final RTL (Figures), in which
-every one of the 151 cover points was hit. ``make coverage`` writes them to
-``build/coverage/covers.txt``. The rows of the trigger limits and the second
-channel (``oph_cover_limit``, ``oph_cover_pair``, ``oph_cover_csr_decision``,
-``oph_cover_limit_swap`` and the three ``LIMIT_PERIOD`` and ch2 rows of
-``oph_cover_csr``) give the hits of a separate run with seed 1: every CI test
-of the limiter and record buffer benches, and ``limit_full_rate``,
-``limit_writes``, ``limit_reset``, ``ch2_edges``, ``ch2_ctrl``, ``ch2_reset``
-and ``ch2_full_rate`` on the 2-lane top-level model. Other top-level tests add to
-some of these counts in a full run. The window points count the waiting
-records in the cycle of a compare.
+The hit counts below are from the run of version 1.6 (Figures), in which
+every one of the 216 cover points was hit. ``make coverage`` writes them to
+``build/coverage/covers.txt``, with the three tests that hit each point most.
+The window points count the waiting records in the cycle of a compare.
 
 .. list-table:: Cover points and their hits, seed 1
    :header-rows: 1
@@ -586,7 +605,7 @@ records in the cycle of a compare.
      - Tests with most hits
    * - ``oph_cover_bank.c_swap_done``
      - A swap to the other bank at the event with ``SWAP_SEQ``
-     - 47
+     - 50
      - ``swap_races``, ``fence_random``, ``swap_write_hold``
    * - ``oph_cover_bank.c_arm_refused``
      - An arm is refused when it is checked
@@ -610,67 +629,67 @@ records in the cycle of a compare.
      - ``swap_races``, ``swap_registers``
    * - ``oph_cover_bank.c_background_traffic``
      - An event is accepted while a background load runs
-     - 11,064
+     - 11,834
      - ``swap_load_errors``, ``swap_bg_load``, ``swap_write_hold``
    * - ``oph_cover_bank.c_bank1_engine0``
      - An event of bank 1 starts in engine 0
-     - 2,501
+     - 2,802
      - ``swap_write_hold``, ``fence_random``, ``scrub_full_rate``
    * - ``oph_cover_bank.c_bank1_engine1``
      - An event of bank 1 starts in engine 1
-     - 2,714
+     - 3,017
      - ``fence_random``, ``swap_write_hold``, ``scrub_full_rate``
    * - ``oph_cover_counter.c_counter_saturate``
      - A saturating counter at its limit increments
-     - 188,276
-     - ``formal_csr``, ``counter_limits``, ``ecc_log_races``
+     - 185,485
+     - ``formal_csr``, ``limit_counters``, ``counter_limits``
    * - ``oph_cover_counter.c_counter_wrap``
      - A wrapping counter at its limit increments
-     - 197
-     - ``formal_csr``, ``counter_limits``
+     - 202
+     - ``formal_csr``, ``counter_limits``, ``csr_map``
    * - ``oph_cover_csr.c_accepted``
      - Event accepted
-     - 85,346
+     - 93,465
      - ``formal_csr``, ``swap_load_errors``, ``fence_offsets``
    * - ``oph_cover_csr.c_overrun``
      - Event overrun
-     - 33,090
+     - 33,193
      - ``formal_csr``, ``fence_random``, ``stress``
    * - ``oph_cover_csr.c_rejected``
      - Event rejected
-     - 38,627
+     - 39,225
      - ``formal_csr``, ``stress``, ``reload_5``
    * - ``oph_cover_csr.c_framing``
      - Event with a framing error
-     - 30,919
+     - 30,997
      - ``formal_csr``, ``stress``, ``fence_random``
    * - ``oph_cover_csr.c_accepted_clear``
      - Accepted in the cycle of its counter clear
-     - 8
+     - 6
      - ``formal_csr``, ``races``, ``counter_limits``
    * - ``oph_cover_csr.c_overrun_clear``
      - Overrun in the cycle of its counter clear
-     - 6
+     - 7
      - ``formal_csr``, ``counter_limits``
    * - ``oph_cover_csr.c_rejected_clear``
      - Rejected in the cycle of its counter clear
-     - 1
-     - ``counter_limits``
+     - 2
+     - ``formal_csr``, ``counter_limits``
    * - ``oph_cover_csr.c_framing_clear``
      - Framing error in the cycle of its counter clear
      - 4
      - ``formal_csr``, ``counter_limits``
    * - ``oph_cover_csr.c_rec_dropped_clear``
      - Record dropped in the cycle of its counter clear
-     - 1
-     - ``counter_limits``
+     - 3
+     - ``formal_csr``, ``counter_limits``
    * - ``oph_cover_csr.c_irq_set_clear``
      - An interrupt cause set in the cycle of its clear
-     - 7
+     - 15
      - ``formal_csr``, ``races``, ``ecc_log_races``
    * - ``oph_cover_csr.c_ue_both``
      - UE reports from both engines in one cycle
-     - 787
+     - 770
      - ``formal_csr``, ``perr_both_5``, ``perr_both``
    * - ``oph_cover_csr.c_ue_clear``
      - A UE report in the cycle of a clear of the uncorrectable log
@@ -678,23 +697,23 @@ records in the cycle of a compare.
      - ``perr_clear_race``
    * - ``oph_cover_csr.c_ce_report``
      - A walk CE report reaches the corrected log
-     - 9,529
+     - 9,614
      - ``scrub_walk_meet``, ``formal_csr``, ``fence_offsets``
    * - ``oph_cover_csr.c_scrub_report``
      - A scrub finding is captured by the scrub log
-     - 1,536
+     - 1,568
      - ``formal_csr``, ``scrub_walk_meet``, ``scrub_load_race``
    * - ``oph_cover_csr.c_scrub_ue_repeat``
      - A scrub UE of a bank with ``BANK_UE`` set is counted only
-     - 1,110
+     - 1,160
      - ``formal_csr``, ``fence_limits``, ``scrub_ue_bookkeeping``
    * - ``oph_cover_csr.c_bank_ue_claim``
      - A load claims a bank with ``BANK_UE`` set
-     - 277
+     - 251
      - ``formal_csr``, ``fence_limits``, ``reg_strobes``
    * - ``oph_cover_csr.c_inject_refused``
      - ``ECC_INJECT_CTRL.GO`` refused by the registers
-     - 52
+     - 51
      - ``formal_csr``, ``ecc_inject_limits``
    * - ``oph_cover_csr.c_inject_go_pending``
      - ``GO`` while an injection is pending, ignored
@@ -702,63 +721,63 @@ records in the cycle of a compare.
      - ``ecc_inject_limits``
    * - ``oph_cover_csr.c_inject_done``
      - An engine reports an injection done
-     - 280
+     - 275
      - ``ecc_walk_5``, ``ecc_walk``, ``ecc_ue_bookkeeping``
    * - ``oph_cover_csr.c_inject_aborted``
      - An engine reports an injection aborted
-     - 23
+     - 14
      - ``formal_csr``, ``scrub_load_race``, ``ecc_inject_limits``
    * - ``oph_cover_csr.c_write_held``
      - A decision register write is ready to commit and held because events of its bank are in flight
-     - 8,688
-     - ``formal_csr``, ``swap_write_hold``
+     - 8,078
+     - ``formal_csr``, ``swap_write_hold``, ``limit_writes``
    * - ``oph_cover_csr.c_write_held_swap``
      - The same for a write to the active bank, held because a swap with ``SWAP_SEQ`` equal to ``NEXT_SEQ`` can come
-     - 1,789
+     - 1,720
      - ``formal_csr``, ``swap_write_hold``
    * - ``oph_cover_csr.c_fence_request``
      - A ``FENCE_CTRL`` write with byte 0 enabled, which makes a request
-     - 738
+     - 731
      - ``fence_offsets``, ``formal_csr``, ``fence_random``
    * - ``oph_cover_csr.c_fence_auto_only``
      - A ``FENCE_CTRL`` write without byte 0, which makes no request
-     - 77
+     - 69
      - ``formal_csr``, ``reg_strobes``
    * - ``oph_cover_csr.c_fence_refused_clear``
      - A refused fence in the cycle its ``REFUSED`` flag is cleared
-     - 1
+     - 20
      - ``formal_csr``
    * - ``oph_cover_csr.c_hist_write_held``
      - A histogram control write held by the histogram unit
-     - 111
+     - 101
      - ``hist_control``, ``formal_csr``, ``fence_random``
    * - ``oph_cover_csr.c_hist_read_waiting``
      - A read of the histogram window waits for the unit's answer
-     - 107,780
+     - 109,933
      - ``hist_control``, ``fence_random``, ``hist_swap``
    * - ``oph_cover_csr.c_limit_period_rewrite``
      - A ``LIMIT_PERIOD`` write of the value it holds, which is still reported to the limiter
-     - 68
-     - ``limit_writes``
+     - 71
+     - ``limit_writes``, ``csr_map``, ``formal_csr``
    * - ``oph_cover_csr.c_ch2_beat_clamped``
      - A ``CH2_CTRL`` write of ``BEAT`` 7, stored as 6
-     - 1
-     - ``ch2_ctrl``
+     - 3
+     - ``csr_map``, ``ch2_ctrl``
    * - ``oph_cover_csr.c_ch2_expired_several``
      - Several ch2 records expire in one cycle, counted at once
-     - 12
-     - ``ch2_ctrl``, ``ch2_edges``
+     - 18
+     - ``ch2_ctrl``, ``csr_map``, ``ch2_outcomes``
    * - ``oph_cover_csr_decision.c_limit_map_held_inactive``
      - A ``LIMIT_MAP`` write to the inactive bank held while events of that bank are in flight
      - 64
      - ``limit_writes``
    * - ``oph_cover_decide.c_trigger_pass``
      - A decision that passes its threshold
-     - 36,825
-     - ``swap_load_errors``, ``fence_offsets``, ``scrub_repair``
+     - 42,633
+     - ``swap_load_errors``, ``fence_offsets``, ``limit_full_rate``
    * - ``oph_cover_decide.c_trigger_fail``
      - A decision that fails its threshold
-     - 18,617
+     - 20,845
      - ``swap_load_errors``, ``hist_full_rate``, ``fence_offsets``
    * - ``oph_cover_decide.c_uncorrectable_flagged``
      - A decision carrying the uncorrectable flag
@@ -774,7 +793,7 @@ records in the cycle of a compare.
      - ``ecc_ue_bookkeeping``, ``fence_random``, ``ecc_log_races``
    * - ``oph_cover_engine.c_all_invalid``
      - An event starts with all 64 features invalid
-     - 825
+     - 888
      - ``engine_all_invalid``, ``stress``, ``swap_load_errors``
    * - ``oph_cover_engine.c_ue_node``
      - A walk UE report of a node level leaves the engine
@@ -810,7 +829,7 @@ records in the cycle of a compare.
      - ``ecc_ue_bookkeeping``, ``fence_random``, ``ecc_log_races``
    * - ``oph_cover_engine.c_scrub_ce``
      - A scrub CE report leaves the engine
-     - 123
+     - 119
      - ``scrub_walk_meet``, ``scrub_load_race``, ``engine_scrub32``
    * - ``oph_cover_engine.c_scrub_ue``
      - A scrub UE report leaves the engine
@@ -818,91 +837,91 @@ records in the cycle of a compare.
      - ``fence_limits``, ``ecc_ue_bookkeeping``, ``scrub_ue_bookkeeping``
    * - ``oph_cover_engine.c_scrub_leaf``
      - A scrub report of a leaf word leaves the engine
-     - 16
+     - 15
      - ``scrub_ue_bookkeeping``, ``scrub_sweep_rate``, ``scrub_repair``
    * - ``oph_cover_hist.c_winner``
      - An event binned in ``WINNER`` mode
-     - 2,682
+     - 2,765
      - ``hist_full_rate``, ``formal_hist``, ``fence_random``
    * - ``oph_cover_hist.c_all_classes``
      - An event binned in ``ALL`` mode with every class enabled
-     - 1,081
+     - 1,077
      - ``hist_full_rate``, ``hist_swap``, ``fence_random``
    * - ``oph_cover_hist.c_all_some``
      - An event binned in ``ALL`` mode with several but not all classes enabled
-     - 1,535
+     - 1,498
      - ``hist_full_rate``, ``fence_random``, ``formal_hist``
    * - ``oph_cover_hist.c_bank_masked``
      - An event left out by the bank mask
-     - 3,121
+     - 3,381
      - ``formal_hist``, ``hist_swap``, ``fence_random``
    * - ``oph_cover_hist.c_uncorrectable``
      - An event with an uncorrectable error left out
-     - 209
+     - 210
      - ``formal_hist``, ``hist_control``, ``fence_random``
    * - ``oph_cover_hist.c_no_class``
      - An event with no enabled class left out
-     - 1,164
+     - 1,153
      - ``hist_class_en_race``, ``formal_hist``, ``fence_random``
    * - ``oph_cover_hist.c_during_clear``
      - An event left out during the clear sweep
-     - 1,222
+     - 1,213
      - ``formal_hist``, ``fence_random``, ``hist_control``
    * - ``oph_cover_hist.c_saturated_events``
      - An event refused with ``HIST_EVENTS`` at its limit
-     - 30
+     - 35
      - ``formal_hist``
    * - ``oph_cover_hist.c_clear``
      - A clear sweep starts
-     - 137
+     - 136
      - ``formal_hist``, ``hist_control``, ``fence_random``
    * - ``oph_cover_hist.c_clear_again``
      - A clear committed while a sweep runs
-     - 59
+     - 38
      - ``formal_hist``, ``fence_random``
    * - ``oph_cover_hist.c_disable``
      - A ``HIST_CTRL`` write clears ``ENABLE``
-     - 215
+     - 184
      - ``formal_hist``, ``hist_control``, ``fence_random``
    * - ``oph_cover_hist.c_shift_clamped``
      - A ``HIST_SHIFT`` write above 24, stored as 24
-     - 103
+     - 97
      - ``formal_hist``, ``csr_map``, ``hist_control``
    * - ``oph_cover_hist.c_held``
      - A disable or clear held while earlier updates are pending
-     - 254
+     - 267
      - ``formal_hist``, ``hist_control``, ``fence_random``
    * - ``oph_cover_hist.c_held_commit``
      - A held disable or clear commits
-     - 43
+     - 48
      - ``formal_hist``, ``hist_control``, ``fence_random``
    * - ``oph_cover_hist.c_read_waits``
      - A bin read waits for a free memory cycle
-     - 43
+     - 38
      - ``formal_hist``, ``hist_control``
    * - ``oph_cover_hist.c_read_same_bin``
      - A bin read meets an update of the same bin still to be written
-     - 10
-     - ``hist_control``, ``formal_hist``
+     - 9
+     - ``hist_control``
    * - ``oph_cover_hist.c_read_clearing``
      - A bin read during the clear sweep
-     - 2,121
+     - 2,012
      - ``formal_hist``, ``hist_control``, ``hist_swap``
    * - ``oph_cover_ingest.c_reset_full_rate``
      - Reset after 16 beats back to back (two events at full rate)
-     - 6
-     - ``swap_reset``, ``reset_traffic``, ``hist_control``
+     - 8
+     - ``swap_reset``, ``reset_traffic``, ``limit_reset``
    * - ``oph_cover_ingest.c_load_request_traffic``
      - Beats arrive in the cycle in which a load asks the ingest to close
-     - 13
-     - ``stress``, ``swap_direct_load``, ``reload_5``
+     - 19
+     - ``ch2_outcomes``, ``stress``, ``swap_direct_load``
    * - ``oph_cover_ingest.c_software_fence``
      - A software fence granted
-     - 264
+     - 265
      - ``fence_offsets``, ``reg_strobes``, ``fence_random``
    * - ``oph_cover_ingest.c_software_unfence``
      - A software unfence granted
-     - 280
+     - 281
      - ``fence_offsets``, ``fence_limits``, ``reg_strobes``
    * - ``oph_cover_ingest.c_auto_fence_engine0``
      - An automatic fence of engine 0 granted
@@ -946,67 +965,67 @@ records in the cycle of a compare.
      - ``fence_load``
    * - ``oph_cover_lane.c_feature_equal``
      - A valid feature equal to the node threshold at a compare, counted once per lane and cycle
-     - 1,053,576
-     - ``engine_random32``, ``engine_banks32``, ``engine_saturate32``
+     - 264,570
+     - ``engine_random32``, ``engine_random3``, ``engine_random``
    * - ``oph_cover_lane.c_walk_ue_level0``
      - A walk read of a level 0 word with a UE
-     - 1,412
+     - 814
      - ``formal_writeback``, ``hist_control``, ``ecc_ue_bookkeeping``
    * - ``oph_cover_lane.c_walk_ue_level1``
      - A walk read of a level 1 word with a UE
-     - 820
+     - 811
      - ``formal_writeback``
    * - ``oph_cover_lane.c_walk_ue_level2``
      - A walk read of a level 2 word with a UE
-     - 971
+     - 819
      - ``formal_writeback``
    * - ``oph_cover_lane.c_walk_ue_level3``
      - A walk read of a level 3 word with a UE
-     - 265
+     - 392
      - ``formal_writeback``, ``ecc_walk_5``, ``ecc_walk``
    * - ``oph_cover_lane.c_walk_ue_level4``
      - A walk read of a level 4 word with a UE
-     - 534
+     - 325
      - ``formal_writeback``, ``fence_random``, ``ecc_ue_bookkeeping``
    * - ``oph_cover_lane.c_walk_ue_level5``
      - A walk read of a level 5 word with a UE
-     - 343
-     - ``formal_writeback``, ``fence_random``, ``engine_ecc32``
+     - 174
+     - ``formal_writeback``, ``fence_random``, ``ecc_ue_bookkeeping``
    * - ``oph_cover_lane.c_walk_ue_level6``
      - A walk read of a level 6 word with a UE
-     - 165
+     - 136
      - ``formal_writeback``, ``fence_limits``, ``perr_clear_race``
    * - ``oph_cover_lane.c_walk_ce_level0``
      - A walk read of a level 0 word with a CE
-     - 9,896
+     - 9,871
      - ``scrub_walk_meet``, ``fence_offsets``, ``fence_random``
    * - ``oph_cover_lane.c_walk_ce_level1``
      - A walk read of a level 1 word with a CE
-     - 47
+     - 46
      - ``formal_writeback``, ``ecc_walk_5``, ``ecc_walk``
    * - ``oph_cover_lane.c_walk_ce_level2``
      - A walk read of a level 2 word with a CE
-     - 39
+     - 27
      - ``formal_writeback``, ``ecc_walk_5``, ``ecc_walk``
    * - ``oph_cover_lane.c_walk_ce_level3``
      - A walk read of a level 3 word with a CE
      - 19
-     - ``formal_writeback``, ``ecc_walk_5``, ``ecc_walk``
+     - ``ecc_walk_5``, ``ecc_walk``, ``formal_writeback``
    * - ``oph_cover_lane.c_walk_ce_level4``
      - A walk read of a level 4 word with a CE
-     - 18
+     - 20
      - ``ecc_walk_5``, ``ecc_walk``, ``formal_writeback``
    * - ``oph_cover_lane.c_walk_ce_level5``
      - A walk read of a level 5 word with a CE
-     - 19
-     - ``ecc_walk_5``, ``ecc_walk``, ``formal_writeback``
+     - 17
+     - ``ecc_walk_5``, ``ecc_walk``, ``engine_ecc5``
    * - ``oph_cover_lane.c_walk_ce_level6``
      - A walk read of a level 6 word with a CE
      - 45
      - ``ecc_log_races``, ``ecc_walk_5``, ``ecc_walk``
    * - ``oph_cover_lane.c_node_ce_queued``
      - A sweep read finds a node word with a CE and queues it
-     - 1,171
+     - 1,308
      - ``formal_writeback``, ``scrub_walk_meet``, ``scrub_load_race``
    * - ``oph_cover_lane.c_node_ce_full``
      - A sweep read finds a node word with a CE and its queue full
@@ -1014,75 +1033,75 @@ records in the cycle of a compare.
      - ``scrub_walk_meet``, ``formal_writeback``
    * - ``oph_cover_lane.c_node_writeback``
      - A node write-back is granted
-     - 1,156
+     - 1,289
      - ``formal_writeback``, ``scrub_walk_meet``, ``scrub_load_race``
    * - ``oph_cover_lane.c_node_writeback_held``
      - A queued node write-back waits because a command takes its RAM
-     - 1,105
+     - 1,028
      - ``formal_writeback``, ``scrub_load_race``, ``scrub_walk_meet``
    * - ``oph_cover_lane.c_node_flush_drop``
      - A flush drops queued node write-backs
-     - 8
+     - 13
      - ``formal_writeback``
    * - ``oph_cover_leaf.c_walk_ue_leaf``
      - A walk read of a leaf word with a UE
-     - 371
+     - 144
      - ``formal_writeback``, ``perr_clear_race``, ``reg_strobes``
    * - ``oph_cover_leaf.c_walk_ce_leaf``
      - A walk read of a leaf word with a CE
-     - 40
+     - 38
      - ``ecc_log_races``, ``ecc_walk_5``, ``ecc_walk``
    * - ``oph_cover_leaf.c_leaf_ce_queued``
      - A sweep read finds a leaf word with a CE and queues it
-     - 804
+     - 818
      - ``formal_writeback``, ``scrub_sweep_rate``, ``scrub_repair``
    * - ``oph_cover_leaf.c_leaf_ce_full``
      - A sweep read finds a leaf word with a CE and its queue full
-     - 41
+     - 29
      - ``formal_writeback``
    * - ``oph_cover_leaf.c_leaf_writeback``
      - A leaf write-back is granted
-     - 786
+     - 797
      - ``formal_writeback``, ``scrub_sweep_rate``, ``scrub_repair``
    * - ``oph_cover_leaf.c_leaf_writeback_walk``
      - A walk read of a bank with a queued leaf write-back
-     - 849
+     - 315
      - ``formal_writeback``
    * - ``oph_cover_leaf.c_leaf_flush_drop``
      - A flush drops queued leaf write-backs
-     - 9
+     - 13
      - ``formal_writeback``
    * - ``oph_cover_limit.c_limited_bucket_0``
      - A decision limited by bucket 0
-     - 3,067
+     - 3,075
      - ``limit_unit_random``, ``formal_limit``, ``limit_reset``
    * - ``oph_cover_limit.c_limited_bucket_1``
      - A decision limited by bucket 1
-     - 2,792
+     - 2,800
      - ``limit_unit_random``, ``formal_limit``, ``limit_writes``
    * - ``oph_cover_limit.c_limited_bucket_2``
      - A decision limited by bucket 2
-     - 2,657
+     - 2,665
      - ``limit_unit_random``, ``formal_limit``, ``limit_writes``
    * - ``oph_cover_limit.c_limited_bucket_3``
      - A decision limited by bucket 3
-     - 3,349
+     - 3,357
      - ``limit_unit_random``, ``formal_limit``, ``limit_full_rate``
    * - ``oph_cover_limit.c_limited_bucket_4``
      - A decision limited by bucket 4
-     - 2,437
+     - 2,445
      - ``limit_unit_random``, ``formal_limit``, ``limit_full_rate``
    * - ``oph_cover_limit.c_limited_bucket_5``
      - A decision limited by bucket 5
-     - 2,850
+     - 2,858
      - ``limit_unit_random``, ``formal_limit``, ``limit_full_rate``
    * - ``oph_cover_limit.c_limited_bucket_6``
      - A decision limited by bucket 6
-     - 2,386
+     - 2,394
      - ``limit_unit_random``, ``formal_limit``, ``limit_unit_edges``
    * - ``oph_cover_limit.c_limited_bucket_7``
      - A decision limited by bucket 7
-     - 2,618
+     - 2,626
      - ``limit_unit_random``, ``formal_limit``, ``limit_full_rate``
    * - ``oph_cover_limit.c_map_none``
      - A passing decision whose ``LIMIT_MAP`` entry names no bucket
@@ -1134,7 +1153,7 @@ records in the cycle of a compare.
      - ``formal_limit``, ``limit_unit_random``, ``limit_unit_long_period``
    * - ``oph_cover_limit.c_period_from_zero``
      - A ``LIMIT_PERIOD`` write that starts the count of an enabled bucket with period 0
-     - 842
+     - 846
      - ``limit_unit_random``, ``formal_limit``, ``limit_unit_long_period``
    * - ``oph_cover_limit.c_period_same_at_due``
      - A ``LIMIT_PERIOD`` rewrite with the same value in the cycle a token is due
@@ -1154,7 +1173,7 @@ records in the cycle of a compare.
      - ``limit_unit_random``, ``formal_limit``, ``limit_unit_edges``
    * - ``oph_cover_limit.c_burst_zero_limited``
      - A decision limited by an enabled bucket with burst 0
-     - 8,359
+     - 8,423
      - ``limit_unit_random``, ``formal_limit``, ``limit_writes``
    * - ``oph_cover_limit.c_enable_meets_decision``
      - A bucket enabled in the cycle a decision reads it
@@ -1166,7 +1185,7 @@ records in the cycle of a compare.
      - ``formal_limit``, ``limit_unit_random``, ``limit_unit_edges``
    * - ``oph_cover_load.c_load_done``
      - A load ends without error
-     - 346
+     - 377
      - ``load_edges``, ``scrub_load_race``, ``fence_limits``
    * - ``oph_cover_load.c_error_header``
      - Load error 1, header
@@ -1186,35 +1205,35 @@ records in the cycle of a compare.
      - ``fence_rb_fail``, ``swap_load_errors``, ``load_errors``
    * - ``oph_cover_load.c_error_readback``
      - Load error 5, readback mismatch
-     - 20
+     - 18
      - ``load_fence_edge``, ``load_readback_service``, ``load_readback_fenced``
    * - ``oph_cover_load.c_error_ecc``
      - Load error 6, readback ECC
-     - 16
-     - ``load_readback_service``, ``fence_rb_fail``, ``load_readback_parity``
+     - 18
+     - ``load_readback_service``, ``load_fence_edge``, ``fence_rb_fail``
    * - ``oph_cover_load.c_error_misaligned``
      - Load error 7, misaligned address
      - 8
      - ``load_misaligned``, ``fence_rb_fail``, ``swap_load_errors``
    * - ``oph_cover_load.c_start_in_flight``
      - A load starts while events are in the pipeline
-     - 37
-     - ``swap_load_errors``, ``swap_refused``, ``swap_bg_load``
+     - 51
+     - ``ch2_outcomes``, ``swap_load_errors``, ``swap_refused``
    * - ``oph_cover_load.c_start_ignored``
      - A start while a load is busy is ignored
      - 17
      - ``load_start_armed``, ``swap_refused``, ``load_start_busy``
    * - ``oph_cover_load.c_background_wait``
      - A background load waits for the events of its target bank to leave
-     - 568
-     - ``load_shadow_wait``, ``load_shadow_2``, ``load_fence_shadow``
+     - 626
+     - ``load_shadow_wait``, ``load_shadow_32``, ``load_shadow_2``
    * - ``oph_cover_load.c_direct_release_wait``
      - A direct load is ready to write and waits for the scrubber's release
-     - 2,270
+     - 2,564
      - ``load_release_late``, ``load_edges``, ``scrub_load_race``
    * - ``oph_cover_load.c_background_release_wait``
      - A background load is ready to write and waits for the scrubber's release
-     - 2,017
+     - 2,046
      - ``load_release_late``, ``scrub_load_race``, ``load_fence_edge``
    * - ``oph_cover_load.c_release_stale``
      - A release still high from the bank's previous claim
@@ -1242,27 +1261,27 @@ records in the cycle of a compare.
      - ``swap_reset``, ``reset_short``, ``reset_load``
    * - ``oph_cover_pair.c_end_matched``
      - A record ends matched
-     - 4,241
-     - ``ch2_full_rate``, ``ch2_edges``, ``pair_unit_random``
+     - 4,289
+     - ``ch2_full_rate``, ``ch2_bound``, ``pair_unit_random``
    * - ``oph_cover_pair.c_end_discarded``
      - A record ends discarded
-     - 1,171
-     - ``ch2_edges``, ``formal_pair``, ``pair_unit_random``
+     - 1,178
+     - ``ch2_outcomes``, ``formal_pair``, ``pair_unit_random``
    * - ``oph_cover_pair.c_end_expired_age``
      - A record expires by age
-     - 2,578
-     - ``formal_pair``, ``pair_unit_random``, ``ch2_edges``
+     - 2,584
+     - ``formal_pair``, ``pair_unit_random``, ``ch2_outcomes``
    * - ``oph_cover_pair.c_end_expired_disabled``
      - A record expires because ``ENABLE`` is 0
-     - 350
+     - 351
      - ``pair_unit_random``, ``formal_pair``, ``pair_unit_enable``
    * - ``oph_cover_pair.c_end_expired_several``
      - Several records expire in one cycle
-     - 491
+     - 492
      - ``pair_unit_random``, ``formal_pair``, ``pair_unit_enable``
    * - ``oph_cover_pair.c_end_dropped_disabled``
      - A record dropped at its first beat because ``ENABLE`` is 0
-     - 3,015
+     - 3,023
      - ``formal_pair``, ``pair_unit_random``, ``ch2_ctrl``
    * - ``oph_cover_pair.c_end_dropped_full``
      - A record dropped at its first beat because all 32 entries are held
@@ -1274,11 +1293,11 @@ records in the cycle of a compare.
      - ``pair_unit_random``, ``formal_pair``, ``pair_unit_enable``
    * - ``oph_cover_pair.c_end_framing_first``
      - A framing error, ``TLAST`` on the first beat
-     - 6,570
+     - 6,578
      - ``formal_pair``, ``pair_unit_random``, ``pair_unit_framing``
    * - ``oph_cover_pair.c_end_framing_second``
      - A framing error, no ``TLAST`` on the second beat
-     - 1,269
+     - 1,270
      - ``formal_pair``, ``pair_unit_random``, ``pair_unit_framing``
    * - ``oph_cover_pair.c_place_after_full``
      - A record placed in the entry freed in the cycle after a drop on a full buffer
@@ -1290,39 +1309,39 @@ records in the cycle of a compare.
      - ``pair_unit_random``, ``pair_unit_oldest``, ``formal_pair``
    * - ``oph_cover_pair.c_window_x_on_low``
      - A waiting record on the low bound of the X window
-     - 438
+     - 434
      - ``pair_unit_window``, ``ch2_full_rate``, ``formal_pair``
    * - ``oph_cover_pair.c_window_x_past_low``
      - A waiting record one below the low bound of the X window
      - 86
-     - ``formal_pair``, ``pair_unit_window``, ``ch2_edges``
+     - ``formal_pair``, ``pair_unit_window``, ``ch2_window``
    * - ``oph_cover_pair.c_window_x_on_high``
      - A waiting record on the high bound of the X window
-     - 483
-     - ``ch2_full_rate``, ``pair_unit_window``, ``ch2_edges``
+     - 484
+     - ``ch2_full_rate``, ``pair_unit_window``, ``formal_pair``
    * - ``oph_cover_pair.c_window_x_past_high``
      - A waiting record one above the high bound of the X window
      - 87
-     - ``formal_pair``, ``pair_unit_window``, ``ch2_edges``
+     - ``formal_pair``, ``pair_unit_window``, ``ch2_window``
    * - ``oph_cover_pair.c_window_x_zero``
      - A waiting record at X 0 with the low bound of the window at 0
      - 8
-     - ``pair_unit_window``, ``ch2_edges``, ``formal_pair``
+     - ``pair_unit_window``, ``ch2_window``, ``formal_pair``
    * - ``oph_cover_pair.c_window_x_top``
      - A waiting record at the largest X with the high bound there
      - 6
-     - ``pair_unit_window``, ``ch2_edges``
+     - ``pair_unit_window``, ``ch2_window``
    * - ``oph_cover_pair.c_window_x_below_zero``
      - The X window reaching below 0, with a record inside it
      - 304
-     - ``formal_pair``, ``pair_unit_window``, ``ch2_edges``
+     - ``formal_pair``, ``pair_unit_window``, ``ch2_window``
    * - ``oph_cover_pair.c_window_x_above_top``
      - The X window reaching above the largest X, with a record inside it
      - 16
-     - ``pair_unit_window``, ``ch2_edges``
+     - ``pair_unit_window``, ``ch2_window``
    * - ``oph_cover_pair.c_window_y_on_low``
      - A waiting record on the low bound of the Y window
-     - 579
+     - 580
      - ``ch2_full_rate``, ``pair_unit_window``, ``formal_pair``
    * - ``oph_cover_pair.c_window_y_past_low``
      - A waiting record one below the low bound of the Y window
@@ -1330,7 +1349,7 @@ records in the cycle of a compare.
      - ``formal_pair``, ``pair_unit_window``, ``pair_unit_random``
    * - ``oph_cover_pair.c_window_y_on_high``
      - A waiting record on the high bound of the Y window
-     - 590
+     - 593
      - ``ch2_full_rate``, ``pair_unit_window``, ``formal_pair``
    * - ``oph_cover_pair.c_window_y_past_high``
      - A waiting record one above the high bound of the Y window
@@ -1339,27 +1358,27 @@ records in the cycle of a compare.
    * - ``oph_cover_pair.c_window_y_zero``
      - A waiting record at Y 0 with the low bound of the window at 0
      - 10
-     - ``pair_unit_window``, ``formal_pair``, ``ch2_edges``
+     - ``pair_unit_window``, ``formal_pair``, ``ch2_window``
    * - ``oph_cover_pair.c_window_y_top``
      - A waiting record at the largest Y with the high bound there
      - 7
-     - ``pair_unit_window``, ``ch2_edges``
+     - ``pair_unit_window``, ``ch2_window``
    * - ``oph_cover_pair.c_window_y_below_zero``
      - The Y window reaching below 0, with a record inside it
      - 319
-     - ``formal_pair``, ``pair_unit_window``, ``ch2_edges``
+     - ``formal_pair``, ``pair_unit_window``, ``ch2_window``
    * - ``oph_cover_pair.c_window_y_above_top``
      - The Y window reaching above the largest Y, with a record inside it
      - 16
-     - ``pair_unit_window``, ``ch2_edges``
+     - ``pair_unit_window``, ``ch2_window``
    * - ``oph_cover_pair.c_due_at_compare``
      - A record falls due in the cycle of a compare
      - 377
-     - ``formal_pair``, ``pair_unit_random``, ``ch2_edges``
+     - ``formal_pair``, ``pair_unit_random``, ``ch2_window``
    * - ``oph_cover_pair.c_pending_expired``
      - A record kept pending over a match expires after it
      - 494
-     - ``formal_pair``, ``pair_unit_random``, ``ch2_edges``
+     - ``formal_pair``, ``pair_unit_random``, ``pair_unit_enable``
    * - ``oph_cover_pair.c_pending_selected``
      - A record selected while it is due or pending expiry
      - 101
@@ -1370,27 +1389,27 @@ records in the cycle of a compare.
      - ``formal_pair``, ``pair_unit_random``, ``pair_unit_enable``
    * - ``oph_cover_rec.c_fifo_full``
      - The record FIFO holds 42 records with the sink stalled
-     - 3,082
+     - 3,527
      - ``counter_limits``, ``hist_swap``, ``rec_backpressure``
    * - ``oph_cover_rec.c_drop_full``
      - A record dropped because the FIFO has no room for its three beats
-     - 182
-     - ``hist_swap``, ``rec_backpressure``, ``ecc_ue_bookkeeping``
+     - 240
+     - ``hist_swap``, ``rec_backpressure``, ``limit_full_rate``
    * - ``oph_cover_reduce.c_clamp_high``
      - A class total above 2^24-1 is clamped to the upper rail
-     - 3,342
-     - ``engine_random32``, ``engine_banks32``, ``engine_random3``
+     - 958
+     - ``corners_5``, ``corners_1``, ``corners``
    * - ``oph_cover_reduce.c_clamp_low``
      - A class total below -2^24 is clamped to the lower rail
-     - 3,087
-     - ``engine_banks32``, ``engine_random3``, ``engine_random32``
+     - 1,761
+     - ``engine_banks32``, ``engine_banks``, ``engine_threshold_equal``
    * - ``oph_cover_scrub.c_read_clean``
      - A sweep read comes back clean
-     - 961,427
+     - 961,633
      - ``scrub_load_race``, ``scrub_random``, ``scrub_sweep_rate``
    * - ``oph_cover_scrub.c_read_ce``
      - A sweep read comes back with a CE
-     - 9,850
+     - 9,846
      - ``scrub_random``, ``formal_scrub``, ``scrub_walk_meet``
    * - ``oph_cover_scrub.c_read_ue``
      - A sweep read comes back with a UE
@@ -1406,20 +1425,20 @@ records in the cycle of a compare.
      - ``formal_scrub``, ``scrub_random``, ``scrub_claim``
    * - ``oph_cover_scrub.c_flush``
      - A claimed bank is flushed
-     - 983
+     - 1,039
      - ``formal_scrub``, ``scrub_random``, ``load_edges``
    * - ``oph_cover_scrub.c_release``
      - A claimed bank is released
-     - 944
+     - 1,000
      - ``formal_scrub``, ``scrub_random``, ``load_edges``
    * - ``oph_cover_scrub.c_inject_done``
      - An injection write is issued (done)
-     - 997
+     - 993
      - ``scrub_random``, ``formal_scrub``, ``ecc_walk_5``
    * - ``oph_cover_scrub.c_inject_refused``
      - An injection refused by the scrubber (bank invalid or claimed)
-     - 317
-     - ``formal_scrub``, ``scrub_random``, ``scrub_inject``
+     - 318
+     - ``formal_scrub``, ``scrub_random``, ``scrub_inject_32``
    * - ``oph_cover_scrub.c_inject_cancelled``
      - A pending injection aborted by a cancel
      - 204
@@ -1430,7 +1449,7 @@ records in the cycle of a compare.
      - ``formal_scrub``, ``scrub_random``, ``scrub_load_race``
    * - ``oph_cover_scrub.c_inject_ram_wait``
      - A pending injection waits because the walk uses its RAM
-     - 82,161
+     - 82,147
      - ``scrub_random``, ``formal_scrub``, ``ecc_inject_limits``
    * - ``oph_cover_scrub.c_inject_writeback_wait``
      - An injection read waits for the bank's write-backs
@@ -1442,11 +1461,11 @@ records in the cycle of a compare.
      - ``limit_full_rate``
    * - ``oph_reduce.c_saturate_high``
      - The same per class, in the RTL (``c_saturate_high``)
-     - 5,866
-     - ``engine_random32``, ``corners_5``, ``corners_1``
+     - 3,212
+     - ``corners_5``, ``corners_1``, ``corners``
    * - ``oph_reduce.c_saturate_low``
      - The same per class, in the RTL (``c_saturate_low``)
-     - 5,296
+     - 3,779
      - ``corners_5``, ``corners_1``, ``corners``
 
 
@@ -1464,10 +1483,13 @@ Run time
 --------
 
 On eight cores that a CI run shared, ``make coverage`` with
-``COVERAGE_JOBS=3`` and one compiler per model took 1,937 s. The top-level
-model took 1,268 s to build, and its 56 tests then took about 11 minutes. The
-other twelve models and their 63 tests ran while it compiled. Before the
-fan-out copies the same target took 1,100 s with six jobs.
+``COVERAGE_JOBS=4``, three compilers for the top-level model and one for each
+other took 1,766 s, and its builds and runs added up to 5,945 s of work. The
+top-level model took 552 s to build. The record buffer's model, then built at
+``-O1``, took 874 s, the longest build of the run, and is built at ``-O0``
+since (Running). The longest tests were ``scrub_load_race`` (270 s),
+``load_edges`` (252 s) and ``csr_map`` (187 s) on the top-level model and
+``limit_unit_long_period`` (166 s).
 
 The copies first made the models six to nine times slower (``engine_random``
 took 72 s against 8 s), because several copies were per-bit loops in
@@ -1490,10 +1512,6 @@ With one job only one top-level model is compiled at a time.
 Known issues
 ------------
 
-- In the Verilator models a stream request that follows another with no gap
-  loses its first beat, where the simulator of ``make test`` keeps it. The
-  top-level tests play such segments as one run of the stream, as
-  ``ecc_ue_bookkeeping`` now does. ``dv/coverage_skips.txt`` lists no test.
 - No engine or top-level test plants a UE at node level 1 or 2, so
   ``c_walk_ue_level1`` and ``c_walk_ue_level2`` are hit only by
   ``formal_writeback``, where the lane's walk reads words that an injection
@@ -1511,16 +1529,18 @@ Known issues
   once each, by ``fence_load`` and ``fence_limits``. If one of those tests
   stops reaching its case, ``make coverage`` fails on these points.
 - ``c_write_held_swap`` is hit by ``formal_csr`` and, at top level, only by
-  ``swap_write_hold`` in a single cycle. ``c_fence_refused_clear`` was hit by
-  ``formal_csr`` only in version 1.5, because no top-level test clears a
-  refusal in the cycle it is set, and by no test in the coverage run of this
-  version's RTL. ``make coverage`` fails on it until a test reaches it again.
-- ``c_limited_across_swap`` is hit by ``limit_full_rate`` alone. The swap of
-  ``limit_writes`` meets bucket 0 with a burst of 0, so no decision of bank 0
-  takes a token before it, and ``limit_reset`` has no swap. In the coverage run
-  of this version's RTL, ``limit_full_rate`` failed at 2 lanes (its plan placed
-  the background load's end for 32 lanes), and ``make coverage`` fails on this
-  point whenever that test fails or stops reaching the case. A ``limit_writes``
+  ``swap_write_hold`` in a single cycle. ``c_fence_refused_clear`` is hit by
+  ``formal_csr`` only, because no top-level test clears a refusal in the cycle
+  it is set. That test now refuses a fence at every other committing clear of
+  ``REFUSED`` and requires at least 5 such cycles, since a change to its
+  random stream once left the case unhit. ``c_rejected_clear``,
+  ``c_rec_dropped_clear`` and ``c_limit_period_rewrite`` are hit once or
+  twice by ``formal_csr`` and could be lost to such a change in the same way.
+- ``c_limited_across_swap`` is hit by ``limit_full_rate`` alone, at 2 lanes
+  in the coverage model. The swap of ``limit_writes`` meets bucket 0 with a
+  burst of 0, so no decision of bank 0 takes a token before it, and
+  ``limit_reset`` has no swap. ``make coverage`` fails on this point whenever
+  that test fails or stops reaching the case. A ``limit_writes``
   epoch that lets bank 0 empty a bucket before the swap, with bank 1's map
   sending a passing class to that bucket, would hit it too.
 - ``c_limit_map_held_inactive`` is hit by ``limit_writes`` alone, in its one

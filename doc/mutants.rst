@@ -28,9 +28,12 @@ The target comes from ``dv/mutants/mutants.mk``. For each row it copies the
 project without its build folder, its git data and editors' temporary files
 into ``build/mutants/<id>/``, checks that the old text is exactly on the
 recorded line, replaces that line and runs ``make test TEST=<test> SEED=1`` in
-the copy. Four faults run at a time. Before the faults, every test that the
-table names runs once on an unchanged copy, so that a test that already fails
-cannot kill anything.
+the copy. ``MUTANT_JOBS`` faults run at a time, each simulation on one thread.
+Before the faults, every test that the table names runs once on an unchanged
+copy, so that a test that already fails cannot kill anything. With
+``MUTANT_BASELINE`` set to the results file of a test run of the same tree
+(``.ci/run`` passes the test step's), the named tests found passing there
+count as passed without a run of their own.
 
 .. list-table:: Make variables of the mutation run
    :header-rows: 1
@@ -43,10 +46,14 @@ cannot kill anything.
      - Comma-separated ids to run, for example ``MUTANTS=M03,M10``
    * - ``MUTANT_JOBS``
      - 4
-     - Faults run at a time, at most 4
+     - Faults run at a time, at most 8
    * - ``MUTANT_TIMEOUT``
      - 900
      - Wall-clock limit of one fault in seconds, and again of its proof
+   * - ``MUTANT_BASELINE``
+     - none
+     - Results file of a test run of the same tree, whose passing named
+       tests need no baseline run
 
 The run prints one line per fault as it finishes, writes
 ``build/mutants/results.tsv`` and ends with a summary. It exits non-zero
