@@ -28,7 +28,7 @@ module oph_rec
   // Slices of the beat select, each steered by its own copy of the beat
   localparam int BEAT_WAYS = RECORD_BEATS;
   localparam int BEAT_SLICE = 12;
-  localparam int HOLD_BITS = 16;
+  localparam int HOLD_BITS = 8;
   localparam int HOLD_COPIES = AXIS_DATA_W / HOLD_BITS;
 
   typedef logic [FIFO_ADDR_W-1:0] fifo_addr_t;
@@ -240,7 +240,8 @@ module oph_rec
   // Hold the output beat
   // The register file's output is unknown after a cycle without a read, so the beat comes
   // from the RAM in the cycle after its read and from a copy of itself while it waits. Each
-  // copy of the select drives 16 bits, inside the load bound.
+  // copy of the select steers 8 bits, because synthesis may take a select at more than two
+  // pins of a bit, and so stays inside the load bound.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fresh_r <= '0;
