@@ -40,9 +40,9 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 10
 
 # Macro placement
-# The halo soft-blocks 7 um round each macro, which thins the cells beside the macro pin rows
+# The halo soft-blocks 8 um round each macro, which thins the cells beside the macro pin rows
 # and keeps a routing channel beside the pin edges of the two record FIFO register files.
-export MACRO_PLACE_HALO = 7 7
+export MACRO_PLACE_HALO = 8 8
 
 # Placement
 export PLACE_DENSITY = 0.45
