@@ -34,11 +34,14 @@ $(addprefix formal-,$(FORMAL_UNITS)): formal-%:
 	cd $(FORMAL_SRC) && sby --sequential -f oph_formal_$*.sby --prefix $(CURDIR)/$(FORMAL_DIR)/$*
 
 # Run one task of a unit's proof, into the same folder as the run of the whole unit
+# Each task gets its folder by -d, which also holds its own status database. With --prefix the
+# tasks of one unit would share one database, and tasks running side by side then fail on it.
 $(FORMAL_TASK_TARGETS):
 	@echo "formal: sby, oph_formal_$(word 2,$(subst -, ,$@)) task $(word 3,$(subst -, ,$@))"
 	@mkdir -p $(FORMAL_DIR)
-	cd $(FORMAL_SRC) && sby -f oph_formal_$(word 2,$(subst -, ,$@)).sby \
-		--prefix $(CURDIR)/$(FORMAL_DIR)/$(word 2,$(subst -, ,$@)) $(word 3,$(subst -, ,$@))
+	cd $(FORMAL_SRC) && sby -f \
+		-d $(CURDIR)/$(FORMAL_DIR)/$(word 2,$(subst -, ,$@))_$(word 3,$(subst -, ,$@)) \
+		oph_formal_$(word 2,$(subst -, ,$@)).sby $(word 3,$(subst -, ,$@))
 
 # Run the same properties as concurrent assertions in the simulator, TEST_JOBS at a time
 formal-simulation:
