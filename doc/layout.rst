@@ -118,7 +118,7 @@ Layout settings
      - leaves a routing channel between the pins on the die edge and macros
        that are placed against the core edge
    * - Halo around each macro
-     - 7 um
+     - 8 um
      - a soft blockage for cells beside the dense pin rows of the macros,
        and a routing channel between neighbouring macros
    * - Placement density
@@ -175,8 +175,16 @@ without a violation (setup slack at WC +14.38 ps with the wider halo,
 
 The trigger limits and the second channel of version 1.6 add the six
 ``fakeregfile_32x46`` of the record buffer, which ``syn/config.mk`` lists
-with the other macros. The first run on this RTL, with the settings above
-unchanged, routed without a violation.
+with the other macros. The first run on this RTL, with a halo of 7 um and a
+density of 0.45, routed without a violation (setup slack at WC +47.10 ps).
+Later changes to the record buffer moved the cells again. With the same
+settings a run on the RTL before the record FIFO's output hold routed without
+a violation but missed setup at WC by 11.97 ps, on a path from the input
+``i_feat_tlast`` to ``u_ingest.seq_r[7]`` through about 30 hold buffers, and
+the first run on the final RTL left 78 violations (cut spacing on via 4 and
+end-of-line keep-out on metals 4 and 5, beside the pins of a register file),
+so it failed in extraction. The next run, with a halo of 8 um, routed without
+a violation and met every check, and the halo of 8 um was kept.
 
 Results
 -------
@@ -194,12 +202,12 @@ third on version 1.2 and the fourth on version 1.1.
      - Version 1.2
      - Version 1.1
    * - Cells after synthesis
-     - 303,155 (96 of them macros)
+     - 303,813 (96 of them macros)
      - 270,932 (90 of them macros)
      - 266,263
      - 225,189
    * - Standard cells after layout, without taps and fillers
-     - 360,257
+     - 350,001
      - 305,769
      - 300,942
      - 263,638
@@ -209,17 +217,17 @@ third on version 1.2 and the fourth on version 1.1.
      - 82
      - 90
    * - Die
-     - 529.29 um x 529.29 um
+     - 529.47 um x 529.47 um
      - 516.23 um x 516.23 um
      - 507.25 um x 507.25 um
      - 464.83 um x 464.83 um
    * - Core area
-     - 259,167.5 um²
+     - 259,250.0 um²
      - 245,952.5 um²
      - 237,168.0 um²
      - 212,220.5 um²
    * - Area of standard cells
-     - 52,506.2 um²
+     - 51,688.2 um²
      - 45,957.3 um²
      - 45,252.7 um²
      - 38,954.3 um²
@@ -229,27 +237,27 @@ third on version 1.2 and the fourth on version 1.1.
      - 52,938.3 um²
      - 49,208.2 um²
    * - Utilization of the core, cells and macros
-     - 42.0%
+     - 41.7%
      - 41.4%
      - 41.4%
      - 41.5%
    * - Worst setup slack, slow corner (WC)
-     - +47.10 ps
+     - +4.19 ps
      - +79.15 ps
      - +72.71 ps
      - +108.28 ps
    * - Worst hold slack, slow corner (WC)
-     - +35.71 ps
+     - +36.81 ps
      - +40.00 ps
      - +28.72 ps
      - +37.78 ps
    * - Worst setup slack, fast corner (BC)
-     - +536.74 ps
+     - +461.50 ps
      - +562.20 ps
      - +564.38 ps
      - +572.63 ps
    * - Worst hold slack, fast corner (BC)
-     - +15.18 ps
+     - +9.98 ps
      - +12.15 ps
      - +14.34 ps
      - +12.92 ps
@@ -259,23 +267,23 @@ third on version 1.2 and the fourth on version 1.1.
      - 0
      - 0
    * - Routed nets
-     - 369,027 of 369,027
+     - 358,860 of 358,860
      - 314,133 of 314,133
      - 308,401 of 308,401
      - 271,019 of 271,019
    * - Run time of the flow, four cores
-     - 838 s
+     - 1,084 s
      - 370 s
      - 1,061 s
      - 9 min 29 s in all
    * - Peak memory
-     - 5.0 GB, in detailed routing
+     - 4.7 GB, in detailed routing
      - 4.1 GB, in detailed routing
      - 4.1 GB
      - 3.6 GB
 
-This run is the first on the RTL of version 1.6. Of its 838 s, the flow's
-stages account for 749 s. The synthesis at two lanes behind it is in
+This run is the third on the final RTL of version 1.6, made on a machine
+shared with other jobs. The synthesis at two lanes behind it is in
 ``build/pnr/synth``.
 
 The macros are the 80 model RAMs of four lanes and two banks (eight
@@ -294,21 +302,21 @@ Worst paths
      - Slack
      - Path
    * - Setup, WC
-     - +47.10 ps
-     - input ``i_rec_tready``, behind 11 hold buffers, to the record unit's
-       unread count, ``u_rec.unread_r[7]``, with 13 more hold buffers ahead
-       of the register
+     - +4.19 ps
+     - input ``i_rst_n``, behind hold buffers, to the loader's read address
+       valid, ``u_load.ar_valid_r``
    * - Hold, WC
-     - +35.71 ps
-     - third to fourth adder level of class 6 in the reduce unit of engine 0
-       (``gen_tree[3].sum_r[1][1]`` to ``gen_tree[4].sum_r[0][1]``)
+     - +36.81 ps
+     - control pipeline of engine 1 (``control_r[26][34]`` to
+       ``control_r[27][34]``)
    * - Setup, BC
-     - +536.74 ps
-     - record FIFO macro to ``o_rec_tdata[27]``
+     - +461.50 ps
+     - record FIFO macro to ``o_rec_tdata[27]`` through the output hold's
+       select
    * - Hold, BC
-     - +15.18 ps
-     - leaf write data register of lane 0 in engine 1
-       (``u_leaf.write_data_r[10]``) to its bank 0 leaf RAM macro
+     - +9.98 ps
+     - leaf RAM address register of lane 0 in engine 0
+       (``u_leaf.gen_bank[1].ram_addr_r[1]``) to its bank 1 leaf RAM macro
 
 Notes
 -----
@@ -318,10 +326,11 @@ Notes
   record FIFO two and the second channel six.
 * The clock reaches the registers of the worst paths at the slow corner 409 ps
   to 436 ps after ``i_clk``, while the minimum input delay is 34.8 ps. Hold
-  repair therefore places delay buffers behind most inputs (27,584 hold
-  buffers in all, 15,821 after the clock tree and 11,763 after global
-  routing). These buffers lie on the latest setup path, which starts at an
-  input port.
+  repair therefore places delay buffers behind most inputs (24,360 hold
+  buffers in the routed netlist). These buffers lie on the latest setup path,
+  which starts at an input port, and the margin they leave at WC changes by
+  tens of picoseconds from run to run (+47.10 ps, -11.97 ps and +4.19 ps in
+  the three runs of this version).
 * ``make pnr`` does not prove the routed netlist equal to the RTL, and it runs
   no DRC on the GDS beyond the router's own checks. The document Netlist
   checks gives the proof and the gate-level test of the routed netlist.
