@@ -133,17 +133,17 @@ SECDED, the scrubber and the distribution trees.
      - Version 1.2
      - Version 1.1
    * - Cells
-     - 2,162,976
+     - 2,163,322
      - 2,133,044
      - 2,167,238
      - 1,529,478
    * - Registers
-     - 561,955
+     - 562,116
      - 554,583
      - 589,196
      - 400,769
    * - Area, cells and macros
-     - 1,155,185 um²
+     - 1,155,267 um²
      - 1,150,197 um²
      - 1,158,465 um²
      - 997,465 um²
@@ -153,12 +153,12 @@ SECDED, the scrubber and the distribution trees.
      - 826,115 um²
      - 763,854 um²
    * - Worst slack, layout estimate
-     - +139 ps
+     - +163 ps
      - +209 ps
      - +237 ps
      - +254 ps
    * - Worst slack, ideal clocks
-     - +142.7 ps
+     - +134.4 ps
      - +170.3 ps
      - +137.4 ps
      - +116.3 ps
@@ -168,7 +168,7 @@ SECDED, the scrubber and the distribution trees.
      - 0 ps
      - 0 ps
    * - Largest load count of a register, through buffers and inverters
-     - 36
+     - 34
      - 43
      - 113
      -
@@ -178,7 +178,7 @@ SECDED, the scrubber and the distribution trees.
      - 286 loads
      - 461 loads
    * - Nets over the slew limit, before repair
-     - 39,942
+     - 40,033
      - 39,814
      - 25,683
      - 18,965
@@ -198,8 +198,9 @@ SECDED, the scrubber and the distribution trees.
      - 0
      - 0
 
-The trigger limits and the second channel added 29,932 cells, 7,372
-registers and 4,988 um² over version 1.4, of which 494 um² are the six
+The trigger limits and the second channel added 30,278 cells, 7,533
+registers and 5,070 um² over version 1.4, with the record FIFO's output hold
+(136 registers, below), of which 494 um² are the six
 register files of the record buffer. The rest is the logic and the flops of
 the two new units and of their registers.
 Fencing, the histograms with their eight memories, and the slice registers of
@@ -249,45 +250,24 @@ Node levels 0 and 1 are built from flip-flops (16 and 32 words of 29 bits,
 Worst path groups
 -----------------
 
-The table gives the worst endpoint of each group by ideal clocks, from the
-``paths_by_group.rpt`` of ``make synth``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Group
-     - Worst slack
-     - Path
-   * - Input to register
-     - +234.8 ps
-     - ``i_rst_n`` to the readback signature of lane 2 in engine 0,
-       ``u_lane.u_read_signature.signature_r[23]``
-   * - Register to register
-     - +142.7 ps
-     - the second to the third adder level of class 4 in the reduce unit of
-       engine 0, ``gen_tree[2].sum_r[4][0]`` to ``gen_tree[3].sum_r[2][25]``
-   * - Register to output
-     - +825.4 ps
-     - record FIFO macro to ``o_rec_tdata``
-   * - Input to output
-     - none
-     - no path from an input to an output
-
-By ideal clocks the 20 worst endpoints all lie in the adder trees and totals
-of ``u_reduce`` (+142.7 ps to +193.6 ps). The adders of the trees have not
-changed since version 1.4, and the worst endpoint lies 27.9 ps below the
-next, so the drop from +170.3 ps comes from the mapping of one adder in this
-run rather than from a longer path in the RTL. By the layout estimate the
-latest path runs from the fifth adder level of class 0 in engine 1 to its
-total, with 139 ps to spare. The reset input now heads the input group, and
-``i_rec_tready`` to ``u_rec.unread_r[7]``, the worst of version 1.4
-(+286.9 ps), follows at +247.1 ps. By ideal clocks no path of the limiter or
-the record buffer is among the four that the report lists for each group. Among the layout
-estimate's paths, the limiter's trigger register now drives the latest path
-to an output (``u_limit.trigger_valid_r`` to ``o_trig_valid``, +90.1 ps
-against 85% of the period, so +351 ps against the clock). The ideal-clock slack moves by some tens of picoseconds between runs of nearly
-equal RTL: in version 1.4 a run before the decision registers were written
-byte by byte gave +121.3 ps and +141 ps, and the final run +170.3 ps.
+The worst endpoint by ideal clocks (``endpoints.rpt``) is an input path:
+``i_rec_tready`` to ``u_rec.unread_r[7]``, at +134.4 ps. The record FIFO's
+read enable, formed from ``i_rec_tready``, now also loads the 16 copies of
+the select that holds the output beat while the sink stalls, because the
+register file's output is unknown after a cycle without a read. The same path
+was +247.1 ps before that change. The worst register-to-register endpoint is
+the total of class 6 in the reduce unit of engine 0
+(``u_reduce.bias_select_r[6][0]`` to ``u_reduce.total_r[6][28]``), at
++167.8 ps, and the 17 endpoints that follow it lie in the adder trees and
+totals of ``u_reduce`` and the histogram's bin difference (+174.7 ps to
++189.4 ps). By the layout estimate the latest path runs from a leaf result
+of lane 15 in engine 1 through the first adder level of class 6, with 163 ps
+to spare. Among the layout estimate's paths to outputs, the record FIFO's
+register file to ``o_rec_tdata`` through the output hold's select is the
+latest, at +88.6 ps against 85% of the period (+349 ps against the clock).
+The ideal-clock slack moves by some tens of picoseconds between runs of nearly
+equal RTL: the run of this version before the output hold gave +176.2 ps and
++110 ps by the layout estimate.
 
 Fan-out
 -------
@@ -313,7 +293,7 @@ its start. The register bus's write data and strobes are loaded in slices
 under registered copies of ``WREADY``, the limit maps and the bucket
 registers take copies of their own, and the histogram settings and the
 decision registers are written byte by byte under their own enables, so that
-a strobe bit feeds one gate per register. Five registers are over the rule:
+a strobe bit feeds one gate per register. Four registers are over the rule:
 
 .. list-table::
    :header-rows: 1
@@ -321,35 +301,30 @@ a strobe bit feeds one gate per register. Five registers are over the rule:
    * - Register
      - Loads
      - What it drives
-   * - ``u_ingest.meta_r[80]`` and ``[81]``
-     - 36
-     - the region of the accepted event in the ingest's metadata, which the
-       start of both engines and the merge's metadata queue read
-   * - ``u_csr.u_bus.group_word_r[5][6]``
-     - 35
-     - bit 6 of the read word address that the bus keeps for the trigger
-       limit group, which decodes that group's read data
-   * - ``u_ingest.meta_r[83]``
+   * - ``u_merge.u_event_select.select_r[3]`` and ``[7]``
      - 34
-     - the engine bit of the same metadata, which the in-flight count and
-       the merge's metadata queue read
-   * - ``u_csr.u_bus.u_write_buffer.data_r[162]``
-     - 34
-     - strobe byte 2 of the scrub and injection group
+     - copies of the merge's event select, each steering a slice of the
+       merged event
+   * - ``u_pair.placed_r[3]`` and ``[18]``
+     - 33
+     - the record buffer's placement flags of entries 3 and 18, which load
+       the entry's coordinate, age and arrival order
 
-None of them was over the rule in version 1.4, whose five were the strobe
-copies of the control group (39 to 43 loads) and strobe byte 3 of the scrub
-and injection group (36). The control group's copies now drive 25 and 26
-loads. Which strobe copies come out over the rule depends on how synthesis
-maps the byte merges, and in earlier runs of version 1.4 up to 19 copies were
-over it (up to 73 loads). At 2 lanes the strobe copies of version 1.2 drive
-up to 102 loads.
+Which registers come out over the rule depends on how synthesis maps the
+selects and enables. In earlier runs of this version the ingest's metadata
+bits (33 to 36 loads), two register-bus
+registers (34 and 35) and the first copies of the record buffer's staging
+word load (33 and 34) were over it instead; the load copies now steer 16 bits
+each, and the output hold's copies 8 bits each (19 loads). In version 1.4 the
+five over the rule were the strobe copies of the control group (39 to 43
+loads) and strobe byte 3 of the scrub and injection group (36), and in
+earlier runs of version 1.4 up to 19 copies were over it (up to 73 loads).
 
 The largest nets are set by gates, not registers: decoded enables that
 synthesis builds once and that drive a wide register. The largest net has
 101 loads, as in version 1.4, and is set by an ``OR2x4`` gate. Through
-buffers and inverters, 970 gates drive more than 64 pins, the largest 200.
-The cell section also lists 519 model RAM macros with more than 64 pins,
+buffers and inverters, 973 gates drive more than 64 pins, the largest 200.
+The cell section also lists 521 macros with more than 64 pins,
 because a macro's loads are summed over all of its read data pins. Of the 32
 gates with 200 pins, the two traced (one in each engine) decode the engine's
 bias load from ``bias_bank_r`` and ``bias_beat_r``, as in version 1.4, and
@@ -359,10 +334,10 @@ these nets are left to the buffering of layout.
 Open items
 ----------
 
-* The 39,942 nets over the slew limit and 3,713 over the capacitance limit
+* The 40,033 nets over the slew limit and 3,713 over the capacitance limit
   are left to the repair step of layout. The full-size design is not laid
   out, so the repair of these nets at full size has not been shown.
-* Five registers drive more than 32 loads, and 970 gates drive more than 64
+* Four registers drive more than 32 loads, and 973 gates drive more than 64
   pins through buffers (Fan-out above).
 * Only the slow corner and setup are timed here. Hold and the fast corner are
   timed in the layout run at the reduced lane count.
