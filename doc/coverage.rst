@@ -76,9 +76,9 @@ The models are compiled at ``-O0``, except those of the histogram, formal and
 limiter benches, which are compiled at ``-O1`` because their runs take longer
 than an optimized build. The counts do not depend on the flags. The record
 buffer's bench stays at ``-O0``: at ``-O1`` its model took 874 s to build in
-the run below, against 74 s at ``-O0`` and 315 s for its longest test. The
+one CI run, against 73 s at ``-O0`` and 353 s for its longest test. The
 top-level testbench becomes one very large C++ function. At ``-O0`` it compiled
-in 552 s with three compilers in the run below, and an earlier version of it
+in 640 s with three compilers in the run below, and an earlier version of it
 had not finished after 17 minutes at ``-O1``, while most tests run in seconds. The top-level model is
 started first, because it and its tests are the longest path of the run.
 Verilator keeps each model's objects in ``build/coverage/model``, so a model
@@ -190,7 +190,7 @@ Figures
 
 These figures were measured by ``make coverage`` with seed 1 over every CI
 test of version 1.6, in ``.ci/run`` on a fresh clone with an empty ``HOME``
-and four coverage jobs, in 1,766 s. No test is left out
+and five coverage jobs, in 1,321 s. No test is left out
 (``dv/coverage_skips.txt`` is empty), and every cover point was hit.
 
 .. list-table:: Coverage per unit
@@ -1483,13 +1483,12 @@ Run time
 --------
 
 On eight cores that a CI run shared, ``make coverage`` with
-``COVERAGE_JOBS=4``, three compilers for the top-level model and one for each
-other took 1,766 s, and its builds and runs added up to 5,945 s of work. The
-top-level model took 552 s to build. The record buffer's model, then built at
-``-O1``, took 874 s, the longest build of the run, and is built at ``-O0``
-since (Running). The longest tests were ``scrub_load_race`` (270 s),
-``load_edges`` (252 s) and ``csr_map`` (187 s) on the top-level model and
-``limit_unit_long_period`` (166 s).
+``COVERAGE_JOBS=5``, three compilers for the top-level model and one for each
+other took 1,321 s, and its builds and runs added up to 5,299 s of work. The
+top-level model took 640 s to build. The longest tests were
+``pair_unit_random`` (353 s), ``scrub_load_race`` (249 s) and ``load_edges``
+(220 s). In the run before, the record buffer's model was built at ``-O1`` and
+took 874 s, the longest build of that run (Running).
 
 The copies first made the models six to nine times slower (``engine_random``
 took 72 s against 8 s), because several copies were per-bit loops in
