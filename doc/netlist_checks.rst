@@ -25,7 +25,7 @@ You start both checks from the project root:
 Without further arguments both take the synthesized 2-lane netlist,
 ``build/gates/synth/oph_top.v``. If it is missing or older than the RTL,
 constraints or synthesis script, the target ``gates-synth`` builds it first
-(91 s on four threads in the last run). This is the same synthesis run as
+(100 s on four threads in the last run). This is the same synthesis run as
 ``make synth``, at two lanes, and it also keeps the intermediate stages of
 synthesis in ``build/gates/synth/stages`` for the equivalence checker. Keeping
 the stages does not change the netlist.
@@ -183,16 +183,9 @@ Results
 The routed netlist is the one that ``make pnr`` leaves in
 ``build/pnr/results/asap7/oph_top/base/6_final.v`` for version 1.6. Its
 synthesized netlist is byte for byte the one that ``make gates-synth``
-writes. Both gate-level runs named ten tests, the eight of the default and
-``limit_writes`` and ``ch2_edges``:
-
-.. code-block:: sh
-
-   make gates GATES_TESTS="smoke swap_direct_load swap_registers swap_races \
-       swap_write_hold ecc_walk fence_offsets hist_control limit_writes ch2_edges"
-
+writes. Both gate-level runs ran the ten tests of the default ``GATES_TESTS``.
 Times are wall-clock times on a machine with eight cores that was shared
-with other jobs. The two gate-level runs ran at the same time.
+with other jobs, a CI run among them.
 
 .. list-table::
    :header-rows: 1
@@ -204,32 +197,32 @@ with other jobs. The two gate-level runs ran at the same time.
      - Time
    * - Synthesis
      - ``make gates-synth``
-     - synthesized, 303,059 standard cells and 96 macros
+     - synthesized, 303,717 standard cells and 96 macros
      - netlist written, self-check of synthesis partly proved and partly
        simulated, as its log states
-     - 91 s
+     - 100 s
    * - Equivalence
      - ``make equiv``
      - synthesized
      - equivalent, 96 macros compared at their pins, synthesis stages used
        as hints
-     - 3 min 32 s in the checker
+     - 4 min 34 s in the checker
    * - Equivalence
      - ``make equiv NETLIST=build/pnr/results/asap7/oph_top/base/6_final.v``
-     - routed, 360,257 standard cells and 96 macros
+     - routed, 350,001 standard cells and 96 macros
      - equivalent, 96 macros compared at their pins, no hints
-     - 1 min 53 s in the checker
+     - 1 min 50 s in the checker
    * - Gate-level test
      - ``make gates``
      - synthesized
      - all ten tests passed at seed 1, all 12 control outputs unknown
        before the first edge and known in each cycle after it
-     - 16 min in the simulator
+     - 16 min in the simulator (938 s)
    * - Gate-level test
      - ``make gates NETLIST=build/pnr/results/asap7/oph_top/base/6_final.v``
      - routed
      - all ten tests passed at seed 1 with the same figures
-     - 15 min in the simulator
+     - 16 min in the simulator (936 s)
 
 The tests gave the same figures on both netlists. Every trigger came 74
 cycles after its event, which is ``L`` of this version.
@@ -285,12 +278,12 @@ cycles after its event, which is ``L`` of this version.
        its planned cycle, the ``LIMIT`` cause and ``o_irq``, a background
        load into bank 1 and two swaps armed
    * - ``ch2_edges``
-     - 45,628
-     - 363
-     - 732 ch2 records, each counted at its end (342 matched, 215
-       discarded, 166 expired, 6 dropped, 3 framing errors), 169 rejected
-       and 46 framing-error events, four reloads of the model between
-       pieces of the test
+     - 103,862
+     - 1,026
+     - 1,884 ch2 records, each counted at its end (989 matched, 497
+       discarded, 386 expired, 9 dropped, 3 framing errors), 37 events
+       missed, 448 rejected, 53 framing-error and 3 overrun events, the
+       model reloaded between pieces of the test
 
 In version 1.4 the checker took 1 min 26 s on the synthesized netlist with
 the stages as hints and 50 s on the routed netlist, for 90 macros, and the
@@ -303,10 +296,9 @@ equal in 16 min. No difference and no unknown control output was found.
 Open items
 ----------
 
-* ``make gates`` runs eight tests at one seed by default, and the runs above
-  added two. ``GATES_TESTS`` does not yet name ``limit_writes`` and
-  ``ch2_edges``, so a run without the variable leaves the trigger limits and
-  the second channel untested at gate level.
+* ``make gates`` runs ten tests at one seed. ``ch2_edges``, which holds the
+  cases of ``ch2_bound``, ``ch2_window`` and ``ch2_outcomes``, stands for the
+  second channel, and ``limit_writes`` for the trigger limits.
 * The tests that flip or read stored bits through the RAM backdoor (among
   them ``parity``, ``swap_parity``, ``swap_load_errors``, ``swap_bg_load``,
   the scrub tests, ``fence_full_rate``, ``fence_load`` and ``fence_limits``),
