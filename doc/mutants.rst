@@ -1047,9 +1047,9 @@ killed and 5 survived. The table as it stands now was run at seed 1 by
    * - Verdict
      - Rows
    * - killed
-     - 67: M01, M02, M10, M11, M18, M19, M22, M25, M33, M34, M36, M42 to M48,
+     - 83: M01, M02, M10, M11, M18, M19, M22, M25, M33, M34, M36, M42 to M48,
        M50 to M55, M57 to M59, M62, M63, M65, M66, M68 to M89, M93 to M102,
-       M104 to M107
+       M104 to M123
    * - equivalent
      - 1: M12
    * - protocol equivalent
@@ -1105,11 +1105,15 @@ staging write reaches an engine while its last event is still being copied.
        lanes and checks the lane in ``CE_WHERE``. ``ecc_walk``,
        ``scrub_repair``, ``engine_scrub17`` and ``engine_scrub32`` kill the
        fault at seed 1 as well.
-The run of the current table took 1,139 s on two jobs in ``.ci/run``, beside
-the coverage step, and the table before the copies took 7 minutes on four
-jobs. The baseline takes about
-2 minutes, most of it ``swap_full_rate``. The longest faults are M48 and M39
-on ``swap_full_rate``, at two to five minutes each, and the miters of M04 and
-M37 at two to four minutes with their tests. M12 takes 12 seconds with its
+The run of the current table took 495 s on eight jobs in ``.ci/run`` of
+version 1.6, after the coverage step had ended, with the baseline of every
+named test taken from the test step's results. In the run before, the miters
+of M04 and M37 failed their induction, because the FIFO's select tie had
+moved from the FIFO into the proof wrappers; the miters now hold the tie
+themselves. In version 1.4 the table took 1,139 s on two jobs beside the
+coverage step. Run on its own, the baseline takes a few minutes, most of it
+``swap_full_rate`` at 32 lanes. The longest faults are M48 and M39 on
+``swap_full_rate``, at two to ten minutes each on one simulator thread, and
+the miters of M04 and M37 at two to four minutes with their tests. M12 takes 12 seconds with its
 test and proof. The other faults take under a minute each. M59 was run again
 alone with its new test, and was killed in 15 seconds.
