@@ -14,7 +14,7 @@ import threading
 import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from run_tests import FAIL_MARKER, PASS_MARKER, read_registry  # noqa: E402
+from run_tests import FAIL_MARKER, PASS_MARKER, read_registry, read_times  # noqa: E402
 
 RTL_FILE = re.compile(r"^rtl/[^/]+\.sv$")
 COVER_DIR = "dv/cover"
@@ -55,20 +55,6 @@ def plan_runs(tests, lanes_plan):
         lanes = test["lanes"] if not counts or test["lanes"] in counts else counts[0]
         runs.append(dict(test, lanes=lanes, registered=test["lanes"]))
     return runs
-
-
-def read_times(path):
-    times = {}
-    if path and os.path.isfile(path):
-        with open(path) as listing:
-            for text in listing:
-                words = text.split()
-                if len(words) == 2:
-                    try:
-                        times[words[0]] = float(words[1])
-                    except ValueError:
-                        pass
-    return times
 
 
 def write_times(path, times):
@@ -651,7 +637,7 @@ def main():
     runs = plan_runs(tests, parse_lanes(args.lanes))
     os.makedirs(args.build, exist_ok=True)
     times_path = os.path.join(args.build, "times.txt")
-    times = read_times(times_path if os.path.isfile(times_path) else args.times_seed or "")
+    times = read_times([times_path, args.times_seed])
     failures = []
 
     # Build the top-level model first, because its build is the longest and its tests the most,

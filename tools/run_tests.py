@@ -143,17 +143,21 @@ def run_test(test, seed, build, timeout, echo=False, options=()):
     return None
 
 
-def read_times(path):
-    times = {}
-    with open(path) as listing:
-        for line in listing:
-            words = line.split()
-            if len(words) == 2:
-                try:
-                    times[words[0]] = float(words[1])
-                except ValueError:
-                    pass
-    return times
+def read_times(paths):
+    """Seconds by name from the first of the files that exists, none if no file does."""
+    for path in paths:
+        if path and os.path.isfile(path):
+            times = {}
+            with open(path) as listing:
+                for line in listing:
+                    words = line.split()
+                    if len(words) == 2:
+                        try:
+                            times[words[0]] = float(words[1])
+                        except ValueError:
+                            pass
+            return times
+    return {}
 
 
 def write_times(path, times):
@@ -225,11 +229,7 @@ def main():
 
     # Run the longest tests first by an earlier run's times, else the most lanes first, so that
     # the many short tests fill the cores at the end
-    times = {}
-    for path in args.times:
-        if os.path.isfile(path):
-            times = read_times(path)
-            break
+    times = read_times(args.times)
     selected.sort(key=lambda test: (-times.get(test["name"], 0.0), -int(test["lanes"])))
     failures = []
     results = {}
