@@ -21,6 +21,9 @@ MAX_JOBS = 8
 LEFT_OUT = {"build", ".git"}
 TEMPORARY = shutil.ignore_patterns(".*.tmp", ".*.swp", "*~")
 
+sys.path.insert(0, os.path.join(ROOT, "tools"))
+from run_tests import read_registry, read_times  # noqa: E402
+
 COMPILE_ERROR = re.compile(r"^\S+:\d+: error:")
 # The unit benches start their own messages with the cycle in brackets
 RUNTIME_FAILURE = re.compile(r"^(\[\d+\] )?(ERROR[: ]|FATAL:|TEST FAILED)")
@@ -179,14 +182,8 @@ def run_baseline(tests, seed, timeout, build, jobs):
         return dict(pool.map(one, tests))
 
 
-def read_baseline(path, tests, seed):
-    """Results of the named tests from a test run of the same tree, by name and seed."""
-    lanes = {}
-    with open(os.path.join(ROOT, "dv", "tests.list")) as handle:
-        for line in handle:
-            words = line.split("#", 1)[0].split()
-            if len(words) == 4:
-                lanes[words[0]] = words[2]
+def read_baseline(path, tests, seed, lanes):
+    """Results of the named tests from a test run of the same tree, by name, lanes and seed."""
     found = {}
     with open(path) as handle:
         for line in handle:
@@ -194,23 +191,6 @@ def read_baseline(path, tests, seed):
             if len(words) == 4 and words[0] in tests and words[1:3] == [lanes.get(words[0]), str(seed)]:
                 found[words[0]] = {"PASS": "passed", "FAIL": "failed"}.get(words[3], "failed")
     return found
-
-
-def read_times(paths):
-    """Seconds per test of an earlier test run: the first of the files that exists."""
-    for path in paths:
-        if os.path.isfile(path):
-            times = {}
-            with open(path) as handle:
-                for line in handle:
-                    words = line.split()
-                    if len(words) == 2:
-                        try:
-                            times[words[0]] = float(words[1])
-                        except ValueError:
-                            pass
-            return times
-    return {}
 
 
 def file_list(root):
@@ -605,8 +585,9 @@ def main():
         f"{jobs} at a time, seed {args.seed}, limit {args.timeout} s each")
 
     # Check that each named test is registered and passes on the product
-    with open(os.path.join(ROOT, "dv", "tests.list")) as handle:
-        registered = {line.split()[0] for line in handle if line.split() and line[0] != "#"}
+    registry = read_registry(os.path.join(ROOT, "dv", "tests.list"))
+    lanes = {test["name"]: test["lanes"] for test in registry}
+    registered = set(lanes)
     tests = sorted({row["test"] for row in rows} & registered)
     baseline = {test: "not run" for test in tests}
     if not args.no_baseline:
@@ -614,7 +595,7 @@ def main():
         if args.baseline_results:
             if not os.path.isfile(args.baseline_results):
                 sys.exit(f"run: no results file {args.baseline_results}")
-            known = read_baseline(args.baseline_results, tests, args.seed)
+            known = read_baseline(args.baseline_results, tests, args.seed, lanes)
             for test in sorted(known):
                 say(f"baseline  {test:24} {known[test]} in {args.baseline_results}")
         baseline = run_baseline([test for test in tests if test not in known], args.seed,
