@@ -5,10 +5,10 @@ set summary [open $signoff_dir/signoff.rpt w]
 puts "signoff: writing $signoff_dir/signoff.rpt"
 
 # Take the worst slack of one corner and one check from a slack-only report
-proc corner_worst_slack { corner delay path_file } {
+proc corner_worst_slack { corner delay path_file args } {
   set slack_file $path_file.slack
-  report_checks -path_delay $delay -corner $corner -format slack_only > $slack_file
-  report_checks -path_delay $delay -corner $corner -group_path_count 5 \
+  report_checks -path_delay $delay -corner $corner {*}$args -format slack_only > $slack_file
+  report_checks -path_delay $delay -corner $corner {*}$args -group_path_count 5 \
     -fields {slew cap fanout} -format full_clock_expanded > $path_file
   set worst ""
   set handle [open $slack_file]
@@ -35,6 +35,18 @@ foreach corner $::env(CORNERS) {
   set hold [corner_worst_slack $corner min $signoff_dir/signoff_${corner}_hold.rpt]
   puts $summary "setup_slack $corner $setup"
   puts $summary "hold_slack $corner $hold"
+}
+
+# Report the port paths of every corner apart, with the virtual clock's latency in full
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} check {setup hold} {
+    set from_inputs [corner_worst_slack $corner $delay \
+      $signoff_dir/signoff_${corner}_${check}_inputs.rpt -from [all_inputs -no_clocks]]
+    set to_outputs [corner_worst_slack $corner $delay \
+      $signoff_dir/signoff_${corner}_${check}_outputs.rpt -to [all_outputs]]
+    puts $summary "input_${check}_slack $corner $from_inputs"
+    puts $summary "output_${check}_slack $corner $to_outputs"
+  }
 }
 
 # Count cells, macros and their area
