@@ -19,8 +19,8 @@ Clock and reset
 ---------------
 
 The block has one clock, ``i_clk``, at 575 MHz, and one synchronous
-active-low reset, ``i_rst_n``. Every port is sampled at the rising edge. In
-this document "cycle n" is the cycle that ends at rising edge n, and a
+active-low reset, ``i_rst_n``. One cycle of reset is enough. Every port is
+sampled at the rising edge. In this document "cycle n" is the cycle that ends at rising edge n, and a
 transfer "happens in cycle n" when its valid and ready are both high at edge
 n.
 
@@ -446,9 +446,11 @@ Record stream
 
 Every decision also produces a record of three beats, with ``TLAST`` on the
 third. A record is queued only when the record FIFO has room for all three of
-its beats. Otherwise the whole record is dropped, ``REC_DROPPED`` increments
-and the ``REC_DROP`` cause is set. The stream therefore never carries part of a
-record, and records that leave are in event order. The FIFO holds 128 beats,
+its beats. The record of a trigger in cycle T is queued when at most 125 beats
+of earlier records had not been taken by the sink by cycle T - 1. Otherwise the
+whole record is dropped, ``REC_DROPPED`` increments and the ``REC_DROP`` cause
+is set. Outside reset the stream therefore never carries part of a record, and
+records that leave are in event order. The FIFO holds 128 beats,
 or 42 records. With the sink stalled from an empty FIFO, the first 42 records
 are kept and every later one is dropped until the sink takes beats again.
 ``REC_SENT`` increments on the ``TLAST`` beat of each record that leaves.
@@ -631,6 +633,8 @@ is accepted, and an event whose first beat comes in cycle E or later is
 accepted when it meets the other conditions. The ``LOAD_DONE`` or ``LOAD_ERR``
 cause, ``LOAD_STATUS``, ``LOAD_CRC`` and ``LOAD_CYCLES`` show the end from cycle
 E + 1, so ``o_irq`` rises in cycle E + 2 when the cause is enabled.
+``LOAD_CYCLES`` is E - b, where b is the cycle in which the start's ``BVALID``
+rises.
 
 A load that fails stops writing, takes every read beat still outstanding, and
 ends with ``STATUS.MODEL_VALID`` at 0, the error code in
@@ -673,7 +677,8 @@ outstanding.
 
 The header is checked first and an image with a bad header is not written.
 A misaligned start of either kind issues no read, does not close the ingest and
-leaves every bank and ``STATUS.MODEL_VALID`` as they were. It sets ``ERR_CODE`` and ``LOAD_ERR`` at once.
+leaves every bank and ``STATUS.MODEL_VALID`` as they were. A misaligned start
+ends in cycle b + 1.
 A start of either kind while a load is pending or running or a swap is
 armed, and a ``LOAD_CTRL`` write with both ``START`` and ``SHADOW`` set, is
 ignored whatever its address and sets ``LOAD_STATUS.START_IGNORED``. A start in the cycle in which a load reports its
@@ -729,10 +734,11 @@ Background load
 
 A write of 1 to ``LOAD_CTRL.SHADOW`` starts a background load into the bank
 that is not active. It leaves the ingest open and events keep being decided
-with the active bank, so none is rejected because of it. From the cycle after
-its ``BVALID``, ``STATUS.LOAD_BUSY`` is 1 and ``BANK_VALID`` of the target bank
-is 0. The loader then waits until no event of the target bank is in flight,
-which matters only right after a swap and takes at most ``L + 8`` cycles. It
+with the active bank, so none is rejected because of it. Unless the start is
+misaligned, ``STATUS.LOAD_BUSY`` is 1 and ``BANK_VALID`` of the target bank is 0
+from the cycle after its ``BVALID``. The loader then waits until no event of
+the target bank is in flight, which matters only right after a swap and takes
+at most ``L + 8`` cycles. It
 then reads, checks, writes and reads back the image exactly as a direct load
 does, in the target bank of both engines. A success sets ``BANK_VALID`` of the
 target bank and ``LOAD_DONE``, and changes no other bank and no
@@ -923,6 +929,8 @@ only, so their sequence number always names an event. A UE report also sets
 cycle in slot order, slot s in cycle d + s + 46 when the event's deciding beat
 is in cycle d, and reports from both engines in one cycle are captured engine 0
 first. The reports of an event therefore reach the logs and causes before its
+trigger. A UE or CE report in cycle r sets its cause from cycle r + 1.
+``UNCORRECTABLE`` and ``CORRECTED`` count a decision from the cycle after its
 trigger.
 
 A report names the engine, bank, lane, memory (0 to 6 for a node level, 7 for
@@ -956,8 +964,9 @@ active bank's sweep stands still while the inactive bank's goes on. To sweep
 the words that the walk is using, load the same image into the inactive bank
 with a background load and swap to it. The old bank is then inactive and is
 swept at full rate. ``SCRUB_CTRL.INTERVAL`` adds that many idle cycles between
-two reads of one bank. Clearing ``ENABLE`` stops new reads and keeps the
-positions.
+two reads of one bank. A new ``INTERVAL`` applies from the next read of each
+bank, and a wait already begun runs out. Clearing ``ENABLE`` stops new reads
+and keeps the positions.
 
 A CE found by the scrubber is counted in ``SCRUB_CE``, and its lane queues the
 corrected word, with new check bits, for writing back to the same address. The
@@ -1223,9 +1232,8 @@ scrubber sweeps the banks whose ``COPY_VALID`` bit of that engine is 1, and an
 injection into engine e's bank b is refused when ``COPY_VALID[e][b]`` is 0 or
 a load of bank b is pending or running.
 
-``FENCE_STATUS.BUSY[e]`` is 1 while engine e holds an accepted event. It is
-set no later than 3 cycles after that event's deciding beat and cleared no
-later than the event's trigger cycle, unless a later event went to the engine.
+``FENCE_STATUS.BUSY[e]`` is 1 from cycle d + 1 to cycle d + 67 of every
+accepted event that engine e holds, where d is the cycle of its deciding beat.
 ``FENCE_STATUS.HALF_RATE`` is 1 while ``FENCED`` has a bit set.
 
 Swaps work in both modes. An armed swap is taken by the accepted event with
@@ -1520,7 +1528,7 @@ in exactly one of five ways, so the counters add up to the records seen:
 
 A record holds an entry from its first beat to the cycle in which it ends,
 and the entry is free for a record whose first beat is in the next cycle. A
-dropped record whose first beat found no entry holds none. The conditions of
+record dropped at its first beat holds no entry. The conditions of
 a record's first beat are checked in the order of the table.
 
 Matching
@@ -1683,7 +1691,7 @@ and answered with ``OKAY``. The C header ``sw/oph_regs.h`` holds the same map.
      - ``LOAD_CYCLES``
      - RO
      - 0
-     - Cycles from the start to the end of the last load
+     - Cycles from the start to the end of the last load (see Model load)
    * - 0x040
      - ``IRQ_STATUS``
      - RW1C
@@ -2140,8 +2148,9 @@ and one read are handled at a time each, and a write and a read may be in
 progress together. A read returns the value that the register holds in the
 cycle after its address handshake (the histogram bins follow their own rule,
 see Score histograms). When a read and a write to the same register complete
-in the same cycle, the read returns the value before the write. The write
-takes effect in the cycle in which ``BVALID`` rises.
+in the same cycle, the read returns the value before the write. A write takes
+effect, and its ``BVALID`` rises, in the first cycle in which its own response
+is on the port.
 
 Requests that meet
 ------------------
@@ -2271,5 +2280,7 @@ valid. The model memories keep their contents but every
 event is rejected until a load succeeds, or until a background load
 succeeds and a swap to its bank is armed for the next event. Events, triggers and records in flight at reset are lost and
 not counted. Reads outstanding on the DRAM port are abandoned, so the DRAM
-side must be reset together with the block. A transfer on any port in the
-first cycle after reset is handled normally.
+side must be reset together with the block. A record cut by reset and a
+register access without its response are abandoned too, so the record sink and
+the register master must be reset together with the block, like the DRAM side.
+A transfer on any port in the first cycle after reset is handled normally.
