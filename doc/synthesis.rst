@@ -20,10 +20,11 @@ You start the run from the project root:
 
    make synth
 
-The last run took about four minutes on four threads (245 s of wall-clock
-time, 472 s of CPU time) and needed 5.4 GB of memory. On a machine that is
-heavily shared with other jobs it can take over 20 minutes. You can give
-``SYNTH_THREADS=n`` to use another number of threads. The netlist does not depend on it. Run one synthesis at a
+The last run took about two minutes on four threads (89 s of wall-clock time
+and 216 s of CPU time in synthesis, then about 40 s for the fan-out list) and
+needed 5.6 GB of memory. On a machine that is heavily shared with other jobs
+it can take over 20 minutes. You can give ``SYNTH_THREADS=n`` to use another
+number of threads. The netlist does not depend on it. Run one synthesis at a
 time, because a second run writes the same folder.
 
 The target fails when synthesis exits with an error or its run record does
@@ -48,9 +49,9 @@ the design. Besides the mapping to cells, the run is set up as follows:
   registered distribution trees, in which each lane has a last-stage register
   of its own, and it keeps registered copies of wide enables so that no
   register drives more than 32 loads. Merged, these copies would become one
-  register per bit for all 32 lanes. Before the trees, a merged walk control register drove
-  the tag selects of every lane of its engine through one net of 35 loads,
-  and the worst slack by ideal clocks was -297.6 ps.
+  register per bit for all 32 lanes. A single walk control register that
+  drove the tag selects of every lane of its engine missed the clock by
+  297.6 ps by ideal clocks.
 * Synthesis builds the logic for 85% of the clock period. The clock in the
   constraints is not changed. Built for the full period, the adders of the
   reduce tree and of the leaf accumulators become ripple-carry chains that
@@ -66,6 +67,19 @@ delay. Logic outside the block is given 40% of the period at each port, which
 leaves 60% (1,043.4 ps) for the logic between the port and the first or last
 register inside.
 
+The registers on the other side of the ports are clocked from the same root
+as the block, through a clock tree like the block's own. The port delays are
+therefore given against a virtual clock, ``port_clock``, of the same period,
+whose edge stands at the block's registers, and not against ``core_clock`` at
+``i_clk``. Synthesis counts the delays of a virtual clock from the clock edge
+at the registers, so every port path keeps its 60% of the period whatever the
+depth of the clock tree. Port delays on ``core_clock`` would count from the
+clock's source instead, and an input would gain the insertion delay of the
+tree and an output would lose it (323 ps at full size by the layout
+estimate). Layout gives ``port_clock`` the insertion delay of the built tree
+as its source latency at every step, so the two clocks stay aligned there
+too.
+
 .. list-table::
    :header-rows: 1
 
@@ -75,23 +89,27 @@ register inside.
    * - Clock ``core_clock``
      - ``i_clk``
      - 1,739 ps period (575 MHz)
-   * - Input delay, maximum
+   * - Virtual clock ``port_clock``
+     - none
+     - 1,739 ps period, edge at the block's registers
+   * - Input delay, maximum, on ``port_clock``
      - all inputs but ``i_clk``
      - 695.6 ps (40% of the period)
-   * - Input delay, minimum
+   * - Input delay, minimum, on ``port_clock``
      - all inputs but ``i_clk``
      - 34.8 ps (2%)
-   * - Output delay, maximum
+   * - Output delay, maximum, on ``port_clock``
      - all outputs
      - 695.6 ps (40%)
-   * - Output delay, minimum
+   * - Output delay, minimum, on ``port_clock``
      - all outputs
      - 34.8 ps (2%)
 
-The synchronous reset ``i_rst_n`` is timed as a data input. The constraints
-hold no timing exceptions: no false paths, multicycle paths, clock groups or
-case analysis. Synthesis times setup only, so the minimum delays serve the
-layout run.
+The synchronous reset ``i_rst_n`` is timed as a data input. The two clocks
+are timed against each other as one synchronous pair. The constraints hold no
+timing exceptions: no false paths, multicycle paths, clock groups or case
+analysis. Synthesis times setup only, so the minimum delays serve the layout
+run.
 
 Slack figures
 -------------
@@ -102,11 +120,15 @@ The layout estimate times the netlist with estimated wires, the clock tree
 and the buffers that repair will add at the ports and on wide nets. Synthesis
 prints it in ``synth.log``, and ``make synth`` repeats the line. The
 ``oph_top`` section at the start of ``paths_by_group.rpt`` shows the latest
-paths behind it. These are timed against 85% of the period, and their slack is
-260.9 ps lower than the slack against the clock. The sections that follow it
-cover single modules (``oph_lane``, ``oph_leaf``, ``oph_reduce``, ``oph_fbuf``
-and the flop RAMs). Their paths to module ports end inside the block, so their slack is not
-a figure of the block.
+paths behind it. These are timed against 85% of the period, so a path
+between registers there has 260.9 ps less slack than against the clock. The
+port delays are scaled with the period there as well, and an input that is
+read all over the die, such as the reset, is taken to arrive later. Compare
+port paths by their ideal-clock figures, which give each the full 1,043.4 ps.
+The sections that follow the ``oph_top`` section cover single modules
+(``oph_lane``, ``oph_leaf``, ``oph_reduce``, ``oph_fbuf`` and the flop RAMs).
+Their paths to module ports end inside the block, so their slack is not a
+figure of the block.
 
 The reports by ideal clocks (``summary.rpt``, ``endpoints.rpt``,
 ``worst_path.rpt`` and the second part of ``paths_by_group.rpt``) take wires by
@@ -116,97 +138,39 @@ pessimistic of the two on high-fan-out nets and long adders.
 Results
 -------
 
-All figures below were measured by ``make synth`` on the full-size design of
-version 1.6, which adds the trigger limits (``oph_limit`` after
-``oph_decide``, one more pipeline stage, so ``L`` is 74) and the second
-sensor channel (``oph_pair`` with its record buffer), with their registers in
-the register block. The second column gives the figures of version 1.4, the
-third those of version 1.2 and the fourth those of version 1.1, before
-SECDED, the scrubber and the distribution trees.
+All figures below were measured by ``make synth`` on the full-size design.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Version 1.6
-     - Version 1.4
-     - Version 1.2
-     - Version 1.1
+     - Value
    * - Cells
-     - 2,163,322
-     - 2,133,044
-     - 2,167,238
-     - 1,529,478
+     - 2,166,205
    * - Registers
      - 562,116
-     - 554,583
-     - 589,196
-     - 400,769
    * - Area, cells and macros
-     - 1,155,267 um²
-     - 1,150,197 um²
-     - 1,158,465 um²
-     - 997,465 um²
+     - 1,155,721 um²
    * - Area of the macros
      - 829,361 um²
-     - 828,867 um²
-     - 826,115 um²
-     - 763,854 um²
    * - Worst slack, layout estimate
-     - +163 ps
-     - +209 ps
-     - +237 ps
-     - +254 ps
+     - +185 ps
    * - Worst slack, ideal clocks
-     - +134.4 ps
-     - +170.3 ps
-     - +137.4 ps
-     - +116.3 ps
+     - +140.6 ps
    * - Total negative slack, ideal clocks
-     - 0 ps
-     - 0 ps
-     - 0 ps
      - 0 ps
    * - Largest load count of a register, through buffers and inverters
      - 34
-     - 43
-     - 113
-     -
    * - Largest driven net
      - 101 loads
-     - 101 loads
-     - 286 loads
-     - 461 loads
    * - Nets over the slew limit, before repair
-     - 40,033
-     - 39,814
-     - 25,683
-     - 18,965
+     - 39,839
    * - Worst slew, before repair (limit 227 ps)
      - 718 ps
-     - 718 ps
-     - 718 ps
-     - 911 ps
    * - Nets over the capacitance limit, before repair
      - 3,713
-     - 3,712
-     - 3,732
-     - 1,677
    * - Nets over the fan-out limit
      - 0
-     - 0
-     - 0
-     - 0
-
-The trigger limits and the second channel added 30,278 cells, 7,533
-registers and 5,070 um² over version 1.4, with the record FIFO's output hold
-(136 registers, below), of which 494 um² are the six
-register files of the record buffer. The rest is the logic and the flops of
-the two new units and of their registers.
-Fencing, the histograms with their eight memories, and the slice registers of
-version 1.4 had added 2,045 registers and 4,567 um² over version 1.2, before
-the registered decodes of decide and the feature buffer removed about 36,700
-registers.
 
 The macro counts from ``make synth`` match the memory plan of the
 architecture, with two engines of 32 lanes and two model banks. Each bank of
@@ -250,24 +214,45 @@ Node levels 0 and 1 are built from flip-flops (16 and 32 words of 29 bits,
 Worst path groups
 -----------------
 
-The worst endpoint by ideal clocks (``endpoints.rpt``) is an input path:
-``i_rec_tready`` to ``u_rec.unread_r[7]``, at +134.4 ps. The record FIFO's
-read enable, formed from ``i_rec_tready``, now also loads the 16 copies of
-the select that holds the output beat while the sink stalls, because the
-register file's output is unknown after a cycle without a read. The same path
-was +247.1 ps before that change. The worst register-to-register endpoint is
-the total of class 6 in the reduce unit of engine 0
-(``u_reduce.bias_select_r[6][0]`` to ``u_reduce.total_r[6][28]``), at
-+167.8 ps, and the 17 endpoints that follow it lie in the adder trees and
-totals of ``u_reduce`` and the histogram's bin difference (+174.7 ps to
-+189.4 ps). By the layout estimate the latest path runs from a leaf result
-of lane 15 in engine 1 through the first adder level of class 6, with 163 ps
-to spare. Among the layout estimate's paths to outputs, the record FIFO's
-register file to ``o_rec_tdata`` through the output hold's select is the
-latest, at +88.6 ps against 85% of the period (+349 ps against the clock).
-The ideal-clock slack moves by some tens of picoseconds between runs of nearly
-equal RTL: the run of this version before the output hold gave +176.2 ps and
-+110 ps by the layout estimate.
+The table gives the worst slack and path of each path group by ideal clocks
+(the second part of ``paths_by_group.rpt``) and by the layout estimate (its
+``oph_top`` section, against 85% of the period).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Ideal clocks
+     - Layout estimate
+   * - Input to register
+     - +240.3 ps, ``i_rec_tready`` to the record FIFO's count
+       (``u_rec.unread_r[7]``)
+     - +84.9 ps, ``i_rst_n`` to a read signature register of lane 24's leaf
+       in engine 1
+   * - Register to register
+     - +140.6 ps, the adder tree of class 3 in the reduce unit of engine 0,
+       from level 3 to level 4 (``gen_tree[4].sum_r[0][26]``)
+     - -76.0 ps (+185 ps against the clock), the same adder
+   * - Register to output
+     - +675.4 ps, ``u_limit.kept_r[280]`` to ``o_trig_region[0]``
+     - +340.5 ps, the same path
+   * - Input to output
+     - no path
+     - no path
+
+The worst endpoint by ideal clocks (``endpoints.rpt``) is the reduce tree's
+path in the table. The 19 endpoints that follow it lie in the adder trees of
+``u_reduce`` and in the bucket cycle counters of the limiter
+(``u_limit.left_r``), at +175.6 ps to +201.2 ps. The record FIFO's read
+enable, formed from ``i_rec_tready``, also loads the 16 copies of the select
+that holds the output beat while the sink stalls, because the register file's
+output is unknown after a cycle without a read, so its count is the latest
+input path. By the estimate the reset is the latest input, because it is read
+by registers all over the die. Its path there starts at 848.6 ps, 257.4 ps
+after the input delay scaled to the aim. The latest output is region bit 0 of
+the limiter's decision, which is also one of the four registers over the
+fan-out rule (Fan-out below). The ideal-clock slack moves by some tens of
+picoseconds between runs of nearly equal RTL.
 
 Fan-out
 -------
@@ -301,43 +286,47 @@ a strobe bit feeds one gate per register. Four registers are over the rule:
    * - Register
      - Loads
      - What it drives
-   * - ``u_merge.u_event_select.select_r[3]`` and ``[7]``
+   * - ``u_limit.kept_r[280]``
      - 34
-     - copies of the merge's event select, each steering a slice of the
-       merged event
-   * - ``u_pair.placed_r[3]`` and ``[18]``
+     - region bit 0 of the limiter's decision, to ``o_trig_region[0]``, the
+       record and the histogram's select of the region's base and shift
+   * - ``u_ingest.meta_r[82]``
+     - 34
+     - the bank bit of the event metadata, to every entry of the merge's
+       metadata queue and to the engines' start
+   * - ``u_ingest.meta_r[80]``
      - 33
-     - the record buffer's placement flags of entries 3 and 18, which load
-       the entry's coordinate, age and arrival order
+     - region bit 0 of the event metadata, to the same loads
+   * - ``u_csr.u_bus.group_word_r[5][6]``
+     - 33
+     - a bit of the register bus's read address for the limit group, decoded
+       into the read data select of the limit registers
 
 Which registers come out over the rule depends on how synthesis maps the
-selects and enables. In earlier runs of this version the ingest's metadata
-bits (33 to 36 loads), two register-bus
-registers (34 and 35) and the first copies of the record buffer's staging
-word load (33 and 34) were over it instead; the load copies now steer 16 bits
-each, and the output hold's copies 8 bits each (19 loads). In version 1.4 the
-five over the rule were the strobe copies of the control group (39 to 43
-loads) and strobe byte 3 of the scrub and injection group (36), and in
-earlier runs of version 1.4 up to 19 copies were over it (up to 73 loads).
+selects and enables.
 
 The largest nets are set by gates, not registers: decoded enables that
 synthesis builds once and that drive a wide register. The largest net has
-101 loads, as in version 1.4, and is set by an ``OR2x4`` gate. Through
-buffers and inverters, 973 gates drive more than 64 pins, the largest 200.
-The cell section also lists 521 macros with more than 64 pins,
-because a macro's loads are summed over all of its read data pins. Of the 32
-gates with 200 pins, the two traced (one in each engine) decode the engine's
-bias load from ``bias_bank_r`` and ``bias_beat_r``, as in version 1.4, and
-128 gates follow with 192 pins. Gates are not bound by the register rule, and
-these nets are left to the buffering of layout.
+101 loads and is set by an ``OR3x4`` gate in each engine that decodes the
+bias readback beat (``readback_bias_beat_r`` with ``bias_bank_r``). Through
+buffers and inverters, 970 gates drive more than 64 pins, the largest 200.
+The cell section also lists 520 macros with more than 64 pins, because a
+macro's loads are summed over all of its read data pins. The 32 gates with
+200 pins, 16 in each engine, decode the engine's bias load from
+``bias_bank_r``, ``bias_beat_r`` and ``bias_write_r`` into the bias registers
+of the reduce unit. The 128 that follow with 192 pins, two per lane, decode
+each leaf's command bank with the last stage of the load tree into the leaf's
+tag registers. The write decodes of the 16 entries of the merge's metadata
+queue come next, at 158 to 170 pins. Gates are not bound by the register
+rule, and these nets are left to the buffering of layout.
 
 Open items
 ----------
 
-* The 40,033 nets over the slew limit and 3,713 over the capacitance limit
+* The 39,839 nets over the slew limit and 3,713 over the capacitance limit
   are left to the repair step of layout. The full-size design is not laid
   out, so the repair of these nets at full size has not been shown.
-* Four registers drive more than 32 loads, and 973 gates drive more than 64
+* Four registers drive more than 32 loads, and 970 gates drive more than 64
   pins through buffers (Fan-out above).
 * Only the slow corner and setup are timed here. Hold and the fast corner are
   timed in the layout run at the reduced lane count.
