@@ -96,7 +96,7 @@ module oph_any
   end
 
   any_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && settled_r[STAGES-1] |-> o_flags === all_flags_r[STAGES-1])
   else $error("oph_any: flags differ from the OR of the inputs %0d cycles before", STAGES);
 `endif

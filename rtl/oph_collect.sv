@@ -272,30 +272,28 @@ module oph_collect
     };
 
   // Checks
-  // Antecedents also test the sampled reset, because disable iff sees the current value and would
-  // keep an attempt that starts on the edge where reset ends.
+  // The disable tests the sampled reset as well as the current one, because disable iff alone
+  // would keep an attempt that starts on the edge where reset ends.
 `ifndef SYNTHESIS
   for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_finding_check
     finding_flags_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
         finding_any[b] == (o_scrub_finding[b].corrected || o_scrub_finding[b].uncorrectable))
     else $error("oph_collect: scrub finding of bank %0d without its CE or UE flag", b);
   end
 
   report_in_slot_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && (o_ue_valid || o_ce_valid) |-> $past(
-    i_report_slot
-  ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+      i_rst_n && $past(i_rst_n) && (o_ue_valid || o_ce_valid) |-> $past(i_report_slot))
   else $error("oph_collect: walk report outside a tree slot");
 
   report_lanes_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && o_ue_valid && o_ce_valid |-> o_ue.lane != o_ce.lane)
   else $error("oph_collect: UE and CE reports of one slot name the same lane %0d", o_ue.lane);
 
   report_lane_range_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && (o_ue_valid || o_ce_valid)
       |-> (!o_ue_valid || int'(o_ue.lane) < NUM_LANES) && (!o_ce_valid || int'(o_ce.lane) < NUM_LANES))
   else $error("oph_collect: walk report names a lane past %0d", NUM_LANES - 1);

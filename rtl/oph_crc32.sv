@@ -116,13 +116,15 @@ module oph_crc32
 
 `ifndef SYNTHESIS
   state_known_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(state_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   !$isunknown(state_r));
   term_known_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) term_valid_r[0] |-> !$isunknown(term_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   term_valid_r[0] |-> !$isunknown(term_r));
 
   // Every slice's copy follows the first
   term_copies_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       term_valid_r == {SLICES{term_valid_r[0]}})
   else $error("oph_crc32: term valid copies differ");
 `endif

@@ -466,7 +466,7 @@ module oph_csr
 
   // Requests to the loader, the ingest and the engines go with their write response
   command_pulse_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       commands != '0 |-> o_csr_bvalid && !bvalid_r && $onehot(
     commands
   ))
@@ -474,23 +474,23 @@ module oph_csr
 
   // Only mapped registers read other than 0
   read_groups_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n)) $onehot0(
     {read_control != '0, read_decision != '0, read_counters != '0, read_logs != '0,
                 read_scrub != '0, read_limit != '0, read_ch2 != '0}
   ) || !$past(
-    read
+    read && i_rst_n
   ))
   else $error("oph_csr: two register groups answered one read");
 
   // A histogram write leaves only when the unit does not hold it
   hist_write_hold_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       o_hist_write |-> o_hist_write_pending && !i_hist_write_hold)
   else $error("oph_csr: histogram write completed under the unit's hold");
 
   // The scrub counters take one count per engine and bank that reports
   scrub_steps_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       count_steps[COUNT_SCRUB_CE] == count_step_t'($countones(
     i_scrub_count_ce
   )) && count_steps[COUNT_SCRUB_UE] == count_step_t'($countones(
@@ -500,7 +500,8 @@ module oph_csr
 
   // Settings of the limiter and the second channel change only after a commit
   settings_kept_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !write |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   i_rst_n && !write |=> $stable(
     {
       o_limit_map,
       o_limit_enable,

@@ -395,14 +395,14 @@ module oph_csr_bus
   end
 
   bvalid_held_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && o_csr_bvalid && !i_csr_bready |=> o_csr_bvalid && $stable(
       o_csr_bresp
   ))
   else $error("oph_csr_bus: write response dropped or changed while stalled");
 
   rvalid_held_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && o_csr_rvalid && !i_csr_rready |=>
       o_csr_rvalid && $stable(
       o_csr_rdata
@@ -412,37 +412,45 @@ module oph_csr_bus
   else $error("oph_csr_bus: read response dropped or changed while stalled");
 
   one_write_response_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       o_csr_bvalid |-> writes_open_r != '0 && data_open_r != '0)
   else $error("oph_csr_bus: write response without a request");
 
   writes_bounded_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       writes_open_r <= 2'd2 && data_open_r <= 2'd2)
   else $error("oph_csr_bus: more than two writes open");
 
   one_read_response_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       o_csr_rvalid |-> read_busy_r && !read_step1_r && !read_step2_r)
   else $error("oph_csr_bus: read response without a request");
 
   read_alone_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       ar_fire |-> !read_busy_r && !o_csr_rvalid)
   else $error("oph_csr_bus: read accepted while one is open");
 
   response_after_commit_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(o_csr_bvalid) |-> $past(commit))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n)) $past(
+      i_rst_n
+  ) && $rose(
+      o_csr_bvalid
+  ) |-> $past(
+      commit
+  ))
   else $error("oph_csr_bus: write response without a commit");
 
   // Two rises of BVALID are at least two cycles apart
   bvalid_spacing_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && commit |=> !commit)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   i_rst_n && commit |=> !commit)
   else $error("oph_csr_bus: write responses closer than two cycles");
 
   // The groups see the committed write through the cycle of its response
   write_data_kept_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && commit |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   i_rst_n && commit |=> $stable(
       w_data
   ) && $stable(
       w_strb
@@ -453,7 +461,7 @@ module oph_csr_bus
 
   // The hold decodes follow the buffered address
   hold_decode_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       aw_full_r |-> aw_decision_r == is_decision(
       aw_address[CSR_ADDR_W-1:4]
   ) && aw_bank_r == aw_address[BANK_BIT] && aw_hist_r == is_hist_writable(
@@ -463,30 +471,31 @@ module oph_csr_bus
 
   // A histogram write leaves only from a complete buffer that is not held
   hist_write_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       o_hist_write |-> o_hist_write_pending && !i_write_held &&
       o_hist_write_data == w_data && o_hist_write_strobe == w_strb)
   else $error("oph_csr_bus: histogram write outside its pending buffer");
 
   // The unit answers each histogram read once, after its request
   hist_request_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       o_hist_read |-> read_hist_r && hist_wait_r &&
       hist_read_word_r == read_address[WORD_LSB+:HIST_REG_ADDR_W])
   else $error("oph_csr_bus: histogram read request without its read");
 
   hist_answer_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hist_read_valid |-> hist_wait_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   i_hist_read_valid |-> hist_wait_r)
   else $error("oph_csr_bus: histogram answer without a read waiting");
 
   hist_wait_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       hist_wait_r |-> read_busy_r && read_hist_r && !rvalid_r && hist_load_r == '0)
   else $error("oph_csr_bus: histogram wait outside its read");
 
   // Every copy follows its original
   read_copies_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       group_read_r == {NUM_GROUPS * NUM_SLICES{read_step1_r}}
       && hist_load_r == {NUM_SLICES{hist_load_r[0]}}
       && (!read_step2_r || rdata_hit_r == {NUM_SLICES{read_hit_r && !read_hist_r}}))
@@ -494,13 +503,13 @@ module oph_csr_bus
 
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : gen_address_check
     address_copy_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
         !read_busy_r || group_word_r[g] == read_word_r)
     else $error("oph_csr_bus: read address copy of group %0d differs", g);
   end
 
   strobe_copies_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       (!w_full_r && !bvalid_r) || (group_strb == {NUM_GROUPS{w_strb}} &&
       thresh_strb == {NUM_BANKS * NUM_REGIONS{w_strb}} &&
       thresh_data == {NUM_BANKS * NUM_REGIONS{w_data}} && limit_map_data == w_data &&

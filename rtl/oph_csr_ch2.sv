@@ -120,45 +120,48 @@ module oph_csr_ch2
 `ifndef SYNTHESIS
   // The copies of ENABLE and CH2_AGE agree
   setting_copies_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       enable_r == {CH2_SETTING_COPIES{enable_r[0]}}
       && age_r == {CH2_SETTING_COPIES{age_r[0]}})
   else $error("oph_csr_ch2: copies of ENABLE or CH2_AGE differ");
 
   one_select_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n)) $onehot0(
     {select_ctrl, select_tol_x, select_tol_y, select_age}
   ))
   else $error("oph_csr_ch2: one write selects two registers");
 
   // BEAT names the first of two beats of an event
   beat_range_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_beat <= CH2_BEAT_LAST)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   o_beat <= CH2_BEAT_LAST)
   else $error("oph_csr_ch2: BEAT %0d past the last pair of beats", o_beat);
 
   // Each register takes the written bytes and keeps the others
   tol_x_bytes_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && select_tol_x |=> o_tol_x == $past(
     ch2_tolerance_t'(merge_bytes(csr_data_t'(o_tol_x), i_write_data, i_write_strobe))
   ))
   else $error("oph_csr_ch2: CH2_TOL_X written wrong");
 
   tol_y_bytes_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && select_tol_y |=> o_tol_y == $past(
     ch2_tolerance_t'(merge_bytes(csr_data_t'(o_tol_y), i_write_data, i_write_strobe))
   ))
   else $error("oph_csr_ch2: CH2_TOL_Y written wrong");
 
   age_bytes_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && select_age |=> o_age[0] == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   i_rst_n && select_age |=> o_age[0] == $past(
     ch2_age_t'(merge_bytes(csr_data_t'(o_age[0]), i_write_data, i_write_strobe))
   ))
   else $error("oph_csr_ch2: CH2_AGE written wrong");
 
   kept_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !i_write |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   i_rst_n && !i_write |=> $stable(
     {o_enable, o_beat, o_tol_x, o_tol_y, o_age}
   ))
   else $error("oph_csr_ch2: register changed without a write");

@@ -369,7 +369,9 @@ module oph_csr_control
 
   // Requests leave one at a time, in the cycle after their write
   command_after_write_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) commands != '0 |-> $onehot(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n)) $past(
+      i_rst_n
+  ) && commands != '0 |-> $onehot(
       commands
   ) && $past(
       i_write
@@ -377,16 +379,18 @@ module oph_csr_control
   else $error("oph_csr_control: request %b without its write", commands);
 
   shadow_with_start_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_load_shadow |-> o_load_start)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   o_load_shadow |-> o_load_start)
   else $error("oph_csr_control: shadow flag without a load start");
 
   load_end_once_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_load_done && i_load_error))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   !(i_load_done && i_load_error))
   else $error("oph_csr_control: load done and error together");
 
   // A fence request carries the FENCE field of its write
   fence_value_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && fence_request |=> o_fence_write && o_fence_value == $past(
       i_write_data[FENCE_CTRL_FENCE+:FENCE_CTRL_FENCE_W]
   ))
@@ -394,13 +398,13 @@ module oph_csr_control
 
   // The fence outcomes stay until cleared, and a new one in the cycle of the clear stays
   fence_sticky_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && (i_fence_refused || (fence_refused_r && !fence_refused_clear)) |=>
       fence_refused_r)
   else $error("oph_csr_control: REFUSED lost");
 
   auto_sticky_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && (i_fence_auto_done || (auto_fenced_r && !auto_fenced_clear)) |=> auto_fenced_r)
   else $error("oph_csr_control: AUTO_FENCED lost");
 

@@ -50,7 +50,7 @@ module oph_csr_counter #(
   assign expected = {1'b0, count_r} + (WIDTH + 1)'(i_increment);
 
   clear_keeps_increment_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && i_clear |=> o_count == WIDTH'($past(
       i_increment
   )))
@@ -58,7 +58,7 @@ module oph_csr_counter #(
 
   // Check steps only, because the testbenches deposit values after an idle edge
   step_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && i_increment != '0 && !i_clear && !(SATURATE && expected[WIDTH]) |=>
       o_count == $past(
       expected[WIDTH-1:0]
@@ -67,7 +67,7 @@ module oph_csr_counter #(
 
   if (SATURATE) begin : gen_saturate_check
     saturate_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
         i_rst_n && !i_clear && expected[WIDTH] |=> &o_count)
     else $error("oph_csr_counter: saturated counter passed its limit");
   end

@@ -78,7 +78,7 @@ module oph_csr_counters
   // Assertions
 `ifndef SYNTHESIS
   clear_decode_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       count_clear != '0 |-> i_write && i_write_address == OFFSET_COUNT_CLEAR)
   else $error("oph_csr_counters: counter cleared without a COUNT_CLEAR write");
 
@@ -86,19 +86,20 @@ module oph_csr_counters
   for (genvar i = 0; i < NUM_COUNTERS; i++) begin : gen_step_check
     if (i != COUNT_SCRUB_CE && i != COUNT_SCRUB_UE && i != COUNT_CH2_EXPIRED) begin : gen_single
       single_step_a :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) i_steps[i] <= count_step_t'(1))
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                       i_steps[i] <= count_step_t'(1))
       else $error("oph_csr_counters: counter %0d stepped by %0d", i, i_steps[i]);
     end
   end
 
   scrub_step_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_steps[COUNT_SCRUB_CE] <= count_step_t'(SCRUB_SOURCES) &&
       i_steps[COUNT_SCRUB_UE] <= count_step_t'(SCRUB_SOURCES))
   else $error("oph_csr_counters: scrub step over one per engine and bank");
 
   expired_step_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_steps[COUNT_CH2_EXPIRED] <= count_step_t'(CH2_ENTRIES))
   else $error("oph_csr_counters: CH2_EXPIRED step over the record buffer");
 `endif

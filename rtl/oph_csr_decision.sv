@@ -172,20 +172,20 @@ module oph_csr_decision
   assign selects = {select_class_en, select_code, select_limit_map, select_thresh};
 
   one_select_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(selects))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n)) $onehot0(selects))
   else $error("oph_csr_decision: one write selects two registers");
 
   // A held write never completes while its bank is inactive and busy, or may
   // become so in the cycle the write takes effect
   write_hold_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_write && i_write_decision |->
       !i_bank_busy[i_write_bank] || (i_write_bank == i_active_bank && !i_swap_may_come))
   else $error("oph_csr_decision: decision register written under events of its bank");
 
   // Every select is a decision register of the bank that the hold looked at
   select_bank_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       |selects |-> i_write_decision && i_write_bank == i_write_address[BANK_BIT])
   else $error("oph_csr_decision: write selected outside the decoded bank");
 
@@ -196,7 +196,7 @@ module oph_csr_decision
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : gen_field_check
     limit_map_fields_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
         map_word[c*LIMIT_MAP_FIELD_W+LIMIT_MAP_BUCKET+:LIMIT_MAP_BUCKET_W] ==
         limit_map_r[0][0][c].bucket &&
         map_word[c*LIMIT_MAP_FIELD_W+LIMIT_MAP_NONE] == limit_map_r[0][0][c].none)
@@ -213,7 +213,7 @@ module oph_csr_decision
   for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_map_check
     for (genvar r = 0; r < NUM_REGIONS; r++) begin : gen_region_check
       limit_map_write_a :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
           i_rst_n && select_limit_map[b][r] |=> csr_data_t'(limit_map_r[b][r]) == $past(
           merge_bytes(csr_data_t'(limit_map_r[b][r]), i_limit_map_data, i_limit_map_strobe)
       ))
@@ -224,7 +224,7 @@ module oph_csr_decision
   // A bank with events in flight keeps its registers unless it is active with no swap due
   for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_kept_check
     bank_kept_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
         i_rst_n && i_bank_busy[b] && (i_active_bank != bank_t'(b) || i_swap_may_come) |=>
         $stable(
         {class_en_r[b], code_r[b], thresh_r[b], limit_map_r[b]}

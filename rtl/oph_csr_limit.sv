@@ -143,12 +143,14 @@ module oph_csr_limit
   assign selects = {select_ctrl, select_period, select_burst};
 
   one_select_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(selects))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n)) $onehot0(selects))
   else $error("oph_csr_limit: one write selects two registers");
 
   // A period write is reported once, in the cycle after its commit
   period_write_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_period_write != '0 |-> $onehot(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n)) $past(
+      i_rst_n
+  ) && o_period_write != '0 |-> $onehot(
       o_period_write
   ) && $past(
       i_write
@@ -160,28 +162,28 @@ module oph_csr_limit
   // Each register takes the written bytes and keeps the others
   for (genvar b = 0; b < NUM_BUCKETS; b++) begin : gen_bucket_check
     period_bytes_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
         i_rst_n && select_period[b] |=> o_period[b] == $past(
         limit_period_t'(merge_bytes(csr_data_t'(o_period[b]), i_write_data, i_write_strobe))
     ))
     else $error("oph_csr_limit: LIMIT_PERIOD[%0d] written wrong", b);
 
     burst_bytes_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
         i_rst_n && select_burst[b] |=> o_burst[b] == $past(
         limit_burst_t'(merge_bytes(csr_data_t'(o_burst[b]), i_write_data, i_write_strobe))
     ))
     else $error("oph_csr_limit: LIMIT_BURST[%0d] written wrong", b);
 
     period_kept_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
         i_rst_n && !select_period[b] |=> $stable(
         o_period[b]
     ))
     else $error("oph_csr_limit: LIMIT_PERIOD[%0d] changed without a write", b);
 
     burst_kept_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
         i_rst_n && !select_burst[b] |=> $stable(
         o_burst[b]
     ))
@@ -189,7 +191,8 @@ module oph_csr_limit
   end
 
   enable_kept_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !select_ctrl |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   i_rst_n && !select_ctrl |=> $stable(
       o_enable
   ))
   else $error("oph_csr_limit: LIMIT_CTRL changed without a write");

@@ -62,24 +62,27 @@ module oph_csr_log #(
 `ifndef SYNTHESIS
   // An overflow always follows a capture that is still held
   overflow_valid_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_overflow |-> o_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   o_overflow |-> o_valid)
   else $error("oph_csr_log: overflow without a captured report");
 
   capture_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && capture |=> o_valid && o_report == $past(
       first
   ))
   else $error("oph_csr_log: open log missed a report");
 
   kept_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !capture |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   i_rst_n && !capture |=> $stable(
       o_report
   ))
   else $error("oph_csr_log: captured report changed without a capture");
 
   lowest_first_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[0] |-> first == i_report[0])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   i_valid[0] |-> first == i_report[0])
   else $error("oph_csr_log: source 0 not taken first");
 `endif
 

@@ -299,7 +299,7 @@ module oph_csr_logs
 `ifndef SYNTHESIS
   // The new causes follow their pulses
   cause_set_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && (i_limited != '0 || i_ch2_dropped || i_ch2_framing) |=>
       (!$past(
       i_limited != '0
@@ -309,13 +309,14 @@ module oph_csr_logs
   else $error("oph_csr_logs: LIMIT or CH2 cause lost");
 
   irq_follows_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |=> o_irq == $past(irq_pending))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   i_rst_n |=> o_irq == $past(irq_pending))
   else $error("oph_csr_logs: interrupt does not follow its causes");
 
   // Reports name the engine they come from
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : gen_engine_check
     report_engine_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
         (!i_ue_valid[e] || i_ue[e].engine == 1'(e)) &&
         (!i_ce_valid[e] || i_ce[e].engine == 1'(e)) &&
         (!i_scrub_report_valid[e] || i_scrub_report[e].engine == 1'(e)))
@@ -323,7 +324,7 @@ module oph_csr_logs
 
     // A scrub UE report goes with the count of its bank, which marks the bank
     scrub_ue_counted_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
         i_scrub_report_valid[e] && i_scrub_report[e].uncorrectable |->
         i_scrub_count_ue[e][i_scrub_report[e].bank])
     else $error("oph_csr_logs: scrub UE report of engine %0d without its count", e);
@@ -332,7 +333,7 @@ module oph_csr_logs
   // A claimed bank is clear in both engines, and an unclaimed bank's flag only rises
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : gen_claim_check
     bank_ue_claim_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
         i_rst_n |=> (o_engine_bank_ue[e] & $past(
         i_load_claim
     )) == '0 && (($past(
@@ -345,7 +346,7 @@ module oph_csr_logs
 
   // With no engine fenced, SCRUB_STATUS reads the flags of both engines
   bank_ue_service_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_fenced == '0 |-> bank_ue_service == bank_ue_any)
   else $error("oph_csr_logs: SCRUB_STATUS differs from the flags with both engines in service");
 

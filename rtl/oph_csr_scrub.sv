@@ -272,18 +272,19 @@ module oph_csr_scrub
   assign engine_pulses = i_inject_done | i_inject_refused | i_inject_aborted;
 
   flip_copies_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       first_flip_r == {FLIP_COPIES{first_r}} && second_flip_r == {FLIP_COPIES{second_r}} &&
       two_flip_r == {FLIP_COPIES{two_r}})
   else $error("oph_csr_scrub: bit position copies differ from their originals");
 
   start_onehot_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_inject_start))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   $onehot0(o_inject_start))
   else $error("oph_csr_scrub: injection started in both engines");
 
   // A start leaves with PENDING and a request that passed the checks
   start_pending_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       |o_inject_start |-> state_r == INJECT_PENDING && !o_inject_cancel &&
       {1'b0, o_inject_request.lane} < (LANE_W + 1)'(NUM_LANES) &&
       $countones(
@@ -293,28 +294,28 @@ module oph_csr_scrub
 
   // The flip mask stays inside the word of the named memory
   flip_width_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       |o_inject_start && o_inject_request.memory == memory_t'(MEMORY_LEAF) |->
       (o_inject_request.flip >> LEAF_WORD_W) == '0)
   else $error("oph_csr_scrub: leaf injection flips a bit above the leaf word");
 
   // A GO that fails a check never reaches an engine
   refused_quiet_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && go && !pending && !request_ok |=> o_inject_start == '0 &&
       state_r == INJECT_REFUSED)
   else $error("oph_csr_scrub: refused GO reached an engine");
 
   // GO while pending changes nothing
   go_pending_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && go && pending && engine_pulses == '0 |=> o_inject_start == '0 &&
       state_r == INJECT_PENDING)
   else $error("oph_csr_scrub: GO taken while an injection is pending");
 
   // An engine ends an injection only while one is pending, and one way
   engine_pulse_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       engine_pulses != '0 |-> pending && $onehot(
       engine_pulses
   ) && $onehot(

@@ -354,7 +354,15 @@ module oph_decide
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
   endclocking
-  default disable iff (!i_rst_n);
+  default disable iff (!i_rst_n || !$sampled(i_rst_n));
+
+  // Count the cycles out of reset
+  // Bit n is set once reset was high in each of the last n + 1 cycles.
+  logic [DECIDE_STAGES-1:0] after_reset_r;
+
+  always_ff @(posedge i_clk) begin
+    after_reset_r <= i_rst_n ? {after_reset_r[DECIDE_STAGES-2:0], 1'b1} : '0;
+  end
 
   // One decision per merged event, exactly DECIDE_STAGES later
   decision_made_a :
@@ -362,7 +370,8 @@ module oph_decide
   else $error("oph_decide: merged event without its decision");
 
   decision_source_a :
-  assert property (o_decision_valid |-> $past(i_event_valid, DECIDE_STAGES))
+  assert property (i_rst_n && after_reset_r[DECIDE_STAGES-1] && o_decision_valid
+                   |-> $past(i_event_valid, DECIDE_STAGES))
   else $error("oph_decide: decision without a merged event");
 
   score_t winner_class_score;

@@ -104,7 +104,7 @@ module oph_distribute
     end
 
     delay_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
         i_rst_n && settled_r[STAGES-1] |-> o_data[o] === input_slice)
     else $error("oph_distribute: output %0d differs from the input %0d cycles before", o, STAGES);
   end

@@ -666,8 +666,8 @@ module oph_engine
   );
 
   // Checks
-  // Antecedents also test the sampled reset, because disable iff sees the current value and would
-  // keep an attempt that starts on the edge where reset ends.
+  // The disable tests the sampled reset as well as the current one, because disable iff alone
+  // would keep an attempt that starts on the edge where reset ends.
 `ifndef SYNTHESIS
   int events_in_flight[NUM_BANKS];
   logic [ENGINE_STAGES-1:0] start_history_r;
@@ -716,42 +716,43 @@ module oph_engine
       || ((inject_command.read || inject_command.write) && (inject_command.bank == i_load_bank));
 
   start_copies_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start == {START_COPIES{i_start[0]}})
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   i_start == {START_COPIES{i_start[0]}})
   else $error("oph_engine: start copies differ");
 
   start_spacing_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && i_start[0] |=> !i_start[0] [* NUM_SLOTS - 1])
   else $error("oph_engine: start within %0d cycles of the previous one", NUM_SLOTS);
 
   no_issue_overlap_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && i_start[0] |-> !control_valid_r[0] || (control_r[0].slot == LAST_SLOT))
   else $error("oph_engine: start while slots of the previous event are still to issue");
 
   result_latency_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && i_start[0] |-> ##ENGINE_STAGES o_result_valid)
   else $error("oph_engine: result missing %0d cycles after the start", ENGINE_STAGES);
 
   result_has_start_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && o_result_valid |-> start_history_r[ENGINE_STAGES-1])
   else $error("oph_engine: result without a start %0d cycles before", ENGINE_STAGES);
 
   result_bank_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && o_result_valid |-> o_result.bank == result_bank)
   else $error("oph_engine: result of bank %0d, started with bank %0d", o_result.bank, result_bank);
 
   last_slot_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && control_valid_r[SUMS_STAGE] && control_r[SUMS_STAGE].last
       |-> control_r[SUMS_STAGE].slot == LAST_SLOT)
   else $error("oph_engine: last flag on slot %0d", control_r[SUMS_STAGE].slot);
 
   load_bank_idle_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && (load_bank_active || i_load_clear) |-> !load_bank_walked)
   else
     $error(
@@ -759,7 +760,7 @@ module oph_engine
     );
 
   load_bank_stable_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && clear_seen_r && load_bank_active |-> i_load_bank == clear_bank_r)
   else
     $error(
@@ -767,46 +768,47 @@ module oph_engine
     );
 
   load_after_release_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && (i_load_clear || i_load_we || i_readback_start)
       |-> i_load_claim[i_load_bank] && o_scrub_released[i_load_bank])
   else $error("oph_engine: load command to bank %0d before the scrubber released it", i_load_bank);
 
   no_scrub_in_load_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && (load_bank_active || i_load_clear) |-> !load_bank_scrubbed)
   else $error("oph_engine: scrub or injection command to bank %0d under load", i_load_bank);
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_bank_check
     scrub_node_free_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
         i_rst_n && scrub_command[b].node_read |-> !walk_busy[b][scrub_command[b].node_level])
     else $error("oph_engine: scrub node read of bank %0d on a level that the walk reads", b);
 
     scrub_leaf_free_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
         i_rst_n && scrub_command[b].leaf_read |-> !walk_busy[b][MEMORY_LEAF])
     else $error("oph_engine: scrub leaf read of bank %0d while the walk reads the leaf", b);
   end
 
   inject_free_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && (inject_command.read || inject_command.write)
       |-> !walk_busy[inject_command.bank][inject_command.memory])
   else $error("oph_engine: injection command on a RAM that the walk reads");
 
   write_outside_readback_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && i_load_we |-> !readback_busy)
   else $error("oph_engine: load write while readback runs");
 
   readback_after_writes_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && i_readback_start |-> !i_load_we && !readback_busy)
   else $error("oph_engine: readback start with a write or readback in progress");
 
   clear_before_writes_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_load_clear |-> !i_load_we)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   i_rst_n && i_load_clear |-> !i_load_we)
   else $error("oph_engine: load clear together with a write");
 `endif
 

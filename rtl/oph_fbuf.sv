@@ -291,32 +291,33 @@ module oph_fbuf
 
   // The second channel writes two adjacent groups, never one that the stream writes then
   ch2_groups_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_ch2_we |-> i_ch2_beat <= BEAT_W'(CH2_LAST_BEAT_INDEX) && ch2_adjacent)
   else $error("oph_fbuf: second channel write at beat %0d meets the stream", i_ch2_beat);
 
   // Its features hold through the load
   ch2_held_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ch2_we |=> $stable(i_ch2_features))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+      i_rst_n && i_ch2_we |=> $stable(i_ch2_features))
   else $error("oph_fbuf: second channel features changed before the staging load");
 
   // The second channel's write never meets a level 0 copy of the engine's last event
   ch2_copy_apart_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && i_copy_load[0] |-> !ch2_loading ##1 !ch2_loading ##1 !ch2_loading)
   else $error("oph_fbuf: second channel staging write meets a level 0 copy");
 
   for (genvar k = 0; k < DEPTH; k++) begin : gen_copy_check
     // Every copy holds its event for 16 cycles
     copy_spacing_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
         i_rst_n && i_copy_load[k] |=> !i_copy_load[k] [* NUM_SLOTS - 1])
     else $error("oph_fbuf: level %0d copy reloaded within %0d cycles", k, NUM_SLOTS);
 
     // Each copy follows the one above it by one level
     if (k > 0) begin : gen_chain
       copy_chain_a :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
           i_rst_n && i_copy_load[k-1] |-> ##LEVEL_STAGES i_copy_load[k])
       else $error("oph_fbuf: level %0d copy did not follow level %0d", k, k - 1);
     end
@@ -324,7 +325,7 @@ module oph_fbuf
 
   // The staging buffer holds from the level 0 load request until the delayed load has taken it
   stage_stable_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && i_copy_load[0] |-> stage_loading == '0 ##1 stage_loading == '0
       ##1 stage_loading == '0)
   else $error("oph_fbuf: staging written while the level 0 copy loads");
@@ -333,7 +334,7 @@ module oph_fbuf
   for (genvar c = 0; c < NUM_COPIES; c++) begin : gen_set_check
     for (genvar k = 0; k < DEPTH; k++) begin : gen_level
       sets_together_a :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
           gen_set[c].branch_load_r[k] == {NUM_BRANCHES{gen_set[0].branch_load_r[k][0]}})
       else $error("oph_fbuf: level %0d copy enables of set %0d load apart", k, c);
     end
@@ -352,18 +353,26 @@ module oph_fbuf
 
       always_ff @(posedge i_clk) begin
         index_r <= i_index[l][k];
-        known_r <= !$isunknown(index_r);
         expected_r <= gen_set[SET].gen_copy[k].copy_r[index_r[FEATURE_INDEX_W-1:BEAT_W]][
             index_r[BEAT_W-1:0]];
       end
 
+      // Skip the first cycle after reset, in which the reference may still hold power-up values
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          known_r <= 1'b0;
+        end else begin
+          known_r <= !$isunknown(index_r);
+        end
+      end
+
       select_a :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          known_r |-> gen_lane[l].gen_level[k].feature_r === expected_r)
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+          i_rst_n && known_r |-> gen_lane[l].gen_level[k].feature_r === expected_r)
       else $error("oph_fbuf: lane %0d level %0d selected a feature its index does not name", l, k);
 
       select_copies_a :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
           gen_lane[l].gen_level[k].entry_select_r
           === {SELECT_COPIES{gen_lane[l].gen_level[k].entry_select_r[0]}})
       else $error("oph_fbuf: lane %0d level %0d entry select copies differ", l, k);

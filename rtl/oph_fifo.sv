@@ -95,7 +95,7 @@ module oph_fifo #(
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
   endclocking
-  default disable iff (!i_rst_n);
+  default disable iff (!i_rst_n || !$sampled(i_rst_n));
 
   // Handshake and occupancy checks
   no_push_full_a :

@@ -566,7 +566,7 @@ module oph_hist
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
   endclocking
-  default disable iff (!i_rst_n);
+  default disable iff (!i_rst_n || !$sampled(i_rst_n));
 
   // Bin of the specification's rule, in integers
   function automatic int rule_bin(input score_t score, input score_t base, input shift_t shift);
@@ -604,6 +604,15 @@ module oph_hist
     for (int c = 0; c < NUM_CLASSES; c++) begin
       rule_bins[c] = rule_bin(rule_score_r[3][c], rule_base_r[3], rule_shift_r[3]);
     end
+  end
+
+  // Count the cycles out of reset
+  // Bit n is set once reset was high in each of the last n + 1 cycles. A check that looks n
+  // cycles back waits for bit n - 1, because the disable covers the current edge only.
+  logic [2:0] after_reset_r;
+
+  always_ff @(posedge i_clk) begin
+    after_reset_r <= i_rst_n ? {after_reset_r[1:0], 1'b1} : '0;
   end
 
   // Reads outstanding and cycles waited
@@ -653,7 +662,8 @@ module oph_hist
 
     // The write goes to the word that the event read, three cycles earlier
     update_address_a :
-    assert property (port_enable_r[c] && port_write_r[c] |-> port_address_r[c] == $past(
+    assert property (after_reset_r[2] && port_enable_r[c] && port_write_r[c] |->
+                     port_address_r[c] == $past(
       port_address_r[c], 3
     ))
     else $error("oph_hist: class %0d update written to another word than it read", c);
@@ -679,7 +689,7 @@ module oph_hist
 
   // No other command writes a memory, so each takes one update per event
   update_only_write_a :
-  assert property ((port_enable_r & port_write_r) != '0 |-> $past(
+  assert property (after_reset_r[0] && (port_enable_r & port_write_r) != '0 |-> $past(
     s6_valid_r
   ) && (port_enable_r & port_write_r & ~$past(
     s6_targets_r
@@ -687,7 +697,7 @@ module oph_hist
   else $error("oph_hist: memory write outside an event's update");
 
   update_one_read_a :
-  assert property ((port_enable_r & ~port_write_r) == ($past(
+  assert property (after_reset_r[0] |-> (port_enable_r & ~port_write_r) == ($past(
     update_read
   ) | $past(
     host_read

@@ -76,8 +76,9 @@ module oph_hist_bin
   endclocking
 
   // Every copy of the shift is the same shift
+  // The copies have no reset and load in every cycle, so the check starts after the first edge.
   shift_copies_a :
-  assert property (!$isunknown(shift_r[0]) |-> shift_r == {SHIFT_COPIES{shift_r[0]}})
+  assert property (1'b1 |=> !$isunknown(shift_r[0]) |-> shift_r == {SHIFT_COPIES{shift_r[0]}})
   else $error("oph_hist_bin: shift copies differ");
 
   // The top bin is taken only by a quotient past bin 62

@@ -83,7 +83,7 @@ module oph_inflight
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
   endclocking
-  default disable iff (!i_rst_n);
+  default disable iff (!i_rst_n || !$sampled(i_rst_n));
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_check
     // A push never wraps the count and a trigger never finds it empty

@@ -612,7 +612,7 @@ module oph_ingest
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
   endclocking
-  default disable iff (!i_rst_n);
+  default disable iff (!i_rst_n || !$sampled(i_rst_n));
 
   logic after_reset_r;
   logic [3:0] outcomes;
@@ -683,7 +683,7 @@ module oph_ingest
 
   // The eighth beat's staging write goes with its start, unless the second channel has it
   start_stage_a :
-  assert property (|start |-> o_stage_beat == LAST_BEAT
+  assert property (after_reset_r && |start |-> o_stage_beat == LAST_BEAT
                    && o_stage_we == (last_masked_r ? '0 : start))
   else $error("oph_ingest: start without the eighth staging write");
 
@@ -693,7 +693,8 @@ module oph_ingest
   else $error("oph_ingest: beat %0d written over the second channel's features", stage_beat);
 
   ch2_mask_a :
-  assert property (first_beat && !overrun |=> $countones(ch2_mask_r) == (ch2_event_r ? 2 : 0))
+  assert property (i_rst_n && first_beat && !overrun |=>
+                   $countones(ch2_mask_r) == (ch2_event_r ? 2 : 0))
   else $error("oph_ingest: second channel mask %b", ch2_mask_r);
 
   // A match starts in the cycle after every first beat that is no overrun while ENABLE is 1
@@ -702,13 +703,13 @@ module oph_ingest
   else $error("oph_ingest: match start does not follow the first beat");
 
   pair_event_a :
-  assert property (o_pair_start |-> o_pair_engine == first_engine_r
+  assert property (after_reset_r && o_pair_start |-> o_pair_engine == first_engine_r
                    && o_pair_coord == first_coord_r)
   else $error("oph_ingest: match start with another engine or coordinate");
 
   // MATCHED goes only with an event whose match ran
   matched_a :
-  assert property (o_meta_valid && o_meta.matched |-> $past(ch2_event_r))
+  assert property (after_reset_r && o_meta_valid && o_meta.matched |-> $past(ch2_event_r))
   else $error("oph_ingest: MATCHED set on an event without a match");
 
   stage_onehot_a :

@@ -656,9 +656,17 @@ module oph_lane
 
   // Checks
 `ifndef SYNTHESIS
+  // Count the cycles out of reset
+  // Bit n is set once reset was high in each of the last n + 1 cycles.
+  logic [2:0] after_reset_r;
+
+  always_ff @(posedge i_clk) begin
+    after_reset_r <= i_rst_n ? {after_reset_r[1:0], 1'b1} : '0;
+  end
+
   for (genvar k = 0; k < DEPTH; k++) begin : gen_level_check
     walk_or_load_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
         i_rst_n && i_read_next[k] && gen_level[k].load_select |-> i_read_bank[k] != i_load_bank)
     else $error("oph_lane: level %0d load command on the bank that the walk reads", k);
 
@@ -680,25 +688,25 @@ module oph_lane
 
       // Scrub and injection commands keep off the RAMs that the walk and the loader use
       scrub_free_ram_a :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
           i_rst_n && scrub_here |-> !walk_or_load)
       else $error("oph_lane: scrub on level %0d bank %0d beside the walk or a load", k, b);
 
       // A write-back writes the queue head's word to the queue head's address
       writeback_write_a :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
           i_rst_n && writeback_grant[b][k] |=> ram_write)
       else $error("oph_lane: write-back to level %0d bank %0d not written", k, b);
 
       writeback_address_a :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
           i_rst_n && writeback_grant[b][k] |=> ram_address == $past(
           writeback_head[b].address
       ))
       else $error("oph_lane: write-back to level %0d bank %0d off its address", k, b);
 
       writeback_word_a :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
           i_rst_n && writeback_grant[b][k] |=> ram_write_data == $past(
           writeback_head[b].word
       ))
@@ -737,27 +745,22 @@ module oph_lane
 
     // The queue takes only the corrected word of a sweep read, at the address read
     push_after_read_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && push |-> $past(
-        i_scrub[b].node_read, 3
-    ))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+        i_rst_n && after_reset_r[2] && push |-> $past(i_scrub[b].node_read, 3))
     else $error("oph_lane: bank %0d queued a word that no sweep read gave", b);
 
     push_level_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_rst_n && push |-> pushed.level == $past(
-        i_scrub[b].node_level, 3
-    ))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+        i_rst_n && after_reset_r[2] && push |-> pushed.level == $past(i_scrub[b].node_level, 3))
     else $error("oph_lane: bank %0d queued a word for a level it did not read", b);
 
     push_address_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_rst_n && push |-> pushed.address == $past(
-        i_scrub[b].node_address, 3
-    ))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+        i_rst_n && after_reset_r[2] && push |-> pushed.address == $past(i_scrub[b].node_address, 3))
     else $error("oph_lane: bank %0d queued a word for an address it did not read", b);
 
     push_word_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
         i_rst_n && push |-> (pushed.word == node_encode(
         corrected
     )) && ($countones(
@@ -766,53 +769,57 @@ module oph_lane
     else $error("oph_lane: bank %0d queued a word that is no single-bit repair", b);
 
     push_not_full_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && push |-> !full)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                     i_rst_n && push |-> !full)
     else $error("oph_lane: bank %0d write-back queue pushed while full", b);
 
     flush_empties_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_r |-> !queued)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                     i_rst_n && flush_r |-> !queued)
     else $error("oph_lane: bank %0d write-back queue kept an entry over a flush", b);
 
     one_grant_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(writeback_grant[b]))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                     $onehot0(writeback_grant[b]))
     else $error("oph_lane: bank %0d granted two write-backs in one cycle", b);
 
     // The bank's read pipeline carries one read, so an injection read stands alone
     inject_alone_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
         i_rst_n && inject_read_bank[b] |-> !i_scrub[b].node_read)
     else $error("oph_lane: injection read beside a sweep read of bank %0d", b);
 
     one_write_source_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
         !(load_write_bank[b] && inject_write_bank[b]))
     else $error("oph_lane: load and injection write bank %0d in one cycle", b);
 
     sweep_level_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
         i_rst_n && i_scrub[b].node_read |-> i_scrub[b].node_level < LEVEL_W'(DEPTH))
     else $error("oph_lane: sweep read of node level %0d", i_scrub[b].node_level);
   end
 
   inject_command_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_inject.read && i_inject.write))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   !(i_inject.read && i_inject.write))
   else $error("oph_lane: injection read and write in one cycle");
 
   one_command_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_node_write && i_node_read))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   !(i_node_write && i_node_read))
   else $error("oph_lane: node write and read in one cycle");
 
   readback_level_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && i_node_read |-> i_node_level < LEVEL_W'(DEPTH))
   else $error("oph_lane: node read of level %0d", i_node_level);
 
   // The load bank is set a cycle before every node write or read, so that its copies are current
   load_bank_steady_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && (i_node_write || i_node_read) |-> i_load_bank == $past(
-      i_load_bank
-  ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+      i_rst_n && after_reset_r[0] && (i_node_write || i_node_read)
+      |-> i_load_bank == $past(i_load_bank))
   else $error("oph_lane: load bank changed under a load command");
 `endif
 

@@ -683,6 +683,14 @@ module oph_leaf
 
   // Checks
 `ifndef SYNTHESIS
+  // Count the cycles out of reset
+  // Bit n is set once reset was high in each of the last n + 1 cycles.
+  logic [2:0] after_reset_r;
+
+  always_ff @(posedge i_clk) begin
+    after_reset_r <= i_rst_n ? {after_reset_r[1:0], 1'b1} : '0;
+  end
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_bank_check
     logic scrub_here;
     logic walk_or_load;
@@ -730,41 +738,39 @@ module oph_leaf
 
     // Scrub and injection commands keep off the RAM that the walk and the loader use
     scrub_free_ram_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
         i_rst_n && scrub_here |-> !walk_or_load)
     else $error("oph_leaf: scrub on bank %0d beside the walk or a load", b);
 
     // A write-back writes the queue head's word to the queue head's address
     writeback_write_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_r |-> ram_write)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                     i_rst_n && grant_r |-> ram_write)
     else $error("oph_leaf: write-back to bank %0d not written", b);
 
     writeback_address_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        grant_r |-> gen_bank[b].ram_addr_r == head_r.address)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+        i_rst_n && grant_r |-> gen_bank[b].ram_addr_r == head_r.address)
     else $error("oph_leaf: write-back to bank %0d off its address", b);
 
     writeback_word_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        grant_r |-> write_data_r[b] == head_r.word)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+        i_rst_n && grant_r |-> write_data_r[b] == head_r.word)
     else $error("oph_leaf: write-back to bank %0d off its word", b);
 
     // The queue takes only the corrected word of a sweep read, at the address read
     push_after_read_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && push |-> $past(
-        i_scrub[b].leaf_read, 3
-    ))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+        i_rst_n && after_reset_r[2] && push |-> $past(i_scrub[b].leaf_read, 3))
     else $error("oph_leaf: bank %0d queued a word that no sweep read gave", b);
 
     push_address_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_rst_n && push |-> pushed.address == $past(
-        i_scrub[b].leaf_address, 3
-    ))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+        i_rst_n && after_reset_r[2] && push |-> pushed.address == $past(i_scrub[b].leaf_address, 3))
     else $error("oph_leaf: bank %0d queued a word for an address it did not read", b);
 
     push_word_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
         i_rst_n && push |-> (pushed.word == leaf_encode(
         corrected
     )) && ($countones(
@@ -773,52 +779,53 @@ module oph_leaf
     else $error("oph_leaf: bank %0d queued a word that is no single-bit repair", b);
 
     push_not_full_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && push |-> !full)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                     i_rst_n && push |-> !full)
     else $error("oph_leaf: bank %0d write-back queue pushed while full", b);
 
     flush_empties_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_r |-> !queued)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                     i_rst_n && flush_r |-> !queued)
     else $error("oph_leaf: bank %0d write-back queue kept an entry over a flush", b);
 
     // The bank's read pipeline carries one read, so an injection read stands alone
     inject_alone_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
         i_rst_n && inject_read_bank[b] |-> !i_scrub[b].leaf_read)
     else $error("oph_leaf: injection read beside a sweep read of bank %0d", b);
 
     one_write_source_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
         !(load_write_bank[b] && inject_write_bank[b]))
     else $error("oph_leaf: load and injection write bank %0d in one cycle", b);
   end
 
   walk_or_load_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && i_read_next && load_select |-> i_read_bank != i_load_bank)
   else $error("oph_leaf: load command on the bank that the walk reads");
 
   one_command_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_leaf_write && i_leaf_read))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   !(i_leaf_write && i_leaf_read))
   else $error("oph_leaf: leaf write and read in one cycle");
 
   first_accumulates_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && i_first_next |-> i_accumulate_next)
   else $error("oph_leaf: first slot flag without an accumulate");
 
   result_after_accumulate_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_result_next |-> $past(
-      i_accumulate_next
-  ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+      i_rst_n && after_reset_r[0] && i_result_next |-> $past(i_accumulate_next))
   else $error("oph_leaf: result load without a last slot before it");
 
   // The load bank is set a cycle before every leaf or tag write or read, so that its copies
   // are current
   load_bank_steady_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && (i_leaf_write || i_leaf_read || i_tag_write || i_tag_read) |-> i_load_bank == $past(
-      i_load_bank
-  ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+      i_rst_n && after_reset_r[0] && (i_leaf_write || i_leaf_read || i_tag_write || i_tag_read)
+      |-> i_load_bank == $past(i_load_bank))
   else $error("oph_leaf: load bank changed under a load command");
 `endif
 

@@ -239,7 +239,7 @@ module oph_limit
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
   endclocking
-  default disable iff (!i_rst_n);
+  default disable iff (!i_rst_n || !$sampled(i_rst_n));
 
   // Fields of a decision that the limiter never changes
   function automatic decision_t kept_fields(input decision_t decision);
@@ -262,12 +262,12 @@ module oph_limit
   else $error("oph_limit: decision without its trigger");
 
   trigger_source_a :
-  assert property (o_trigger_valid |-> $past(i_decision_valid, LIMIT_STAGES))
+  assert property ($past(i_rst_n) && o_trigger_valid |-> $past(i_decision_valid, LIMIT_STAGES))
   else $error("oph_limit: trigger without a decision");
 
   // Limited exactly when the decision passed and its enabled bucket was empty
   limited_empty_a :
-  assert property (o_trigger_valid |-> o_trigger.limited == $past(empty_bucket))
+  assert property ($past(i_rst_n) && o_trigger_valid |-> o_trigger.limited == $past(empty_bucket))
   else $error("oph_limit: limited flag %0d apart from the bucket state", o_trigger.limited);
 
   limited_verdict_a :
@@ -275,19 +275,29 @@ module oph_limit
   else $error("oph_limit: limited trigger with a pass or a code");
 
   pass_kept_a :
-  assert property (o_trigger_valid && !o_trigger.limited |-> o_trigger.pass == $past(
+  assert property ($past(
+    i_rst_n
+  ) && o_trigger_valid && !o_trigger.limited |-> o_trigger.pass == $past(
     i_decision.pass
   ))
   else $error("oph_limit: pass changed on a trigger that was not limited");
 
   code_kept_a :
-  assert property (o_trigger_valid && !o_trigger.limited |-> o_trigger.code == $past(
+  assert property ($past(
+    i_rst_n
+  ) && o_trigger_valid && !o_trigger.limited |-> o_trigger.code == $past(
     i_decision.code
   ))
   else $error("oph_limit: code changed on a trigger that was not limited");
 
   fields_kept_a :
-  assert property (o_trigger_valid |-> kept_fields(o_trigger) == $past(kept_fields(i_decision)))
+  assert property ($past(
+    i_rst_n
+  ) && o_trigger_valid |-> kept_fields(
+    o_trigger
+  ) == $past(
+    kept_fields(i_decision)
+  ))
   else $error("oph_limit: trigger field changed");
 
   count_limited_a :

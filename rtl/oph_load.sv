@@ -501,87 +501,104 @@ module oph_load
   assign o_load_claim = claim_r;
 
 `ifndef SYNTHESIS
+  // Count the cycles out of reset
+  // Bit n is set once reset was high in each of the last n + 1 cycles.
+  logic [1:0] after_reset_r;
+
+  always_ff @(posedge i_clk) begin
+    after_reset_r <= i_rst_n ? {after_reset_r[0], 1'b1} : '0;
+  end
+
   // Read master
   outstanding_limit_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
     outstanding_r <= OUTSTANDING_W'(AXI_MAX_OUTSTANDING));
   outstanding_underflow_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) burst_done |-> outstanding_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   burst_done |-> outstanding_r != '0);
   no_request_after_error_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) error_seen |-> !present_new);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   error_seen |-> !present_new);
   request_count_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
     requests_r <= BURST_COUNT_W'(IMAGE_BURSTS));
   ar_stable_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
     i_rst_n && o_dram_arvalid && !i_dram_arready |=> o_dram_arvalid && $stable(
       o_dram_araddr
   ));
   rready_outstanding_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (outstanding_r != '0) |-> o_dram_rready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   (outstanding_r != '0) |-> o_dram_rready);
   beat_expected_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_valid_r |-> outstanding_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   beat_valid_r |-> outstanding_r != '0);
   rlast_position_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
     beat_valid_r |-> beat_last_r == (burst_beat_r == BURST_BEAT_W'(AXI_BURST_BEATS - 1)));
   rid_zero_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
     i_dram_rvalid && o_dram_rready |-> i_dram_rid == '0);
 
   // Load bus
   write_after_drain_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_load_we |-> fetch_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   o_load_we |-> fetch_r);
   readback_after_writes_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
     o_readback_start |-> !o_load_we && !write_pending);
   no_write_in_readback_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
     state_r == STATE_READBACK |-> !o_load_we);
   readback_together_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
     (state_r == STATE_READBACK) && (|i_readback_done) |-> &i_readback_done);
 
   // Banks and starts
   armed_start_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_swap_armed |-> !start_accept);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   i_swap_armed |-> !start_accept);
   load_bank_stable_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && busy_r |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   i_rst_n && busy_r |=> $stable(
       o_load_bank
   ));
   background_open_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r && shadow_r |-> !o_load_request);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   busy_r && shadow_r |-> !o_load_request);
   written_bank_invalid_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
     state_r inside {STATE_WAIT_BANK, STATE_FETCH, STATE_READBACK} |-> !bank_valid_r[load_bank_r]);
   write_bank_idle_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
     busy_r && shadow_r && (o_load_clear || o_load_we || o_readback_start) |->
       !i_bank_busy[load_bank_r]);
 
   // Scrubber hand-over
   claim_matches_load_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
     o_load_claim == (busy_r ? NUM_BANKS'(1) << load_bank_r : '0));
   write_after_release_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
     o_load_clear || o_load_we || o_readback_start |->
       o_load_claim[load_bank_r] && i_scrub_released[load_bank_r]);
   release_held_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
     i_rst_n && released && busy_r |=> !busy_r || i_scrub_released[load_bank_r]);
 
   // The load bank settles at least two cycles before each command and holds through it
   load_bank_settled_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_load_clear || o_load_we || o_readback_start |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+    i_rst_n && after_reset_r[1] && (o_load_clear || o_load_we || o_readback_start) |->
       o_load_bank == $past(o_load_bank) && o_load_bank == $past(o_load_bank, 2));
   clear_before_fetch_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(fetch_r) |-> o_load_clear);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   $rose(fetch_r) |-> o_load_clear);
 
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_bank_check
     bank_raised_at_end_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n)) $rose(
         o_bank_valid[bank]
     ) |-> o_done && (o_load_bank == bank_t'(bank)));
   end
@@ -589,42 +606,42 @@ module oph_load
   // Copies
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : gen_copy_check
     copy_in_bank_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       (o_copy_valid[engine] & ~o_bank_valid) == '0);
     copy_under_load_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       state_r inside {STATE_WAIT_BANK, STATE_FETCH, STATE_READBACK} |->
         !o_copy_valid[engine][load_bank_r]);
     for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_bank
       copy_raised_clean_a :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
         $rose(o_copy_valid[engine][bank]) |->
           o_done && !o_readback_failed[engine] && (o_load_bank == bank_t'(bank)));
     end
   end
 
   service_clean_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
     o_done |-> (o_readback_failed & ~i_fenced) == '0);
   readback_failed_held_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
     i_rst_n && !(o_done || o_error) |=> o_done || o_error || $stable(o_readback_failed));
   readback_failed_without_readback_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
     end_r && fetch_failed_r || refuse_r |-> o_readback_failed == '0);
 
   // Load end
   one_end_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_done && o_error));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   !(o_done && o_error));
   end_of_load_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done || o_error |-> $past(
-      busy_r || start_refuse
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+    i_rst_n && after_reset_r[0] && (o_done || o_error) |-> $past(busy_r || start_refuse));
   end_idle_bus_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
     o_done || o_error |-> !o_dram_arvalid && (outstanding_r == '0));
   busy_ends_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
     i_rst_n && busy_r && (state_nxt == STATE_IDLE) |=> o_done || o_error);
 `endif
 

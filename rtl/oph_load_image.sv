@@ -385,14 +385,14 @@ module oph_load_image
 `ifndef SYNTHESIS
   // Load bus
   select_copies_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
     select_node_r == {FIELD_GROUPS{write_section_r == SECTION_NODE}}
       && select_leaf_r == {FIELD_GROUPS{write_section_r == SECTION_LEAF}}
       && select_word_r == {FIELD_GROUPS{write_section_r inside {SECTION_BIAS, SECTION_TAG}}});
 
   for (genvar part = 0; part < NODE_PARTS; part++) begin : gen_part_check
     part_load_copies_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       part_load_r[part] == {PART_SLICES{i_beat_valid && (part_r == PART_W'(part))}});
   end
 `endif

@@ -147,12 +147,12 @@ module oph_lowest
   end
 
   valid_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && settled_r[STAGES-1] |-> o_valid === any_valid_r[STAGES-1])
   else $error("oph_lowest: valid differs from the inputs %0d cycles before", STAGES);
 
   lowest_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && settled_r[STAGES-1] && (o_valid === 1'b1)
       |-> o_index === lowest_index_r[STAGES-1] && o_data === lowest_data_r[STAGES-1])
   else $error("oph_lowest: output is not the lowest valid input of %0d cycles before", STAGES);

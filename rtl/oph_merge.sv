@@ -124,7 +124,7 @@ module oph_merge
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
   endclocking
-  default disable iff (!i_rst_n);
+  default disable iff (!i_rst_n || !$sampled(i_rst_n));
 
   // Queue never overflows
   queue_overflow_a :

@@ -630,7 +630,7 @@ module oph_pair
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
   endclocking
-  default disable iff (!i_rst_n);
+  default disable iff (!i_rst_n || !$sampled(i_rst_n));
 
   localparam int TALLY_W = 32;
 
@@ -646,6 +646,7 @@ module oph_pair
   logic found_before_r;
   logic arriving_one;
   entry_mask_t waiting_r;
+  logic [4:0] after_reset_r;
 
   assign outcomes = {i_outcome_accepted, i_outcome_rejected, i_outcome_framing};
   assign counted_now = tally_t'(o_count_matched) + tally_t'(o_count_discarded)
@@ -669,6 +670,12 @@ module oph_pair
   always_ff @(posedge i_clk) begin
     waiting_r <= waiting;
     found_before_r <= found_r;
+  end
+
+  // Count the cycles out of reset
+  // Bit n is set once reset was high in each of the last n + 1 cycles.
+  always_ff @(posedge i_clk) begin
+    after_reset_r <= i_rst_n ? {after_reset_r[3:0], 1'b1} : '0;
   end
 
   assign held_count   = tally_t'(count_ones(held_r));
@@ -721,7 +728,9 @@ module oph_pair
 
   // A match takes only a record that was complete and waiting in its compare cycle
   select_waiting_a :
-  assert property (match_r[2] |-> (select & ~waiting_r) == '0 && $onehot0(select))
+  assert property (after_reset_r[0] && match_r[2] |-> (select & ~waiting_r) == '0 && $onehot0(
+    select
+  ))
   else $error("oph_pair: match selected entry %b that was not waiting at the compare", select);
 
   select_oldest_a :
@@ -757,15 +766,19 @@ module oph_pair
 
   // The staging write follows its start by five cycles and its word holds a cycle longer
   stage_write_a :
-  assert property (i_match_start |-> ##5 $onehot(o_stage_we))
+  assert property (i_rst_n && i_match_start |-> ##5 $onehot(o_stage_we))
   else $error("oph_pair: no staging write five cycles after a match start");
 
   stage_only_a :
-  assert property (o_stage_we != '0 |-> $past(i_match_start, 5))
+  assert property (after_reset_r[4] && o_stage_we != '0 |-> $past(i_match_start, 5))
   else $error("oph_pair: staging write without a match start");
 
   stage_held_a :
-  assert property (o_stage_we != '0 |=> $stable(o_stage_features) && $stable(o_stage_beat))
+  assert property (i_rst_n && o_stage_we != '0 |=> $stable(
+    o_stage_features
+  ) && $stable(
+    o_stage_beat
+  ))
   else $error("oph_pair: staging word changed under its write");
 
   // Entries held equal the records placed and not yet ended

@@ -205,17 +205,20 @@ module oph_readback
     end
   end
 
+  // Bound the readback
   readback_time_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) readback_cycles < 2100)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+      i_rst_n |-> readback_cycles < 2100)
   else $error("oph_readback: readback still running after 2100 cycles");
 
-  // Test the sampled reset too, because disable iff sees the current value
   node_select_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_node_select == o_node_read)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   o_node_select == o_node_read)
   else $error("oph_readback: node select copy differs from the node strobe");
 
   readback_done_once_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_done |=> !o_done)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   i_rst_n && o_done |=> !o_done)
   else $error("oph_readback: readback done held for two cycles");
 `endif
 

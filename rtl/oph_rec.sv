@@ -315,28 +315,32 @@ module oph_rec
       (write_beat_r == BEAT_LOW) ? fill_t'(RECORD_BEATS - 1) : fill_t'(1);
 
   decision_spacing_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_decision_valid |-> !write_active_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   i_decision_valid |-> !write_active_r)
   else $error("oph_rec: decision while a record is still being written");
 
   write_room_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_active_r |-> written < FIFO_BEATS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   write_active_r |-> written < FIFO_BEATS)
   else $error("oph_rec: write with no free beat");
 
   no_lost_beat_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) reserved_r == written + pending)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   reserved_r == written + pending)
   else $error("oph_rec: beats reserved %0d, held %0d, pending %0d", reserved_r, written, pending);
 
   occupancy_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       reserved_r <= FIFO_BEATS && unread_r <= FIFO_BEATS)
   else $error("oph_rec: occupancy %0d outside 0 to %0d", reserved_r, RECORD_FIFO_BEATS);
 
   read_has_data_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read |-> unread_r != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   read |-> unread_r != '0)
   else $error("oph_rec: read of an empty RAM");
 
   stable_while_stalled_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && o_rec_tvalid && !i_rec_tready |=>
       o_rec_tvalid && $stable(
     o_rec_tdata
@@ -346,17 +350,18 @@ module oph_rec
   else $error("oph_rec: record beat changed while stalled");
 
   whole_records_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       out_beat_r != BEAT_HEAD |-> reserved_r != '0)
   else $error("oph_rec: partial record at the output");
 
   hold_copies_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fresh_r == {HOLD_COPIES{fresh_r[0]}})
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   fresh_r == {HOLD_COPIES{fresh_r[0]}})
   else $error("oph_rec: output hold select copies differ");
 
   // The beat select copies follow the write beat
   beat_select_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       u_beat_select.select_r[0] == write_beat_r)
   else $error("oph_rec: beat select copies differ from the write beat");
 

@@ -250,28 +250,35 @@ module oph_reduce
 
   // Checks
 `ifndef SYNTHESIS
+  // Count the cycles out of reset
+  // Bit n is set once reset was high in each of the last n + 1 cycles.
+  logic [STAGES-1:0] after_reset_r;
+
+  always_ff @(posedge i_clk) begin
+    after_reset_r <= i_rst_n ? {after_reset_r[STAGES-2:0], 1'b1} : '0;
+  end
+
   latency_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_valid |-> ##REDUCE_STAGES o_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   i_rst_n && i_valid |-> ##REDUCE_STAGES o_valid)
   else $error("oph_reduce: result missing %0d cycles after its sums", REDUCE_STAGES);
 
   flags_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && o_valid |-> o_result.uncorrectable == $past(
-    |i_uncorrectable, STAGES
-  ) && o_result.corrected == $past(
-    |i_corrected, STAGES
-  ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+      i_rst_n && after_reset_r[STAGES-1] && o_valid
+      |-> o_result.uncorrectable == $past(|i_uncorrectable, STAGES)
+      && o_result.corrected == $past(|i_corrected, STAGES))
   else $error("oph_reduce: error flags differ from the lanes' flags %0d cycles before", STAGES);
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : gen_copy_check
     class_copy_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
         i_rst_n && valid_r[TREE_LEVELS-2] |-> class_bank_r[c] == bank_r[TREE_LEVELS-2]
         && class_region_r[c] == region_r[TREE_LEVELS-2])
     else $error("oph_reduce: bank or region copy of class %0d differs from the event's", c);
 
     slice_copy_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
         i_rst_n && valid_r[TREE_LEVELS-1]
         |-> slice_bank_r[c] == {BIAS_SLICES{bank_r[TREE_LEVELS-1]}}
         && slice_region_r[c] == {BIAS_SLICES{region_r[TREE_LEVELS-1]}})
@@ -279,12 +286,12 @@ module oph_reduce
   end
 
   result_cleared_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && !o_valid |-> o_result == '0)
   else $error("oph_reduce: result not cleared while none is due");
 
   result_copies_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       result_valid_r == {RESULT_SLICES{valid_r[STAGES-1]}})
   else $error("oph_reduce: result valid copies differ from the valid bit");
 
@@ -299,7 +306,7 @@ module oph_reduce
   end
 
   no_bias_write_in_flight_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_rst_n && i_bias_write |-> !(|load_bank_in_trees))
   else
     $error(
@@ -308,11 +315,11 @@ module oph_reduce
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : gen_class_check
     c_saturate_high :
-    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    cover property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
         valid_r[STAGES-1] && total_r[c] > SCORE_SUM_W'(SCORE_MAX));
 
     c_saturate_low :
-    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    cover property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
         valid_r[STAGES-1] && total_r[c] < SCORE_SUM_W'(SCORE_MIN));
   end
 `endif

@@ -433,7 +433,7 @@ module oph_scrub
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
   endclocking
-  default disable iff (!i_rst_n);
+  default disable iff (!i_rst_n || !$sampled(i_rst_n));
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_check
     // Sweep reads go only to a valid bank that no load has claimed
@@ -482,7 +482,7 @@ module oph_scrub
 
     // Every finding comes back for a read of its part
     finding_read_a :
-    assert property ((i_finding[bank].corrected || i_finding[bank].uncorrectable) |->
+    assert property (i_rst_n && (i_finding[bank].corrected || i_finding[bank].uncorrectable) |->
                      (i_finding[bank].leaf ? history_leaf_r[bank][HISTORY-1] :
                                              history_node_r[bank][HISTORY-1]) &&
                      32'(i_finding[bank].lane) < NUM_LANES)

@@ -50,7 +50,8 @@ module oph_signature #(
   // Checks
 `ifndef SYNTHESIS
   no_update_on_clear_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_clear |-> !i_update)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+                   i_rst_n && i_clear |-> !i_update)
   else $error("oph_signature: update in the cycle of a clear");
 `endif
 

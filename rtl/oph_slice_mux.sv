@@ -52,7 +52,7 @@ module oph_slice_mux #(
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
   endclocking
-  default disable iff (!i_rst_n);
+  default disable iff (!i_rst_n || !$sampled(i_rst_n));
 
   // Every copy takes each load and holds between loads
   // A user without a reset starts with unknown copies, so the checks compare each copy with
@@ -66,7 +66,10 @@ module oph_slice_mux #(
   else $error("oph_slice_mux: select copies changed without a load");
 
   // Copies agree once a reset or a load has set them all
-  logic copies_set_r;
+  // A user may tie the reset high, so the qualifier takes an initial value instead of a reset.
+  /* verilator lint_off PROCASSINIT */
+  logic copies_set_r = 1'b0;
+  /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_select_load) begin

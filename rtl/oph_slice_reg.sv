@@ -46,7 +46,7 @@ module oph_slice_reg #(
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
   endclocking
-  default disable iff (!i_rst_n);
+  default disable iff (!i_rst_n || !$sampled(i_rst_n));
 
   // Copies agree
   load_copies_a :

@@ -699,12 +699,13 @@ module oph_top
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
   endclocking
-  default disable iff (!i_rst_n);
+  default disable iff (!i_rst_n || !$sampled(i_rst_n));
 
   localparam int TRIGGER_DELAY = LATENCY - INGEST_STAGES;
 
   logic any_start;
   logic readback_open_r;
+  logic [TRIGGER_DELAY-1:0] after_reset_r;
 
   assign any_start = |start[0];
 
@@ -719,10 +720,17 @@ module oph_top
     end
   end
 
+  // Count the cycles out of reset
+  // Bit n is set once reset was high in each of the last n + 1 cycles.
+  always_ff @(posedge i_clk) begin
+    after_reset_r <= i_rst_n ? {after_reset_r[TRIGGER_DELAY-2:0], 1'b1} : '0;
+  end
+
   // The backward checks look a whole engine or block latency back. They cost a shift
   // register each in simulation only. The forward checks name the sampled reset in their
   // antecedent, because a disable takes the reset's current value and would miss an
-  // attempt that starts on the edge where a one-cycle reset ends.
+  // attempt that starts on the edge where a one-cycle reset ends. For the same reason a
+  // backward check waits until reset was high in every cycle that it looks back on.
   /* verilator lint_off TICKCOUNT */
 
   // Every engine start returns its result ENGINE_STAGES later
@@ -732,7 +740,9 @@ module oph_top
     else $error("oph_top: engine %0d result missing after its start", e);
 
     result_source_a :
-    assert property (result_valid[e] |-> $past(start[0][e], ENGINE_STAGES))
+    assert property (after_reset_r[ENGINE_STAGES-1] && result_valid[e] |-> $past(
+      start[0][e], ENGINE_STAGES
+    ))
     else $error("oph_top: engine %0d result without a start", e);
   end
 
@@ -742,12 +752,16 @@ module oph_top
   else $error("oph_top: trigger missing %0d cycles after the eighth beat", LATENCY);
 
   trigger_source_a :
-  assert property (o_trig_valid |-> $past(any_start, TRIGGER_DELAY))
+  assert property (after_reset_r[TRIGGER_DELAY-1] && o_trig_valid |-> $past(
+    any_start, TRIGGER_DELAY
+  ))
   else $error("oph_top: trigger without an accepted event");
 
   // An event keeps the bank it was accepted with up to its trigger
   trigger_bank_a :
-  assert property (o_trig_valid |-> trigger.bank == $past(meta.bank, TRIGGER_DELAY))
+  assert property (after_reset_r[TRIGGER_DELAY-1] && o_trig_valid |-> trigger.bank == $past(
+    meta.bank, TRIGGER_DELAY
+  ))
   else $error("oph_top: trigger bank %0d differs from the bank at acceptance", trigger.bank);
 
   /* verilator lint_on TICKCOUNT */
@@ -760,7 +774,7 @@ module oph_top
   // The recipe of a bank never changes while the bank is inactive with events in flight
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_recipe_check
     recipe_kept_a :
-    assert property ($changed(
+    assert property (after_reset_r[0] && $changed(
       {class_en[bank], thresh[bank], code[bank], limit_map[bank]}
     ) |-> active_bank == bank_t'(bank) || !bank_busy[bank])
     else $error("oph_top: decision registers of bank %0d changed under its events", bank);
