@@ -176,6 +176,12 @@ def run_test(run, seed, build, timeout):
     binary = os.path.join(model_dir(build, bench, run["lanes"]), "Vtb")
     command = [binary, f"+TEST={run['name']}", f"+SEED={seed}", f"+DIR={out_dir}",
                f"+verilator+seed+{seed}", f"+verilator+coverage+file+{data_file}"]
+
+    # Start a random-start test from values drawn from the seed. The models are built with
+    # Verilator's default --x-initial unique, which takes this at run time, but it draws the
+    # testbench's four-state variables too, not the design's alone as the simulator does.
+    if run.get("start") == "random":
+        command.append("+verilator+rand+reset+2")
     failure = run_step(command, sim_log, timeout)
     if failure:
         return f"model {failure}, see {sim_log}"
@@ -292,7 +298,8 @@ def run_all(args, runs, models, config, times):
 
     def test_label(run):
         moved = "" if run["lanes"] == run["registered"] else f" (registered at {run['registered']})"
-        return f"{run['bench']}/{run['name']} lanes={run['lanes']}{moved} seed={args.seed}"
+        state = " start=random" if run.get("start") == "random" else ""
+        return f"{run['bench']}/{run['name']} lanes={run['lanes']}{moved} seed={args.seed}{state}"
 
     def test_key(run):
         return f"test:{run['bench']}/{run['name']}"

@@ -60,7 +60,8 @@ $(addprefix elab-,$(SHIPPED_LANES)): elab-%:
 # Compiled designs are kept in TEST_CACHE for the tests that share a bench and lane count; set it
 # empty to keep none. The longest tests start first, by the times of the last run in the build
 # folder, else by those of tools/test_times.txt. TEST_RESULTS names a file that collects each
-# test's result.
+# test's result. A test registered with a random start runs the instances of $(TOP) in two
+# states from register values drawn from its seed.
 TEST_JOBS ?= 4
 TEST_THREADS ?= 1
 TEST_CACHE ?= $(BUILD)/test/cache
@@ -69,7 +70,7 @@ TEST_RESULTS ?=
 simulation:
 	python3 tools/run_tests.py --list $(TEST_LIST) --seed $(SEED) --build $(BUILD)/test \
 		--jobs $(TEST_JOBS) --threads $(TEST_THREADS) $(if $(TEST_CACHE),--cache $(TEST_CACHE)) \
-		--times $(BUILD)/test/times.txt --times tools/test_times.txt \
+		--times $(BUILD)/test/times.txt --times tools/test_times.txt --design $(TOP) \
 		$(if $(TEST_RESULTS),--results $(TEST_RESULTS)) $(addprefix --test ,$(TEST))
 
 # Synthesize the full-size design at the slow corner

@@ -20,16 +20,24 @@ FAIL_MARKER = "TEST FAILED"
 SECONDS_PER_EVENT_32 = 0.05
 
 
+START_STATES = ("x", "random")
+
+
 def read_registry(path):
+    """Tests of the registry. The fifth column, the start state of the design's registers, is
+    optional and x (unknown in four states) when left out."""
     tests = []
     with open(path) as registry:
         for number, line in enumerate(registry, 1):
             words = line.split("#", 1)[0].split()
             if not words:
                 continue
-            if len(words) != 4 or words[3] not in ("yes", "no") or not words[2].isdigit():
-                sys.exit(f"{path}:{number}: expected 'name bench lanes ci', got '{line.strip()}'")
-            tests.append({"name": words[0], "bench": words[1], "lanes": words[2], "ci": words[3] == "yes"})
+            if (len(words) not in (4, 5) or words[3] not in ("yes", "no") or not words[2].isdigit()
+                    or len(words) == 5 and words[4] not in START_STATES):
+                sys.exit(f"{path}:{number}: expected 'name bench lanes ci [x|random]', "
+                         f"got '{line.strip()}'")
+            tests.append({"name": words[0], "bench": words[1], "lanes": words[2], "ci": words[3] == "yes",
+                          "start": words[4] if len(words) == 5 else "x"})
     return tests
 
 
@@ -102,7 +110,15 @@ def poppy_options(threads, cache):
     return options
 
 
-def run_test(test, seed, build, timeout, echo=False, options=()):
+def start_options(test, seed, design):
+    """Poppy options of the test's start state. A random start runs every instance of the design
+    in two states from register values drawn from the test's seed; the bench stays in four."""
+    if test.get("start", "x") != "random":
+        return []
+    return [f"--two-state=random:{seed}", "--two-state-module", design]
+
+
+def run_test(test, seed, build, timeout, echo=False, options=(), design=None):
     bench = test["bench"]
     bench_dir = os.path.join("dv", bench)
     out_dir = os.path.join(build, bench, f"{test['name']}_{seed}")
@@ -110,6 +126,8 @@ def run_test(test, seed, build, timeout, echo=False, options=()):
     file_list = os.path.join(bench_dir, "tb.f")
     if not os.path.isfile(file_list):
         return f"missing {file_list}"
+    if test.get("start", "x") == "random" and not design:
+        return "a random start needs the design's top module (--design)"
 
     # Generate the stimulus and expected files
     generator = os.path.join(bench_dir, "gen.py")
@@ -124,7 +142,8 @@ def run_test(test, seed, build, timeout, echo=False, options=()):
     sim_log = os.path.join(out_dir, "sim.log")
     command = ["poppy", "sim", "-f", file_list, *sorted(glob.glob(os.path.join(bench_dir, "*.c"))),
                "--top", f"oph_tb_{bench}", "--seed", str(seed), "-G", f"NUM_LANES={test['lanes']}",
-               f"+TEST={test['name']}", f"+SEED={seed}", f"+DIR={out_dir}", *options]
+               f"+TEST={test['name']}", f"+SEED={seed}", f"+DIR={out_dir}", *options,
+               *start_options(test, seed, design)]
     sim_timeout = simulation_timeout(timeout, manifest_events(out_dir), test["lanes"])
     if sim_timeout > timeout:
         print(f"      {test['name']}: {manifest_events(out_dir)} events, simulator limit "
@@ -209,6 +228,8 @@ def main():
                         help="file of seconds per test from an earlier run, for longest-first order; "
                              "the first that exists is read, and the run writes its own to the first")
     parser.add_argument("--results", help="file to add each test's result to, by name, lanes and seed")
+    parser.add_argument("--design", help="top module of the design, whose registers a test with a "
+                        "random start starts at random values")
     args = parser.parse_args()
     if args.threads < 1:
         sys.exit(f"FAIL  --threads {args.threads}: at least 1")
@@ -236,12 +257,13 @@ def main():
     lock = threading.Lock()
 
     def run_one(test):
-        label = f"{test['bench']}/{test['name']} lanes={test['lanes']} seed={args.seed}"
+        state = " start=random" if test["start"] == "random" else ""
+        label = f"{test['bench']}/{test['name']} lanes={test['lanes']} seed={args.seed}{state}"
         with lock:
             print(f"RUN   {label}", flush=True)
         start = time.monotonic()
         failure = run_test(test, args.seed, args.build, args.timeout, echo=len(args.test) == 1,
-                           options=options)
+                           options=options, design=args.design)
         seconds = time.monotonic() - start
         with lock:
             results[test["name"]] = (test, "FAIL" if failure else "PASS", seconds)
