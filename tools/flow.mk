@@ -248,12 +248,14 @@ PNR_RESULTS := $(PNR_WORK)/results/asap7/$(TOP)/base
 PNR_REPORTS := $(PNR_WORK)/reports/asap7/$(TOP)/base
 PNR_LOGS := $(PNR_WORK)/logs/asap7/$(TOP)/base
 # The port delays of the constraints count from a virtual clock, which laypnr aligns with the
-# built clock tree at every step (PNR_ALIGN_VIRTUAL_CLOCKS), so that the logic outside each port is
-# clocked as late as the block's registers at each corner.
-PNR_FLOW = PNR_ALIGN_VIRTUAL_CLOCKS=1 $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
+# built clock tree at every step, so that the logic outside each port is clocked as late as the
+# block's registers. The floorplan's hook turns the alignment on (align_clocks.tcl), and the
+# later steps take it over with the database.
+PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_WORK) \
 	OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(PNR_CORES) \
-	SYNTH_NETLIST_FILES=$(PNR_WORK)/synth/$(TOP).v
+	SYNTH_NETLIST_FILES=$(PNR_WORK)/synth/$(TOP).v \
+	PRE_FLOORPLAN_TCL=$(abspath tools/align_clocks.tcl)
 
 .PHONY: pnr
 
