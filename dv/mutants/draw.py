@@ -527,7 +527,7 @@ def read_registry():
     with open(os.path.join(ROOT, "dv", "tests.list")) as handle:
         for line in handle:
             words = line.split("#", 1)[0].split()
-            if len(words) == 4:
+            if len(words) in (4, 5):
                 registry[words[0]] = words[3]
     return registry
 

@@ -1404,6 +1404,10 @@ TESTS = {
     "perr_clear_race": test_perr_clear,
     "counter_limits": test_counter_limits,
     "stream_back_to_back": test_stream_back_to_back,
+    # A random power-up state, then the smoke test's traffic
+    "reset_random_start": test_smoke,
+    "reset_random_start_32": test_smoke,
+    "reset_random_short": test_smoke,
 }
 
 # Add the error-correction tests, which replace the parity tests of version 1.1
@@ -1432,6 +1436,11 @@ TESTS.update(gen_ch2.tests(sys.modules[__name__]))
 import gen_limit  # noqa: E402
 
 TESTS.update(gen_limit.tests(sys.modules[__name__]))
+
+# Add the one-cycle reset tests
+import gen_reset  # noqa: E402
+
+TESTS.update(gen_reset.tests(sys.modules[__name__]))
 
 
 def main(argv=None):

@@ -960,6 +960,7 @@
       "hist_swap": test_hist_swap();
       "hist_control": test_hist_control();
       "hist_class_en_race": test_hist_class_en_race();
+      "hist_reset_short": test_hist_reset_short();
       default: found = 1'b0;
     endcase
   endtask

@@ -1416,6 +1416,11 @@ module oph_tb_top
 
   task automatic test_smoke();
     bringup();
+    smoke_traffic();
+  endtask
+
+  // Configuration 0, image 0 and segment 0 with register traffic alongside, then the end checks
+  task automatic smoke_traffic();
     program_config(0);
     load(0);
     fork
@@ -3880,6 +3885,8 @@ module oph_tb_top
   `include "oph_tb_random.svh"
   `include "oph_tb_limit.svh"
   `include "oph_tb_ch2.svh"
+  `include "oph_tb_start.svh"
+  `include "oph_tb_reset_short.svh"
 
   // -------------------------------------------------------------------------
   // Main
@@ -3979,6 +3986,10 @@ module oph_tb_top
       "parity_5": test_parity();
       "perr_both", "perr_both_5": test_perr_both();
       "perr_clear_race": test_perr_clear_race();
+      "reset_random_start", "reset_random_start_32": test_reset_random_start(START_RESET_CYCLES);
+      "reset_random_short": test_reset_random_start(1);
+      "reset_short_features", "reset_short_features_2", "reset_short_features_3":
+      test_reset_short_features();
       default: found = 1'b0;
     endcase
   endtask
