@@ -25,7 +25,7 @@ You start both checks from the project root:
 Without further arguments both take the synthesized 2-lane netlist,
 ``build/gates/synth/oph_top.v``. If it is missing or older than the RTL,
 constraints or synthesis script, the target ``gates-synth`` builds it first
-(100 s on four threads in the last run). This is the same synthesis run as
+(51 s on four threads in the last run). This is the same synthesis run as
 ``make synth``, at two lanes, and it also keeps the intermediate stages of
 synthesis in ``build/gates/synth/stages`` for the equivalence checker. Keeping
 the stages does not change the netlist.
@@ -61,10 +61,8 @@ the synthesized and the routed netlist do not overwrite each other.
      - time budget of the proof in seconds
    * - ``GATES_TESTS``
      - ``smoke swap_direct_load swap_registers swap_races swap_write_hold
-       ecc_walk fence_offsets hist_control``
-     - top-level tests to run on the netlist, one after the other (the
-       default does not yet name ``limit_writes`` and ``ch2_edges``, which
-       the runs below add)
+       ecc_walk fence_offsets hist_control limit_writes ch2_edges``
+     - top-level tests to run on the netlist, one after the other
    * - ``GATES_TEST``
      - empty
      - one test to run in place of the list
@@ -181,11 +179,11 @@ Results
 -------
 
 The routed netlist is the one that ``make pnr`` leaves in
-``build/pnr/results/asap7/oph_top/base/6_final.v`` for version 1.6. Its
-synthesized netlist is byte for byte the one that ``make gates-synth``
-writes. Both gate-level runs ran the ten tests of the default ``GATES_TESTS``.
-Times are wall-clock times on a machine with eight cores that was shared
-with other jobs, a CI run among them.
+``build/pnr/results/asap7/oph_top/base/6_final.v`` for version 1.6, laid out
+as the document *Ophiuroid-BDT layout* describes. Its synthesized netlist is
+byte for byte the one that ``make gates-synth`` writes. Both gate-level runs
+ran the ten tests of the default ``GATES_TESTS``. Times are wall-clock times
+on a machine with eight cores that was shared with other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -197,32 +195,32 @@ with other jobs, a CI run among them.
      - Time
    * - Synthesis
      - ``make gates-synth``
-     - synthesized, 303,717 standard cells and 96 macros
+     - synthesized, 304,687 standard cells and 96 macros
      - netlist written, self-check of synthesis partly proved and partly
        simulated, as its log states
-     - 100 s
+     - 51 s
    * - Equivalence
      - ``make equiv``
      - synthesized
      - equivalent, 96 macros compared at their pins, synthesis stages used
        as hints
-     - 4 min 34 s in the checker
+     - 3 min 5 s in the checker
    * - Equivalence
      - ``make equiv NETLIST=build/pnr/results/asap7/oph_top/base/6_final.v``
-     - routed, 350,001 standard cells and 96 macros
+     - routed, 341,569 standard cells and 96 macros
      - equivalent, 96 macros compared at their pins, no hints
-     - 1 min 50 s in the checker
+     - 51 s in the checker
    * - Gate-level test
      - ``make gates``
      - synthesized
      - all ten tests passed at seed 1, all 12 control outputs unknown
        before the first edge and known in each cycle after it
-     - 16 min in the simulator (938 s)
+     - 7 min 6 s in the simulator (426 s)
    * - Gate-level test
      - ``make gates NETLIST=build/pnr/results/asap7/oph_top/base/6_final.v``
      - routed
      - all ten tests passed at seed 1 with the same figures
-     - 16 min in the simulator (936 s)
+     - 7 min 10 s in the simulator (430 s)
 
 The tests gave the same figures on both netlists. Every trigger came 74
 cycles after its event, which is ``L`` of this version.
@@ -285,13 +283,8 @@ cycles after its event, which is ``L`` of this version.
        missed, 448 rejected, 53 framing-error and 3 overrun events, the
        model reloaded between pieces of the test
 
-In version 1.4 the checker took 1 min 26 s on the synthesized netlist with
-the stages as hints and 50 s on the routed netlist, for 90 macros, and the
-eight tests took about 5 min on each netlist. The time of the proof varies
-with the load of the machine. In an earlier run of version 1.4 on a heavily
-loaded machine, the checker read the stages but left them out after they
-passed their share of the time, and still proved the synthesized netlist
-equal in 16 min. No difference and no unknown control output was found.
+No difference and no unknown control output was found. The time of the
+proof varies with the load of the machine.
 
 Open items
 ----------
