@@ -23,7 +23,7 @@ SCRUB_CTRL = 0x700
 SCRUB_ENABLE = 0x1
 SCRUB_INTERVAL_SHIFT = 16
 
-# HIST_CTRL of the reported cases: clear and enable with both banks, in each mode
+# HIST_CTRL of the two first cases: clear and enable with both banks, in each mode
 SHORT_CTRL = [hist.CTRL_CLEAR | hist.CTRL_BANKS | hist.CTRL_ENABLE,
               hist.CTRL_CLEAR | hist.CTRL_BANKS | hist.CTRL_MODE | hist.CTRL_ENABLE]
 
@@ -35,7 +35,7 @@ SHORT_CTRL = [hist.CTRL_CLEAR | hist.CTRL_BANKS | hist.CTRL_ENABLE,
 SHORT_EVENTS = 4
 SHORT_CHECK_EVENTS = 240
 
-# The reported case resets in the third cycle after the first event's trigger
+# The first cases reset in the third cycle after the first event's trigger
 SHORT_CASE_OFFSET = model.LATENCY + 3
 
 # The loop resets at every cycle from the first event's eighth beat to a few cycles after
@@ -91,7 +91,7 @@ def hist_reset_short(g, inputs):
         gen_hist.put_expected(g, inputs, window, expected)
         return seg
 
-    # The reported case in each mode, each followed by a check
+    # The first case in each mode, each followed by a check
     for k, ctrl in enumerate(SHORT_CTRL):
         m[f"short_case_{k}_segment"], _ = add(SHORT_EVENTS)
         m[f"short_case_{k}_ctrl"] = ctrl

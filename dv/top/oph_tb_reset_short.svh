@@ -191,7 +191,7 @@
     hist_check_map();
     compare_generator_totals = 0;
 
-    // The reported case with HIST_CTRL 0x131 and 0x133
+    // The first cases, with HIST_CTRL 0x131 and 0x133
     for (int k = 0; k < SHORT_CASES; k++) begin
       string what;
       logic [31:0] ctrl;
