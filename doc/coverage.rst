@@ -78,7 +78,7 @@ than an optimized build. The counts do not depend on the flags. The record
 buffer's bench stays at ``-O0``: at ``-O1`` its model took 874 s to build in
 one CI run, against 73 s at ``-O0`` and 353 s for its longest test. The
 top-level testbench becomes one very large C++ function. At ``-O0`` it compiled
-in 640 s with three compilers in the run below, and an earlier version of it
+in 341 s with three compilers in the run below, and an earlier version of it
 had not finished after 17 minutes at ``-O1``, while most tests run in seconds. The top-level model is
 started first, because it and its tests are the longest path of the run.
 Verilator keeps each model's objects in ``build/coverage/model``, so a model
@@ -189,9 +189,11 @@ Figures
 ~~~~~~~
 
 These figures were measured by ``make coverage`` with seed 1 over every CI
-test of version 1.6, in ``.ci/run`` on a fresh clone with an empty ``HOME``
-and five coverage jobs, in 1,321 s. No test is left out
-(``dv/coverage_skips.txt`` is empty), and every cover point was hit.
+test of version 1.6, in ``.ci/run`` on a fresh clone with an empty ``HOME``,
+with four coverage jobs and all eight once the other steps had ended, in
+1,372 s. No test is left out (``dv/coverage_skips.txt`` is empty), and every
+cover point was hit. The tests that the registry marks ``random`` start the
+design from random register values in the models too.
 
 .. list-table:: Coverage per unit
    :header-rows: 1
@@ -272,9 +274,9 @@ and five coverage jobs, in 1,321 s. No test is left out
      - 28 / 28
      - 100.0
    * - ``oph_decide.sv``
-     - 114 / 114
+     - 116 / 116
      - 100.0
-     - 10 / 10
+     - 12 / 12
      - 100.0
    * - ``oph_distribute.sv``
      - 17 / 17
@@ -287,9 +289,9 @@ and five coverage jobs, in 1,321 s. No test is left out
      - 20 / 20
      - 100.0
    * - ``oph_fbuf.sv``
-     - 53 / 53
+     - 57 / 57
      - 100.0
-     - 8 / 8
+     - 10 / 10
      - 100.0
    * - ``oph_fifo.sv``
      - 16 / 16
@@ -297,9 +299,9 @@ and five coverage jobs, in 1,321 s. No test is left out
      - 14 / 14
      - 100.0
    * - ``oph_hist.sv``
-     - 223 / 223
+     - 225 / 225
      - 100.0
-     - 76 / 76
+     - 78 / 78
      - 100.0
    * - ``oph_hist_bin.sv``
      - 15 / 15
@@ -317,14 +319,14 @@ and five coverage jobs, in 1,321 s. No test is left out
      - 74 / 74
      - 100.0
    * - ``oph_lane.sv``
-     - 156 / 156
+     - 158 / 158
      - 100.0
-     - 30 / 30
+     - 32 / 32
      - 100.0
    * - ``oph_leaf.sv``
-     - 174 / 174
+     - 176 / 176
      - 100.0
-     - 42 / 42
+     - 44 / 44
      - 100.0
    * - ``oph_limit.sv``
      - 99 / 99
@@ -332,9 +334,9 @@ and five coverage jobs, in 1,321 s. No test is left out
      - 14 / 14
      - 100.0
    * - ``oph_load.sv``
-     - 166 / 166
+     - 168 / 168
      - 100.0
-     - 64 / 64
+     - 66 / 66
      - 100.0
    * - ``oph_load_image.sv``
      - 139 / 139
@@ -352,10 +354,10 @@ and five coverage jobs, in 1,321 s. No test is left out
      - 2 / 2
      - 100.0
    * - ``oph_pair.sv``
-     - 206 / 206
+     - 208 / 208
      - 100.0
-     - 67 / 68
-     - 98.5
+     - 69 / 70
+     - 98.6
    * - ``oph_ram_1r1w.sv``
      - 0 / 33
      - 0.0
@@ -382,9 +384,9 @@ and five coverage jobs, in 1,321 s. No test is left out
      - 34 / 34
      - 100.0
    * - ``oph_reduce.sv``
-     - 67 / 67
+     - 69 / 69
      - 100.0
-     - 14 / 14
+     - 16 / 16
      - 100.0
    * - ``oph_scrub.sv``
      - 177 / 177
@@ -397,7 +399,7 @@ and five coverage jobs, in 1,321 s. No test is left out
      - 2 / 2
      - 100.0
    * - ``oph_slice_mux.sv``
-     - 8 / 8
+     - 9 / 9
      - 100.0
      - 4 / 4
      - 100.0
@@ -407,14 +409,14 @@ and five coverage jobs, in 1,321 s. No test is left out
      - 4 / 4
      - 100.0
    * - ``oph_top.sv``
-     - 12 / 12
+     - 14 / 14
      - 100.0
-     - 2 / 2
+     - 4 / 4
      - 100.0
    * - Total
-     - 2,886 / 2,927
+     - 2,907 / 2,948
      - 98.6
-     - 771 / 776
+     - 789 / 794
      - 99.4
 
 
@@ -1483,12 +1485,11 @@ Run time
 --------
 
 On eight cores that a CI run shared, ``make coverage`` with
-``COVERAGE_JOBS=5``, three compilers for the top-level model and one for each
-other took 1,321 s, and its builds and runs added up to 5,299 s of work. The
-top-level model took 640 s to build. The longest tests were
-``pair_unit_random`` (353 s), ``scrub_load_race`` (249 s) and ``load_edges``
-(220 s). In the run before, the record buffer's model was built at ``-O1`` and
-took 874 s, the longest build of that run (Running).
+``COVERAGE_JOBS=4`` (all eight once the other steps had ended), three
+compilers for the top-level model and one for each other took 1,372 s, and
+its builds and runs added up to 4,193 s of work. The top-level model took
+341 s to build. The longest tests were ``hist_reset_short`` (416 s) and the
+three ``reset_short_features`` tests (154 s to 158 s each).
 
 The copies first made the models six to nine times slower (``engine_random``
 took 72 s against 8 s), because several copies were per-bit loops in
