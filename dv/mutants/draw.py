@@ -9,6 +9,10 @@ import subprocess
 import sys
 
 ROOT = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
+
+sys.path.insert(0, os.path.join(ROOT, "tools"))
+from run_tests import read_registry as read_tests  # noqa: E402
+
 TABLE = os.path.join("dv", "mutants", "mutants.tsv")
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "waiver"]
 
@@ -517,19 +521,14 @@ def pick_test(unit, text, registry):
         if unit in units and re.search(pattern, text):
             test = keyword_test
             break
-    if registry.get(test) != "yes":
+    if not registry.get(test):
         sys.exit(f"draw: test {test} of unit {unit} is not a CI test in dv/tests.list")
     return test
 
 
 def read_registry():
-    registry = {}
-    with open(os.path.join(ROOT, "dv", "tests.list")) as handle:
-        for line in handle:
-            words = line.split("#", 1)[0].split()
-            if len(words) in (4, 5):
-                registry[words[0]] = words[3]
-    return registry
+    """Whether each registered test runs in CI, by name, from the test runner's reader."""
+    return {test["name"]: test["ci"] for test in read_tests(os.path.join(ROOT, "dv", "tests.list"))}
 
 
 def shuffle(rows, seed):
